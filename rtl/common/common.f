@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/common/xt_ram_sp.v

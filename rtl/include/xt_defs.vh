@@ -1,0 +1,200 @@
+// xt shared definitions
+`ifndef XT_DEFS_VH
+`define XT_DEFS_VH
+
+// Links and slots
+`define XT_LINKS          8
+`define XT_LINK_W         3
+
+// Sample stream
+`define XT_SAMPLE_W       8
+`define XT_SAMPLE_TDATA_W 16
+`define XT_SAMPLE_TUSER_W 4
+`define XT_TUSER_LINK     2:0
+`define XT_TUSER_ACTIVE   3
+`define XT_QSAMPLE_W      4
+`define XT_TIME_W         48
+
+// Run-time ranges
+`define XT_LOG2N_MIN      10
+`define XT_LOG2N_MAX      13
+`define XT_LOG2N_W        4
+`define XT_F_MIN          1
+`define XT_F_MAX          32
+`define XT_F_W            6
+`define XT_LOG2K_W        2
+`define XT_LOG2K_MAX      2
+`define XT_NTH_W          3
+`define XT_LOG2NK_MAX     14
+`define XT_FFT_LOG2_MIN   8
+`define XT_FFT_LOG2_MAX   14
+`define XT_FFT_LOG2_W     4
+
+// Code configuration
+`define XT_DEG_MIN        5
+`define XT_DEG_MAX        25
+`define XT_CODE_W         25
+`define XT_DEG_W          5
+`define XT_PHASE_FRAC_W   8
+
+// code_cfg bus: {length, init, degree, taps}
+`define XT_CODE_CFG_W     80
+`define XT_CODE_TAPS      24:0
+`define XT_CODE_DEGREE    29:25
+`define XT_CODE_INIT      54:30
+`define XT_CODE_LENGTH    79:55
+
+// Jump engine clients
+`define XT_JUMP_CLIENTS   3
+`define XT_JUMP_TRK       0
+`define XT_JUMP_VERIFY    1
+`define XT_JUMP_FOLD      2
+`define XT_JUMP_LATENCY   64
+
+// Frame stream
+`define XT_FR_DATA_W      32
+`define XT_FR_COMP_W      16
+`define XT_FR_EXP_W       8
+`define XT_FR_INDEX_W     13
+`define XT_GO_LATENCY     16
+
+// Frame kinds
+`define XT_KIND_W         2
+`define XT_KIND_X         2'd0
+`define XT_KIND_H         2'd1
+`define XT_KIND_Y         2'd2
+
+// Frame descriptor fields
+`define XT_DESC_W         128
+`define XT_DESC_KIND      1:0
+`define XT_DESC_CHAN      2
+`define XT_DESC_PHASE     4:3
+`define XT_DESC_LOG2N     8:5
+`define XT_DESC_LOG2K     10:9
+`define XT_DESC_INVERSE   11
+`define XT_DESC_STEP      27:12
+`define XT_DESC_BIN       35:28
+`define XT_DESC_WBASE     51:36
+`define XT_DESC_HBASE     67:52
+`define XT_DESC_CODE_BASE 92:68
+`define XT_DESC_FCW       124:93
+`define XT_DESC_TAG       127:125
+
+// Shared memory
+`define XT_BANKS          28
+`define XT_LANE_BANKS     14
+`define XT_BANK_DEPTH     4096
+`define XT_BANK_AW        12
+`define XT_BANK_IDX_W     5
+`define XT_WORD_W         32
+`define XT_LANE_AW        16
+`define XT_MEM_AW         17
+`define XT_MEM_RD_LATENCY 3
+`define XT_LANE_WORDS     57344
+
+// Buffer regions, lane word addresses
+`define XT_CAPTURE_BASE   16'h0000
+`define XT_SPECTRA_BASE   16'h2000
+`define XT_SPECTRA_WORDS  32768
+`define XT_REPLICA_BASE   16'hA000
+`define XT_REPLICA_TOP    17'h0E000
+
+// Memory ports (bank owner codes)
+`define XT_PORT_W         3
+`define XT_PORT_NONE      3'd0
+`define XT_PORT_INGRESS   3'd1
+`define XT_PORT_WIPE      3'd2
+`define XT_PORT_ENGINE    3'd3
+`define XT_PORT_PRODUCT   3'd4
+`define XT_PORT_TRACKER   3'd5
+
+// Memory channels (one address each)
+`define XT_MEM_CHANNELS   16
+`define XT_CH_INGRESS     0
+`define XT_CH_WIPE0       1
+`define XT_CH_WIPE1       2
+`define XT_CH_ENGINE0     3
+`define XT_CH_ENGINE1     4
+`define XT_CH_PRODUCT0    5
+`define XT_CH_TRACKER     15
+
+// Job fields (job bus from the registers to the sequencer)
+`define XT_JOB_W          352
+`define XT_JOB_LINK       2:0
+`define XT_JOB_LOG2N      6:3
+`define XT_JOB_F          12:7
+`define XT_JOB_LOG2K      14:13
+`define XT_JOB_NTH        17:15
+`define XT_JOB_HANDOFF    18
+`define XT_JOB_STEP       43:19
+`define XT_JOB_WIN_START  68:44
+`define XT_JOB_WIN_SPAN   93:69
+`define XT_JOB_REF_TIME   141:94
+`define XT_JOB_CENTER_FCW 173:142
+`define XT_JOB_STEP_FCW   205:174
+`define XT_JOB_BINS       213:206
+`define XT_JOB_EXCL       227:214
+`define XT_JOB_PEAK_THR   243:228
+`define XT_JOB_CONF_THR   275:244
+`define XT_JOB_BUDGET     307:276
+`define XT_JOB_RSVD       351:308
+
+// Job rejection reasons
+`define XT_REASON_W           4
+`define XT_REASON_NONE        4'd0
+`define XT_REASON_LOG2N       4'd1
+`define XT_REASON_F           4'd2
+`define XT_REASON_K           4'd3
+`define XT_REASON_NTH         4'd4
+`define XT_REASON_COVERAGE    4'd5
+`define XT_REASON_STEP_ZERO   4'd6
+`define XT_REASON_STEP_LARGE  4'd7
+`define XT_REASON_THRESHOLD   4'd8
+`define XT_REASON_LINK_BUSY   4'd9
+`define XT_REASON_BINS        4'd10
+`define XT_REASON_SPAN        4'd11
+`define XT_REASON_CODE        4'd12
+`define XT_REASON_EXCL        4'd13
+
+// Job states
+`define XT_JSTATE_W           3
+`define XT_JSTATE_IDLE        3'd0
+`define XT_JSTATE_QUEUED      3'd1
+`define XT_JSTATE_ACTIVE      3'd2
+`define XT_JSTATE_DETECTED    3'd3
+`define XT_JSTATE_NOT_FOUND   3'd4
+`define XT_JSTATE_ABORTED     3'd5
+`define XT_JSTATE_ERROR       3'd6
+
+// Acquisition result bus
+`define XT_RES_W          224
+`define XT_RES_LINK       2:0
+`define XT_RES_STATE      5:3
+`define XT_RES_NS         8:6
+`define XT_RES_SEGMENT    16:9
+`define XT_RES_BIN        24:17
+`define XT_RES_FCW        56:25
+`define XT_RES_CHIPS      81:57
+`define XT_RES_FRAC       89:82
+`define XT_RES_TIME       137:90
+`define XT_RES_CYCLES     169:138
+`define XT_RES_METRIC     201:170
+`define XT_RES_RSVD       223:202
+
+// Interrupt sources
+`define XT_IRQ_W              8
+`define XT_IRQ_ACQ_DONE       0
+`define XT_IRQ_NOT_FOUND      1
+`define XT_IRQ_ABORTED        2
+`define XT_IRQ_REJECTED       3
+`define XT_IRQ_LOCK_LOST      4
+`define XT_IRQ_RECORD_DROP    5
+`define XT_IRQ_BANK_ERROR     6
+`define XT_IRQ_CAPTURE_DROP   7
+
+// Records
+`define XT_REC_W          64
+`define XT_REC_ACQ        8'h41
+`define XT_REC_BEATS      4
+
+`endif
