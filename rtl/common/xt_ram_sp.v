@@ -1,15 +1,15 @@
 // Single-port RAM wrapper
 module xt_ram_sp #(
-    parameter DEPTH = 256,
-    parameter WIDTH = 32,
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 32,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  wire                     clk,
-    input  wire                     en,
-    input  wire                     we,
-    input  wire [ADDR_W-1:0]        addr,
-    input  wire [WIDTH-1:0]         wdata,
-    output wire [WIDTH-1:0]         rdata
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
 );
 
   localparam BITS = DEPTH * WIDTH;
@@ -42,17 +42,16 @@ module xt_ram_sp #(
       wire [PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
       wire [PAD_W-1:0] row_rdata[0:ROWS-1];
       wire [MACRO_AW-1:0] macro_addr = addr[MACRO_AW-1:0];
-      reg [ROW_W-1:0] row_sel_reg;
       genvar row;
       genvar col;
 
       // Select the row that answers
       if (ROWS > 1) begin : g_row_sel
+        reg [ROW_W-1:0] row_sel_reg;
+
         always @(posedge clk) begin
           if (en && !we) row_sel_reg <= addr[ADDR_W-1:MACRO_AW];
         end
-      end else begin : g_row_one
-        always @(posedge clk) row_sel_reg <= {ROW_W{1'b0}};
       end
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
@@ -85,7 +84,11 @@ module xt_ram_sp #(
         end
       end
 
-      assign rdata = row_rdata[row_sel_reg][WIDTH-1:0];
+      if (ROWS > 1) begin : g_row_mux
+        assign rdata = row_rdata[g_row_sel.row_sel_reg][WIDTH-1:0];
+      end else begin : g_row_wire
+        assign rdata = row_rdata[0][WIDTH-1:0];
+      end
     end
   endgenerate
 
