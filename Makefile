@@ -4,25 +4,26 @@ include tools/tools.mk
 PYTHON ?= python3
 FILTER ?=
 JOBS ?= $(shell nproc)
+SIMS ?= verilator,alt
 
-.PHONY: all lint test test-verilator test-alt elab clean
+.PHONY: all ci lint test elab clean
 
-all: lint elab test
+all: ci
+
+ci: lint elab test
 
 lint:
+	@echo "lint: Verilator -Wall on xt_top"
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/xt.f -f dv/macros/macros.f --top-module xt_top
-	slang --quiet -f rtl/xt.f -f dv/macros/macros.f --top xt_top
-
-test: test-verilator test-alt
-
-test-verilator:
-	$(PYTHON) dv/run_tests.py --sim verilator --jobs $(JOBS) --filter '$(FILTER)'
-
-test-alt:
-	$(PYTHON) dv/run_tests.py --sim alt --jobs $(JOBS) --filter '$(FILTER)'
+	@echo "lint: slang on xt_top"
+	slang --quiet -Weverything -f rtl/xt.f -f dv/macros/macros.f --top xt_top
 
 elab:
+	@echo "elab: synthesis read of xt_top (latches, loops, undriven and multiply driven nets)"
 	$(ELAB_CMD)
+
+test:
+	$(PYTHON) dv/run_tests.py --sim $(SIMS) --jobs $(JOBS) --filter '$(FILTER)'
 
 clean:
 	rm -rf build

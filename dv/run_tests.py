@@ -87,25 +87,13 @@ def run_one(test, binary, sim, timeout, coverage):
     return passed, "%.1f s, log %s" % (time.time() - start, work / "sim.log")
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", default="verilator", choices=["verilator", "alt"])
-    parser.add_argument("--filter", default="")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--coverage", action="store_true")
-    args = parser.parse_args()
-    if args.sim == "alt" and not os.environ.get("XT_ALT_SIM"):
-        print("no simulator command in XT_ALT_SIM")
-        print("0 passed, 1 failed")
-        return 1
-
+def run_suite(args, sim):
     tests = discover(args.filter)
     known = known_failing()
-    print("running %d tests on %s" % (len(tests), args.sim), flush=True)
+    print("running %d tests on %s" % (len(tests), sim), flush=True)
     binaries = {}
     passed = failed = known_count = 0
-    if args.sim == "verilator":
+    if sim == "verilator":
         builds = sorted({(t["dir"], t["top"]) for t in tests})
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
             futures = {pool.submit(build_verilator, d, top, args.coverage): (d, top) for d, top in builds}
@@ -118,26 +106,46 @@ def main():
 
     def job(test):
         binary = binaries.get((test["dir"], test["top"]))
-        if args.sim == "verilator" and binary is None:
+        if sim == "verilator" and binary is None:
             return test, False, "build failed"
-        return (test,) + run_one(test, binary, "verilator" if args.sim == "verilator" else "alt",
-                                 args.timeout, args.coverage)
+        return (test,) + run_one(test, binary, sim, args.timeout, args.coverage)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test, ok, info in pool.map(job, tests):
             if ok:
                 passed += 1
-                print("PASS %s (%s)" % (test["name"], info), flush=True)
+                print("PASS %s %s (%s)" % (sim, test["name"], info), flush=True)
             elif test["name"] in known:
                 known_count += 1
-                print("KNOWN FAIL %s (listed in known issues; %s)" % (test["name"], info), flush=True)
+                print("KNOWN FAIL %s %s (listed in known issues; %s)" % (sim, test["name"], info), flush=True)
             else:
                 failed += 1
-                print("FAIL %s (%s)" % (test["name"], info), flush=True)
-    if known_count:
-        print("%d known failures listed in dv/tests/known_failing.txt" % known_count)
-    print("%d passed, %d failed" % (passed, failed))
-    return 0 if failed == 0 and passed > 0 else 1
+                print("FAIL %s %s (%s)" % (sim, test["name"], info), flush=True)
+    print("%s: %d passed, %d failed, %d known failures" % (sim, passed, failed, known_count), flush=True)
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", default="verilator", help="verilator, alt, or both separated by a comma")
+    parser.add_argument("--filter", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true")
+    args = parser.parse_args()
+    total_passed = total_failed = 0
+    for sim in args.sim.split(","):
+        if sim not in ("verilator", "alt"):
+            parser.error("unknown simulator " + sim)
+        if sim == "alt" and not os.environ.get("XT_ALT_SIM"):
+            print("no simulator command in XT_ALT_SIM")
+            total_failed += 1
+            continue
+        passed, failed = run_suite(args, sim)
+        total_passed += passed
+        total_failed += failed
+    print("%d passed, %d failed" % (total_passed, total_failed))
+    return 0 if total_failed == 0 and total_passed > 0 else 1
 
 
 if __name__ == "__main__":

@@ -2,4 +2,7 @@
 XT_ALT_SIM ?= tools/sim_alt.sh
 export XT_ALT_SIM
 
-ELAB_CMD = gatesyn lint --top xt_top --rules chip --no-latches -f rtl/xt.f
+MACRO_MODELS = dv/macros/fakeram7_2048x39.v dv/macros/fakeram7_256x32.v
+
+ELAB_CMD = gatesyn lint --top xt_top --rules chip --no-latches \
+	$(addprefix --ours ,$(MACRO_MODELS)) -f rtl/xt.f
