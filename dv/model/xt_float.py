@@ -1,0 +1,137 @@
+"""Floating-point model of the dual-channel folded-replica acquisition"""
+import numpy as np
+
+from xt_code import code_signs, fold_replica
+
+
+def split_blocks(x, n, k):
+    """Return blocks[c][i] of 2N samples: channel c, polyphase phase i."""
+    x = np.asarray(x)[:4 * n * k]
+    return x.reshape(2, 2 * n, k).transpose(0, 2, 1)
+
+
+def wipe(x, fcw, start=0):
+    """Remove a carrier of fcw cycles per sample from a capture."""
+    t = np.arange(start, start + len(x), dtype=np.float64)
+    return np.asarray(x) * np.exp(-2j * np.pi * fcw * t)
+
+
+def replica_spectrum(code, base, n, folds):
+    return np.fft.fft(fold_replica(code, base, n, folds).astype(np.float64))
+
+
+def correlate(blocks, spectrum):
+    """Circular correlation of each channel, fused over the phases: y_c(d) = sum_i sum_m x_ci(m+d) r(m)."""
+    spectra = np.fft.fft(blocks, axis=-1)
+    fused = (spectra * np.conj(spectrum)[None, None, :]).sum(axis=1)
+    return np.fft.ifft(fused, axis=-1)
+
+
+def top_two(power, excl):
+    """Largest value and largest value outside the circular exclusion window of the first."""
+    size = len(power)
+    first = int(np.argmax(power))
+    distance = np.abs(np.arange(size) - first)
+    distance = np.minimum(distance, size - distance)
+    masked = np.where(distance <= excl, -np.inf, power)
+    second = int(np.argmax(masked))
+    return [(first, float(power[first])), (second, float(power[second]))]
+
+
+def peaks(y, excl, threshold=0):
+    """Two kept peaks per channel with their peak-to-mean pass flags."""
+    out = []
+    for c in range(2):
+        power = np.abs(y[c]) ** 2
+        total = power.sum()
+        size = len(power)
+        for pos, val in top_two(power, excl):
+            out.append((c, pos, val, size * val * 256.0 >= threshold * total))
+    return out
+
+
+def agreement(kept, n):
+    """Largest group of passing positions that are equal or N apart: (Ns, d, members)."""
+    best = None
+    passing = [p for p in kept if p[3]]
+    for residue in sorted({p[1] % n for p in passing}):
+        members = [p for p in passing if p[1] % n == residue]
+        score = (len(members), max(m[2] for m in members))
+        if best is None or score > best[0]:
+            best = (score, residue, members)
+    if best is None:
+        return 0, None, []
+    return best[0][0], best[1], best[2]
+
+
+def candidate_phases(base, n, folds, d, length):
+    """Code phases at the capture start for j = -1 .. F."""
+    return [int((base + j * n - d) % length) for j in range(-1, folds + 1)]
+
+
+def td_metric(x, code, phase, n, k, offset=0):
+    """Sum over the four N*K sub-blocks of |correlation| with the code at a phase (chips) and sample offset."""
+    total = 4 * n * k
+    s = np.arange(total) + offset
+    chips = code_signs(code)[np.mod(phase + np.floor_divide(s, k), code.length)]
+    prod = np.asarray(x)[:total] * chips
+    return float(np.abs(prod.reshape(4, n * k).sum(axis=1)).sum())
+
+
+def cell(x, code, base, n, folds, k, excl=0, threshold=0):
+    """One grid cell on a wiped capture: kept peaks, agreement and correlation output."""
+    y = correlate(split_blocks(x, n, k), replica_spectrum(code, base, n, folds))
+    kept = peaks(y, excl, threshold)
+    ns, d, members = agreement(kept, n)
+    return {"y": y, "kept": kept, "ns": ns, "d": d, "members": members}
+
+
+def verify(x, code, base, n, folds, k, d):
+    """Time-domain check of every candidate phase: return (best phase, metric, all metrics)."""
+    metrics = []
+    for phase in candidate_phases(base, n, folds, d, code.length):
+        metrics.append((td_metric(x, code, phase, n, k), phase))
+    metric, phase = max(metrics)
+    return phase, metric, metrics
+
+
+def step_bases(window_start, span, step, n, folds, nth, length):
+    """Replica bases of a pass over a window: p_s = W + N + s*step (Nth <= 3), W + s*step (Nth = 4)."""
+    first = window_start + (n if nth <= 3 else 0)
+    count = 0
+    covered = 0
+    bases = []
+    while covered < span:
+        bases.append(int((first + count * step) % length))
+        count += 1
+        covered += step
+    return bases
+
+
+def coverage(folds, nth, n):
+    """Largest step in chips that leaves no phase unsearched with full peaks alone."""
+    if nth <= 3:
+        return max(0, (folds - 2) * n)
+    return max(0, (folds - 4) * n)
+
+
+def search(x, code, job, bins_fcw):
+    """Search a capture cell by cell; return the first confirmed detection or None.
+
+    job is a dict with n, folds, k, nth, window_start, span, step, excl,
+    threshold and conf; bins_fcw lists (bin, fcw) in search order.
+    """
+    n, folds, k = job["n"], job["folds"], job["k"]
+    bases = step_bases(job["window_start"], job["span"], job["step"], n, folds, job["nth"], code.length)
+    visited = 0
+    for bin_index, fcw in bins_fcw:
+        wiped = wipe(x, fcw)
+        for step_index, base in enumerate(bases):
+            visited += 1
+            result = cell(wiped, code, base, n, folds, k, job.get("excl", 0), job.get("threshold", 0))
+            if result["ns"] >= job["nth"]:
+                phase, metric, _ = verify(wiped, code, base, n, folds, k, result["d"])
+                if metric >= job.get("conf", 0):
+                    return {"bin": bin_index, "fcw": fcw, "step": step_index, "phase": phase,
+                            "metric": metric, "ns": result["ns"], "visited": visited}
+    return None
