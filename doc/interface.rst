@@ -355,7 +355,41 @@ Registers are 32 bits wide and word aligned. ``wstrb`` must be ``4'hF``; a
 write with another strobe is answered OKAY and ignored. A read or write of
 an address that is not in the table below answers SLVERR, and the write
 changes nothing. Reserved bits read as zero. ``awprot`` and ``arprot`` are
-ignored.
+ignored, and so are address bits ``[1:0]``.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - Access
+     - Read
+     - Write
+   * - RO
+     - Current value
+     - Answered OKAY, ignored
+   * - RW
+     - Last value written, reserved bits zero
+     - Sets the register
+   * - W1C
+     - Pending bits
+     - Each 1 clears its bit
+   * - RC
+     - Count
+     - Any value clears the count
+   * - WO
+     - Zero
+     - Issues the command
+
+The write and read channels are independent, and the slave holds one
+request of each. A write takes effect in the cycle after the later of its
+address and data handshakes, and a read samples the registers in the cycle
+after its address handshake. When a read and a write are accepted in the
+same cycle (the read's address handshake in the same cycle as the write's
+later handshake), the write takes effect first and the read returns the
+written value, whatever the address. Each channel answers in request order,
+and the write and read responses are independent of each other. A register
+that is updated by the block in the cycle in which a write takes effect
+behaves as follows: a W1C bit whose source fires stays set, and an RC
+counter whose event arrives becomes 1.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -511,7 +545,9 @@ later write affects only later jobs.
 
 The shadow registers are RW with reset value 0, and they are copied into the
 job when ``JOB_CMD[0]`` is written. The answer appears in ``JOB_RESULT``
-before any later register access completes.
+before any later register access completes. The submission clears
+``JOB_RESULT``, and until the answer every ready of the register port is low
+(at most five cycles). An accepted job reads reason 0.
 
 .. list-table:: Result, link ``L`` at ``0x400 + 0x20*L`` (RO)
    :header-rows: 1
@@ -545,7 +581,10 @@ before any later register access completes.
      - Cycles from activation to the result
 
 Job states are 0 idle, 1 queued, 2 active, 3 detected, 4 not found,
-5 aborted and 6 error.
+5 aborted and 6 error. ``RES_STATE[2:0]`` shows the link's current state
+while its job is queued or active, and otherwise the state of its last
+result. The other fields show the last result of the link, and every
+result, including an error, updates them.
 
 Rejection reasons
 ~~~~~~~~~~~~~~~~~
@@ -607,7 +646,9 @@ Interrupts
    * - 7
      - capture dropped
 
-A source sets its ``IRQ_STATUS`` bit whether or not it is enabled. ``irq``
+A source sets its ``IRQ_STATUS`` bit whether or not it is enabled. A job
+that ends with the error state sets none of bits 0 to 2, and a bank
+ownership error also sets its bit in ``BANK_ERROR``. ``irq``
 is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. When a source fires in
 the same cycle as a write of 1 clears its bit, the bit stays set.
 
@@ -616,7 +657,12 @@ Records
 
 Records leave on ``m_axis_meas`` as 64-bit beats. A record enters the record
 FIFO whole or not at all. When the FIFO has no room for a whole record, the
-record is dropped, ``RECORD_DROPS`` counts it and interrupt 5 fires.
+record is dropped, ``RECORD_DROPS`` counts it and interrupt 5 fires. The FIFO
+holds eight records, and a record keeps its place until its last beat has
+been accepted. ``tvalid`` stays high from the first beat of a record to its
+last, which has ``tlast`` set. Bits that no field names are zero. Every job
+result (detected, not found, aborted or error) produces one acquisition
+record, in the order of the results.
 
 .. list-table:: Acquisition record (4 beats)
    :header-rows: 1

@@ -1,0 +1,251 @@
+xt_csr
+======
+
+xt_csr holds the software-visible registers of xt. It answers the AXI4-Lite
+register port, keeps the code configuration of the eight links and the
+requantization shift, passes job submissions and aborts to the sequencer
+through shadow registers, stores the result of every finished job, formats
+an acquisition record for each result and streams it on ``m_axis_meas``
+through a record FIFO, and drives the interrupt line. The register map
+itself, with every offset, field and reset value, is in the "Register map"
+section of ``doc/interface.rst``. Software sees it through ``sw/xt_regs.h``.
+
+The files are ``rtl/csr/xt_csr.v`` (registers, job handshake, results and
+interrupts), ``rtl/csr/xt_csr_axil.v`` (AXI4-Lite slave) and
+``rtl/csr/xt_csr_rec_fifo.v`` (whole-record FIFO), listed in
+``rtl/csr/csr.f``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronous active-low reset
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``,
+       ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data, as in
+       ``doc/interface.rst``
+   * - ``m_axis_meas_tvalid``, ``tready``, ``tdata[63:0]``, ``tlast``
+     - 
+     - 
+     - Record stream, four beats per record
+   * - ``irq``
+     - out
+     - 1
+     - High while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero
+   * - ``code_cfg_all``
+     - out
+     - 640
+     - Code configuration of link ``L`` at ``[80L+79:80L]``, fields
+       ``XT_CODE_*``
+   * - ``requant_shift``
+     - out
+     - 3
+     - ``REQUANT[2:0]``
+   * - ``job_submit``
+     - out
+     - 1
+     - One-cycle pulse, a job is submitted
+   * - ``job``
+     - out
+     - 352
+     - Shadow registers in ``XT_JOB_*`` layout, valid with ``job_submit``
+   * - ``job_abort``
+     - out
+     - 1
+     - One-cycle pulse, abort the job of ``job_abort_link``
+   * - ``job_abort_link``
+     - out
+     - 3
+     - Link to abort, valid with ``job_abort``
+   * - ``bank_err_clear``
+     - out
+     - 1
+     - One-cycle pulse after a write that clears ``BANK_ERROR`` bits
+   * - ``job_answer``
+     - in
+     - 1
+     - Pulse, the sequencer has checked the submitted job
+   * - ``job_accept``
+     - in
+     - 1
+     - With ``job_answer``, the job is queued
+   * - ``job_reason``
+     - in
+     - 4
+     - With ``job_answer`` and ``!job_accept``, the rejection reason
+   * - ``link_state``
+     - in
+     - 24
+     - Job state of link ``L`` at ``[3L+2:3L]``, ``XT_JSTATE_*``
+   * - ``engine_busy``
+     - in
+     - 1
+     - The engine has frames in flight
+   * - ``res_valid``
+     - in
+     - 1
+     - Pulse, a job has finished
+   * - ``res``
+     - in
+     - 224
+     - Result fields ``XT_RES_*``, valid with ``res_valid``
+   * - ``sample_time``
+     - in
+     - 48
+     - Sample counter of the ingress
+   * - ``sat_event``
+     - in
+     - 1
+     - Pulse per saturated sample
+   * - ``cap_drop``
+     - in
+     - 1
+     - Pulse per dropped capture
+   * - ``mem_err_pulse``
+     - in
+     - 6
+     - One pulse per blocked memory access, bit = port code
+
+``awprot`` and ``arprot`` are not used, nor are address bits ``[1:0]``,
+``mem_err_pulse[0]`` and ``res[223:202]``.
+
+Register access
+---------------
+
+The slave keeps one request of each channel. It accepts a write address when
+no write address is held and no write response waits, a write data beat
+under the same condition, and a read address when no read address is held
+and no read response waits. Every ready depends on registered state only,
+never on a valid in the same cycle. The write address and data can arrive in
+any order and in different cycles.
+
+A write takes effect in the cycle after the later of its two handshakes, and
+its response is valid in the following cycle. A read samples the registers
+in the cycle after its address handshake, and its data is valid in the
+following cycle. When a write takes effect in the cycle in which a read
+would sample, the read samples one cycle later. Reads and writes are
+therefore ordered by their handshakes:
+
+- A read whose address handshake is in the same cycle as, or later than,
+  the last handshake of a write returns the value after the write.
+- A read whose address handshake is earlier returns the value before it.
+
+Each channel answers its own requests in order. A write response and a read
+response are independent of each other and can leave in any order. With
+``bready`` and ``rready`` held high, a write takes three cycles from
+``awvalid`` and ``wvalid`` to ``bvalid`` (accept, execute, respond), and a new
+write is accepted in the cycle after its response. A read behaves the same.
+
+A read of ``TIME_LO`` returns the sample counter in the cycle in which the
+read samples, and latches bits ``[47:32]`` of that same value into
+``TIME_HI``. Read ``TIME_LO`` first, then ``TIME_HI``.
+
+Job submission
+--------------
+
+A full-strobe write of ``JOB_CMD`` with bit 0 set clears ``JOB_RESULT`` and,
+in the next cycle, pulses ``job_submit``. ``job`` carries the shadow
+registers and is stable from ``job_submit`` until the answer, because no
+register access takes effect in that time. The sequencer must answer with
+``job_answer`` in the cycle of ``job_submit`` or in one of the four cycles
+after it.
+
+From the cycle of ``job_submit`` until the cycle of ``job_answer`` (both
+included) every ready of the register port is low, and held requests wait.
+``JOB_RESULT`` takes the answer at the end of the ``job_answer`` cycle, so
+the first register access after the submission already sees it. A rejection
+sets interrupt 3. A ``job_answer`` outside this wait is ignored.
+
+Bit 1 of the same write pulses ``job_abort`` with ``job_abort_link`` =
+``wdata[6:4]``, in the cycle after the write takes effect. When bits 0 and 1
+are both set, ``job_abort`` and ``job_submit`` pulse in the same cycle.
+
+Results and records
+-------------------
+
+For every ``res_valid`` pulse the result registers of link ``res.link`` take
+``res`` at the end of the cycle, and an acquisition record is offered to the
+record FIFO in the same cycle. ``RES_STATE[2:0]`` shows the live
+``link_state`` of the link while it is queued (1) or active (2). Otherwise
+it shows the state of the link's last result, 0 after reset.
+``RES_STATE[10:8]``, ``[23:16]`` and the other result registers always show
+the last result. The metric is sent in the record only.
+
+The record FIFO holds eight whole records of four beats (2,048 bits of
+flops). A record counts as held from the end of the cycle in which it is
+written until the end of the cycle in which its last beat is accepted. A
+record offered while eight records are held is dropped, which increments
+``RECORD_DROPS`` and sets interrupt 5 at the end of that cycle. So a record
+is never sent in part, and a record offered in the cycle in which the last
+beat of a full FIFO leaves is still dropped. The first beat of a written
+record can leave in the next cycle. Within a record ``tvalid`` stays high
+from the first beat to the last, and ``tlast`` is set on the fourth beat.
+``tdata`` and ``tlast`` are zero while ``tvalid`` is low.
+
+Interrupt sources
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set at the end of a cycle with
+   * - 0
+     - ``res_valid`` and state detected (3)
+   * - 1
+     - ``res_valid`` and state not found (4)
+   * - 2
+     - ``res_valid`` and state aborted (5)
+   * - 3
+     - ``job_answer`` with ``!job_accept`` during a submission
+   * - 4
+     - never (no tracker source is connected)
+   * - 5
+     - a dropped record
+   * - 6
+     - any of ``mem_err_pulse[5:1]``
+   * - 7
+     - ``cap_drop``
+
+A result with state error (6) sets none of bits 0 to 2. ``irq`` is a
+combinational AND-OR of the ``IRQ_STATUS`` and ``IRQ_ENABLE`` flops, so it
+rises in the cycle after the source pulse when the bit is enabled.
+
+Counters
+--------
+
+``SAT_COUNT`` counts ``sat_event``, ``CAPTURE_DROPS`` counts ``cap_drop`` and
+``RECORD_DROPS`` counts dropped records. Each stops at ``2^32-1``. A
+full-strobe write of any value clears the counter. When an event arrives in
+the cycle in which the write takes effect, the counter becomes 1.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``awready``, ``wready``, ``arready``, ``bvalid``,
+``rvalid``, ``m_axis_meas_tvalid``, ``irq``, ``job_submit``, ``job_abort``
+and ``bank_err_clear`` are low, gated by ``rst_n`` from the first cycle of
+reset. Reset drops every held request and every pending response, empties
+the record FIFO, ends a submission wait without an answer and returns every
+register to its reset value. In the first cycle after ``rst_n`` rises, all
+three request channels are ready.
+
+Verification
+------------
+
+The tests are in ``dv/unit/csr`` and the bound checker is
+``dv/sva/xt_csr_sva.sv``. The checker asserts, on both AXI4-Lite channels
+and on the record stream, that a valid is held until its ready and that the
+payload is stable meanwhile, that a record has exactly four beats with no
+gap, and that every ready and valid output is low in reset.
