@@ -14,7 +14,7 @@ ci: lint elab test
 
 lint:
 	@echo "lint: Verilator -Wall on xt_top"
-	verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/xt.f -f dv/macros/macros.f --top-module xt_top
+	verilator --lint-only -Wall $(wildcard rtl/lint/*.vlt) -f rtl/xt.f -f dv/macros/macros.f --top-module xt_top
 	@echo "lint: slang on xt_top"
 	slang --quiet -Weverything -f rtl/xt.f -f dv/macros/macros.f --top xt_top
 
