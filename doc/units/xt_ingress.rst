@@ -224,8 +224,10 @@ byte 3 (``m mod 4 = 3``) issues the write of the whole word in cycle
 word per accepted beat, and it never falls behind. A capture writes ``N*K``
 words, ``N*K/2`` in each lane, each exactly once, in order of the beat that
 completes it. The last word is written by sample ``4*N*K - 1``, and
-``cap_done`` pulses one cycle after that write (cycle ``t+5`` of the last
-beat).
+``cap_done`` pulses in the cycle of that write request (cycle ``t+4`` of the
+last beat). The memory checks ownership against the owner in the cycle of
+the request, so you can move the capture banks to another port as soon as
+you see ``cap_done``.
 
 Capture drop
 ~~~~~~~~~~~~
@@ -260,7 +262,8 @@ Ordering
 
 For every capture, ``cap_start`` comes first, then the writes, then exactly
 one of ``cap_done`` or ``cap_drop``, unless the capture is aborted, in which
-case neither follows. Writes are issued only between ``cap_start`` (the
+case neither follows. The ``cap_start`` of the next capture comes at least
+one cycle after the ``cap_done`` or ``cap_drop`` of the previous one. Writes are issued only between ``cap_start`` (the
 cycle of the first write at the earliest) and the end of the capture.
 ``m_mem_req`` is never high outside a capture.
 
@@ -288,10 +291,8 @@ Timing summary
        ``cap_log2n``, ``cap_log2k`` sampled
      - ``t``
    * - ``m_trk_*``, ``slot_start``, ``sat_event``, ``cap_start``,
-       ``cap_drop``, ``m_mem_*`` write for the beat
+       ``cap_done``, ``cap_drop``, ``m_mem_*`` write for the beat
      - ``t+4``
-   * - ``cap_done`` after the last beat of the capture
-     - ``t+5``
 
 The pipeline has one registered stage for input, one for slot decode and
 the capture index, one for requantization and the address, and one for the
