@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/codegen/xt_codegen_gen.v
