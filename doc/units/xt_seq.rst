@@ -1,0 +1,679 @@
+xt_seq: job queue and search scheduler
+======================================
+
+xt_seq holds up to eight acquisition jobs, one per link, activates one at a
+time on a capture of its link, and walks the job's Doppler-by-code-step grid
+by handing frame descriptors to the three frame sources (xt_wipe, xt_fold and
+xt_xmul) and starting them with ``go``. It owns the bank owner registers of
+the shared memory, hands the capture to xt_verify on a detection candidate,
+keeps the search cursor across false alarms, budgets and slots, and reports
+every outcome on ``res``. xt_frame_mux, described at the end, merges the
+three frame sources into the engine input.
+
+The unit is split into these modules, all in ``rtl/seq``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``xt_seq``
+     - Top level, job state machine, results
+   * - ``xt_seq_queue``
+     - Job store, validation, link states, saved cursors
+   * - ``xt_seq_coverage``
+     - Coverage ``C(F, Nth)``
+   * - ``xt_seq_setup``
+     - Activation arithmetic (window start, step base, kept replica)
+   * - ``xt_seq_cell``
+     - Cell cursor (bin, step, carrier word, code base), used twice
+   * - ``xt_seq_sched``
+     - Frame walker, descriptor queue, prepare and ``go``
+   * - ``xt_seq_banks``
+     - Bank map, buffer state and bank owners
+   * - ``xt_seq_budget``
+     - Activation cycle counter and budget compare
+   * - ``xt_frame_mux``
+     - Engine input merge of the three frame sources
+
+Ports
+-----
+
+Vectors over the three frame sources use index 0 for xt_wipe, 1 for xt_fold
+and 2 for xt_xmul. Descriptor vectors hold source ``k`` at
+``[128k+127:128k]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronous active-low reset
+   * - ``job_submit``
+     - in
+     - 1
+     - Submission pulse, with ``job``
+   * - ``job``
+     - in
+     - 352
+     - Job fields (``XT_JOB_*``)
+   * - ``job_abort``, ``job_abort_link``
+     - in
+     - 1, 3
+     - Abort pulse and the link whose job ends
+   * - ``code_cfg_all``
+     - in
+     - 640
+     - Code configuration of link ``L`` at ``[80L+79:80L]``
+   * - ``job_answer``
+     - out
+     - 1
+     - Answer pulse, two cycles after ``job_submit``
+   * - ``job_accept``, ``job_reason``
+     - out
+     - 1, 4
+     - Valid with ``job_answer``
+   * - ``link_state``
+     - out
+     - 24
+     - ``XT_JSTATE_*`` of link ``L`` at ``[3L+2:3L]``
+   * - ``engine_busy``
+     - out
+     - 1
+     - A job is active or a frame is in flight
+   * - ``res_valid``, ``res``
+     - out
+     - 1, 224
+     - Result pulse and fields (``XT_RES_*``)
+   * - ``cap_arm``, ``cap_link``, ``cap_log2n``, ``cap_log2k``
+     - out
+     - 1, 3, 4, 2
+     - Capture request to xt_ingress
+   * - ``cap_abort``
+     - out
+     - 1
+     - Pulse, abandons an armed or running capture
+   * - ``cap_start``, ``cap_time``
+     - in
+     - 1, 48
+     - Capture started, and the timestamp of its sample 0
+   * - ``cap_done``, ``cap_drop``
+     - in
+     - 1, 1
+     - Capture complete, or dropped because the slot ended
+   * - ``bank_owner``
+     - out
+     - 84
+     - Owner port code of bank ``b`` at ``[3b+2:3b]``, registered
+   * - ``mem_err_pulse``
+     - in
+     - 6
+     - Blocked access, one bit per port code
+   * - ``m_prep_valid``, ``s_prep_ready``
+     - out, in
+     - 3, 3
+     - Descriptor handshake per source
+   * - ``m_prep_desc``
+     - out
+     - 384
+     - Descriptor per source
+   * - ``s_prep_done``
+     - in
+     - 3
+     - The source's held frame is prepared
+   * - ``m_go``, ``m_flush``
+     - out
+     - 3, 3
+     - Start and flush pulses per source
+   * - ``job_active``, ``code_cfg_active``
+     - out
+     - 352, 80
+     - Fields and code configuration of the armed or active job
+   * - ``s_fr_valid``, ``s_fr_last``
+     - in
+     - 1, 1
+     - Engine input beats (output of xt_frame_mux)
+   * - ``s_eng_valid``, ``s_eng_last``
+     - in
+     - 1, 1
+     - Engine output beats
+   * - ``s_done_valid``, ``s_done_desc``
+     - in
+     - 1, 128
+     - An X or H frame has been written completely
+   * - ``s_cell_valid``, ``s_cell_step``, ``s_cell_bin``, ``s_cell_candidate``
+     - in
+     - 1, 16, 8, 1
+     - Cell result from xt_verify
+   * - ``verify_grant``
+     - out
+     - 1
+     - Pulse, xt_verify may use the capture
+   * - ``verify_abort``
+     - out
+     - 1
+     - Pulse, software aborted the job during verification
+   * - ``s_vdone_valid``, ``s_vdone_confirmed``
+     - in
+     - 1, 1
+     - Verification finished, and its outcome
+   * - ``s_vdone_chips``, ``s_vdone_frac``, ``s_vdone_segment``,
+       ``s_vdone_ns``, ``s_vdone_bin``, ``s_vdone_fcw``, ``s_vdone_metric``
+     - in
+     - 25, 8, 8, 3, 8, 32, 32
+     - Result fields, valid with ``s_vdone_valid``
+
+Job submission
+--------------
+
+A submission is checked in the cycle after ``job_submit`` and answered one
+cycle later. The job takes the code configuration of its link in the cycle
+of ``job_submit``. When several checks fail, the lowest reason code is
+reported. An accepted job is stored in the entry of its link, and the link
+state becomes queued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 1
+     - ``log2N`` outside 10 to 13
+   * - 2
+     - F outside 1 to 32
+   * - 3
+     - ``log2K`` above 2, or ``log2N + log2K`` above 14
+   * - 4
+     - Nth outside 1 to 4
+   * - 5
+     - ``C(F, Nth)`` is zero
+   * - 6
+     - code step zero
+   * - 7
+     - code step above ``C(F, Nth)``
+   * - 8
+     - Nth = 1 and ``JOB_PEAK_THR`` zero
+   * - 9
+     - the link state is queued or active
+   * - 10
+     - zero bins
+   * - 11
+     - window span zero or above ``CODE_LENGTH``
+   * - 12
+     - ``CODE_DEGREE`` outside 5 to 25, or ``CODE_LENGTH`` zero
+   * - 13
+     - ``JOB_EXCL`` of N or more
+
+Coverage
+~~~~~~~~
+
+A true code phase ``p + j*N - d`` (``d`` below ``N``) at the capture start
+gives, in each channel, a peak at ``d`` from segment ``j`` and a peak at
+``d + N`` that stacks the partial peaks of segments ``j - 1`` (``d`` chips)
+and ``j + 1`` (``N - d`` chips). Channel 1 sees segment ``j`` and channel 2
+segment ``j + 2``. A peak is full when all ``N`` chips of it come from
+existing segments. The coverage ``C(F, Nth)`` is the span of code phases,
+starting at the step's window start, over which at least ``Nth`` full peaks
+appear for every ``d``. The window of a step starts at ``p - N`` for Nth of 3
+or less and at ``p`` for Nth = 4. For F of 3 or less some pairs count one
+partial peak as well. Two partial peaks of ``N - d`` and ``d`` chips appear
+together at the same position, so the larger one has at least ``N/2`` chips,
+and these pairs rely on it. xt_seq computes ``C = G << log2N`` with
+``G = F - 2`` for Nth of 3 or less and ``F`` of 3 or more, ``G = F - 4`` for
+Nth = 4 and F of 5 or more, ``G = 1`` for (1, 1), (2, 1) and (2, 2), and
+``G = 0`` otherwise.
+
+.. list-table:: Coverage C(F, Nth) in chips
+   :header-rows: 1
+
+   * - F
+     - Nth = 1
+     - Nth = 2
+     - Nth = 3
+     - Nth = 4
+     - Peaks relied on
+   * - 1
+     - N
+     - none
+     - none
+     - none
+     - one full peak
+   * - 2
+     - N
+     - N
+     - none
+     - none
+     - Nth = 2 counts the larger partial peak
+   * - 3
+     - N
+     - N
+     - N
+     - none
+     - Nth = 3 counts the larger partial peak
+   * - 4
+     - 2N
+     - 2N
+     - 2N
+     - none
+     - full
+   * - 5
+     - 3N
+     - 3N
+     - 3N
+     - N
+     - full
+   * - 6
+     - 4N
+     - 4N
+     - 4N
+     - 2N
+     - full
+   * - 7
+     - 5N
+     - 5N
+     - 5N
+     - 3N
+     - full
+   * - 8
+     - 6N
+     - 6N
+     - 6N
+     - 4N
+     - full
+   * - 9
+     - 7N
+     - 7N
+     - 7N
+     - 5N
+     - full
+   * - 10
+     - 8N
+     - 8N
+     - 8N
+     - 6N
+     - full
+   * - 11
+     - 9N
+     - 9N
+     - 9N
+     - 7N
+     - full
+   * - 12
+     - 10N
+     - 10N
+     - 10N
+     - 8N
+     - full
+   * - 13
+     - 11N
+     - 11N
+     - 11N
+     - 9N
+     - full
+   * - 14
+     - 12N
+     - 12N
+     - 12N
+     - 10N
+     - full
+   * - 15
+     - 13N
+     - 13N
+     - 13N
+     - 11N
+     - full
+   * - 16
+     - 14N
+     - 14N
+     - 14N
+     - 12N
+     - full
+   * - 17
+     - 15N
+     - 15N
+     - 15N
+     - 13N
+     - full
+   * - 18
+     - 16N
+     - 16N
+     - 16N
+     - 14N
+     - full
+   * - 19
+     - 17N
+     - 17N
+     - 17N
+     - 15N
+     - full
+   * - 20
+     - 18N
+     - 18N
+     - 18N
+     - 16N
+     - full
+   * - 21
+     - 19N
+     - 19N
+     - 19N
+     - 17N
+     - full
+   * - 22
+     - 20N
+     - 20N
+     - 20N
+     - 18N
+     - full
+   * - 23
+     - 21N
+     - 21N
+     - 21N
+     - 19N
+     - full
+   * - 24
+     - 22N
+     - 22N
+     - 22N
+     - 20N
+     - full
+   * - 25
+     - 23N
+     - 23N
+     - 23N
+     - 21N
+     - full
+   * - 26
+     - 24N
+     - 24N
+     - 24N
+     - 22N
+     - full
+   * - 27
+     - 25N
+     - 25N
+     - 25N
+     - 23N
+     - full
+   * - 28
+     - 26N
+     - 26N
+     - 26N
+     - 24N
+     - full
+   * - 29
+     - 27N
+     - 27N
+     - 27N
+     - 25N
+     - full
+   * - 30
+     - 28N
+     - 28N
+     - 28N
+     - 26N
+     - full
+   * - 31
+     - 29N
+     - 29N
+     - 29N
+     - 27N
+     - full
+   * - 32
+     - 30N
+     - 30N
+     - 30N
+     - 28N
+     - full
+
+Activation
+----------
+
+One job is armed or active at a time. When no job is armed or active, no
+frame is in flight and every bank owner is none, xt_seq picks the next
+queued link after the last one it armed (round robin), copies its job to
+``job_active`` and ``code_cfg_active``, gives the capture banks to the
+ingress port, and raises ``cap_arm`` with that link. The job becomes active
+at ``cap_start``, and ``cap_arm`` falls. If ``cap_drop`` follows, the capture
+banks are released, the job stays queued, and the next queued link is armed.
+At ``cap_done`` the capture banks pass to the wipe port and the search starts.
+
+At ``cap_start`` the window start is moved to the capture:
+
+.. code-block:: text
+
+   e  = cap_time - JOB_REF_TIME            (48 bits, signed)
+   W' = (WIN_START + sign(e) * (|e| >> log2K)) mod L
+
+``|e| >> log2K`` is reduced modulo ``L`` one bit per cycle (restoring
+shift and subtract, 48 cycles), and every later sum is reduced by one
+conditional subtraction of ``L``. The step ``JOB_STEP`` and the offset
+``N`` are reduced modulo ``L`` at arming the same way.
+
+Search grid
+-----------
+
+The job has ``S`` code steps and ``JOB_BINS`` bins. Step ``s`` (0 to ``S-1``)
+searches the chips ``[W' + s*STEP, W' + (s+1)*STEP)`` of the window, and its
+replica base is::
+
+   p_s = (W' + N + s*STEP) mod L      (Nth of 3 or less)
+   p_s = (W' + s*STEP) mod L          (Nth = 4)
+
+Step ``s`` is the last when ``(s+1)*STEP >= JOB_WIN_SPAN``, which xt_seq
+finds by accumulating ``STEP``. Bin number ``k`` (0 to ``JOB_BINS-1``) is
+searched in the order 0, +1, -1, +2, -2 and so on, and its carrier word is
+``JOB_CENTER_FCW + bin*JOB_STEP_FCW`` modulo ``2^32``, accumulated one bin at
+a time. A cell is one (bin, step) pair. Cells are searched bin by bin, and
+every step of a bin before the next bin.
+
+Frames
+~~~~~~
+
+For each bin xt_seq starts these frames, each of ``2N`` points and ``N``
+cycles, in this order::
+
+   X(0,0..K-1), X(1,0..K-1), [H0], [H1], Y0(0), Y1(0), [H2], Y0(1), Y1(1),
+   [H3], ..., Y0(S-1), Y1(S-1)
+
+Before ``Y0(s)`` it issues ``H(s)`` and then ``H(s+1)`` (when ``s+1`` is
+below ``S``) if that replica is neither held valid in its slot nor already
+issued. With the replica kept, the H frames therefore appear in the first bin
+of an activation, and again for any replica that a candidate stopped before
+it was written. Otherwise every bin computes every H.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+
+   * - Field
+     - X(c, i)
+     - H(s)
+     - Yc(s)
+   * - kind, chan, phase
+     - 0, ``c``, ``i``
+     - 1, 0, 0
+     - 2, ``c``, 0
+   * - log2n, log2k
+     - job
+     - job
+     - job
+   * - inverse
+     - 0
+     - 0
+     - 1
+   * - step
+     - step of the first cell of the bin
+     - ``s``
+     - ``s``
+   * - bin, fcw
+     - bin and its carrier word
+     - bin and its carrier word
+     - bin and its carrier word
+   * - wbase
+     - ``X(c, i)``
+     - slot base
+     - 0
+   * - hbase
+     - 0
+     - 0
+     - slot base
+   * - code_base
+     - 0
+     - ``p_s``
+     - ``p_s``
+   * - tag
+     - link
+     - link
+     - link
+
+The step and bin fields hold the low 16 and 8 bits. A replica of step ``s``
+goes to slot ``s`` when the replica is kept and to slot ``s mod 2``
+otherwise.
+
+Timing of ``go``
+~~~~~~~~~~~~~~~~
+
+xt_seq keeps up to four issued descriptors. Each goes to its source as soon
+as the source is ready, so a source prepares its next frame while the current
+one streams. The oldest descriptor gets ``go`` when its source shows
+``prep_done``, at least ``N`` cycles have passed since the previous ``go``,
+and, for a Y frame, every spectrum and the replica it reads have been written
+completely (``s_done_valid`` for each of them since they were last issued).
+That wait is the only stall. With prepared sources and written inputs, ``go``
+pulses are exactly ``N`` cycles apart.
+
+Buffers and ownership
+---------------------
+
+The bank map follows the shared memory regions. The capture uses lane bank
+0, and bank 1 as well when ``N*K`` is 16,384. Spectrum ``X(c, i)`` and
+replica slot ``s`` use the banks of their base address, one bank each, two
+when N is 8,192. The replica is kept when its ``S`` slots end at or above
+the bank after ``X(1, K-1) + N``. Each lane-0 bank ``b`` and its lane-1 twin
+``b + 14`` always have the same owner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Banks
+     - Owner
+   * - capture
+     - ingress from arming to ``cap_done``, then wipe until the job leaves
+       the engine
+   * - spectrum or slot
+     - engine output while a frame that writes it is issued and not yet
+       written and no issued frame still reads it, product otherwise while
+       the job is active
+   * - any other bank, or no job
+     - none
+
+A frame that writes a buffer can be issued while the product frames that
+read it are still streaming. Its bank passes to the engine output at the
+last input beat of the last such reader, which comes before the writer's
+first output beat because the engine latency is longer than a frame. A
+written buffer is marked valid at ``s_done_valid`` and invalid at the
+``go`` of its next writer. Valid marks are cleared at activation.
+
+Decision
+--------
+
+xt_verify reports one result per cell in the issue order. A result without
+a candidate marks its cell visited. A candidate stops ``go``, drops the
+queued descriptors, waits until every issued frame has left the engine
+input, pulses ``m_flush`` to all sources, waits until every frame has left
+the engine and every X and H frame has been written, and pulses
+``verify_grant``. Cell results that arrive after the candidate are ignored.
+``s_vdone_valid`` with ``s_vdone_confirmed`` ends the job as detected.
+Tracking handoff (``JOB_CTRL[24]``) is not acted on, because the tracker is
+not built, so the capture is released like any other outcome. A false alarm
+marks the candidate's cell visited, and the search resumes at the next cell
+by issuing the X frames of its bin again. Every pass therefore visits each
+cell exactly once.
+
+Budget, abort and errors
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The activation cycle counter starts at ``cap_start``. The budget is checked
+each time a cell is visited. When ``JOB_BUDGET`` is not zero and the counter
+has reached it, the search stops as for a candidate, the job keeps its next
+unvisited cell, releases its banks and goes back to the queue, and a later
+activation resumes at that cell on a fresh capture with ``W'`` moved by the
+elapsed time. Each activation therefore completes at least one cell. When the
+last cell of the last bin is visited, the job ends as not found.
+
+``job_abort`` for a queued job ends it at once. For the armed or active job
+it pulses ``cap_abort`` (armed or capturing) or ``verify_abort``
+(verifying), stops the search, waits until the engine has drained, and ends
+the job as aborted. A ``mem_err_pulse`` bit of the ingress, wipe, engine
+output or product port while a job is armed or active ends that job the same
+way with the error state.
+
+Results
+~~~~~~~
+
+Every end of a job pulses ``res_valid`` and sets the link state. Fields that
+an outcome does not produce are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - link, state
+     - the job's link, ``XT_JSTATE_*``
+   * - ns, segment, bin, fcw, chips, frac, metric
+     - from ``s_vdone_*`` when detected
+   * - time
+     - ``cap_time`` of the last activation, 0 if none
+   * - cycles
+     - cycles from the last ``cap_start`` to ``res_valid``, 0 if none
+
+Search rate
+~~~~~~~~~~~
+
+A bin costs ``(2K + 2S) * N`` cycles plus ``N`` cycles for each H frame, plus
+the wait of ``Y0(0)`` for its spectra, which is about the engine latency
+minus ``(2K - K) * N`` plus the writer delay. The unit testbench measures it
+with an engine model whose first output comes ``2N + 100`` cycles after its
+first input; the figures are in the test log of ``seq_rate``.
+
+xt_frame_mux
+------------
+
+xt_frame_mux ORs the frame outputs of the three sources (each is zero when
+not valid) into one registered stream, so the engine sees every beat one
+cycle after the source drives it. Its checker asserts that at most one
+source is valid in a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_fr_valid``, ``s_fr_first``, ``s_fr_last``
+     - in
+     - 3 each
+     - Beat flags per source
+   * - ``s_fr_data0``, ``s_fr_data1``
+     - in
+     - 96 each
+     - Samples per source, source ``k`` at ``[32k+31:32k]``
+   * - ``s_fr_desc``
+     - in
+     - 384
+     - Descriptor per source
+   * - ``s_fr_exp``
+     - in
+     - 24
+     - Exponent per source
+   * - ``m_fr_valid``, ``m_fr_first``, ``m_fr_last``, ``m_fr_data0``,
+       ``m_fr_data1``, ``m_fr_desc``, ``m_fr_exp``
+     - out
+     - 1, 1, 1, 32, 32, 128, 8
+     - Merged stream to the engine
