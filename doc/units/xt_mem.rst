@@ -142,8 +142,12 @@ one port in one cycle give one pulse. ``err_pulse[0]`` is always zero.
 Reset
 -----
 
-While ``rst_n`` is low every request is ignored without an error,
-``ch_rdata`` and ``err_pulse`` are zero, and accesses still in the pipeline
-are dropped. A write requested two cycles or less before reset may
-therefore be lost. The bank contents are not cleared. A request in the
-first cycle with ``rst_n`` high is served normally.
+While ``rst_n`` is low no request is taken and the pipeline registers are
+cleared, but the bank contents are kept. A request in cycle ``t`` is
+dropped, without an error and without changing any bank, when ``rst_n`` is
+low in cycle ``t`` or ``t+1``. A read whose ``rst_n`` is high in ``t`` and
+``t+1`` but low in ``t+2`` reaches the bank and returns zero. A write whose
+``rst_n`` is high in ``t`` and ``t+1`` lands whatever ``rst_n`` does in
+``t+2``. ``err_pulse`` and ``ch_rdata`` are zero in the cycle after any
+cycle with ``rst_n`` low. A request in the first cycle with ``rst_n`` high
+is served normally.

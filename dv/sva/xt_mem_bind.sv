@@ -1,0 +1,2 @@
+// Shared memory checker binding
+bind xt_mem xt_mem_sva u_sva (.*);
