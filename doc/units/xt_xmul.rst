@@ -231,9 +231,9 @@ Output::
 
 Because ``|Zr|`` and ``|Zi|`` are at most the sum of the ``r_i`` and ``|Hr|``,
 ``|Hi|`` at most ``m_h``, ``|P|`` is below ``2^(bZ+bH+1)`` with margin, and
-``rnd(P, sh)`` lies in -32767 to 32767 for every input. The product is
-therefore at least ``2^-3`` of full scale for the bound, and the frame value
-is ``data * 2^exp``. The records must hold true maxima of the stored spectra,
+``rnd(P, sh)`` lies in -32767 to 32767 for every input. When ``sh`` is
+above zero the bound ``2*(sum of r_i)*m_h/2^sh`` is at least a quarter of
+full scale. The frame value is ``data * 2^exp``. The records must hold true maxima of the stored spectra,
 as the engine's ``m_eng_max`` does.
 
 Pipeline
