@@ -152,9 +152,9 @@ Timing
 
 A frame may follow the previous one with no gap. Two tables of block maxima
 are used in turn, one being filled by the arriving frame while the other is
-scanned for the second peak of the previous frame. The result is emitted
-between 140 and 160 cycles after the frame's last beat, always before the
-next frame's result. A frame of ``N`` from 1,024 to 8,192 is supported
+scanned for the second peak of the previous frame. ``m_pk_valid`` is
+asserted 138 cycles after the clock edge at which the frame's last beat is
+taken, always before the next frame's result. A frame of ``N`` from 1,024 to 8,192 is supported
 (``desc.log2n`` 10 to 13). A frame shorter than its ``N`` implies, or a
 ``flush`` in the middle of it, produces no result.
 

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/peak/xt_peak.v
