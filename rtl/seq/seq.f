@@ -1,0 +1,10 @@
++incdir+rtl/include
+rtl/seq/xt_seq_coverage.v
+rtl/seq/xt_seq_queue.v
+rtl/seq/xt_seq_setup.v
+rtl/seq/xt_seq_cell.v
+rtl/seq/xt_seq_budget.v
+rtl/seq/xt_seq_banks.v
+rtl/seq/xt_seq_sched.v
+rtl/seq/xt_seq.v
+rtl/seq/xt_frame_mux.v

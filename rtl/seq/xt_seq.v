@@ -1,0 +1,614 @@
+// Job sequencer and search scheduler
+`include "xt_defs.vh"
+
+module xt_seq (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    // registers
+    input  wire                                job_submit,
+    input  wire [               `XT_JOB_W-1:0] job,
+    input  wire                                job_abort,
+    input  wire [              `XT_LINK_W-1:0] job_abort_link,
+    input  wire [`XT_LINKS*`XT_CODE_CFG_W-1:0] code_cfg_all,
+    output wire                                job_answer,
+    output wire                                job_accept,
+    output wire [            `XT_REASON_W-1:0] job_reason,
+    output wire [  `XT_LINKS*`XT_JSTATE_W-1:0] link_state,
+    output wire                                engine_busy,
+    output reg                                 res_valid,
+    output reg  [               `XT_RES_W-1:0] res,
+    // capture
+    output wire                                cap_arm,
+    output wire [              `XT_LINK_W-1:0] cap_link,
+    output wire [             `XT_LOG2N_W-1:0] cap_log2n,
+    output wire [             `XT_LOG2K_W-1:0] cap_log2k,
+    output reg                                 cap_abort,
+    input  wire                                cap_start,
+    input  wire [              `XT_TIME_W-1:0] cap_time,
+    input  wire                                cap_done,
+    input  wire                                cap_drop,
+    // memory
+    output wire [    `XT_BANKS*`XT_PORT_W-1:0] bank_owner,
+    input  wire [                         5:0] mem_err_pulse,
+    // frame sources
+    output wire [                         2:0] m_prep_valid,
+    input  wire [                         2:0] s_prep_ready,
+    output wire [            3*`XT_DESC_W-1:0] m_prep_desc,
+    input  wire [                         2:0] s_prep_done,
+    output wire [                         2:0] m_go,
+    output wire [                         2:0] m_flush,
+    output wire [               `XT_JOB_W-1:0] job_active,
+    output wire [          `XT_CODE_CFG_W-1:0] code_cfg_active,
+    // engine and writer
+    input  wire                                s_fr_valid,
+    input  wire                                s_fr_last,
+    input  wire                                s_eng_valid,
+    input  wire                                s_eng_last,
+    input  wire                                s_done_valid,
+    input  wire [              `XT_DESC_W-1:0] s_done_desc,
+    // verifier
+    input  wire                                s_cell_valid,
+    input  wire [                        15:0] s_cell_step,
+    input  wire [                         7:0] s_cell_bin,
+    input  wire                                s_cell_candidate,
+    output reg                                 verify_grant,
+    output reg                                 verify_abort,
+    input  wire                                s_vdone_valid,
+    input  wire                                s_vdone_confirmed,
+    input  wire [              `XT_CODE_W-1:0] s_vdone_chips,
+    input  wire [                         7:0] s_vdone_frac,
+    input  wire [                         7:0] s_vdone_segment,
+    input  wire [                         2:0] s_vdone_ns,
+    input  wire [                         7:0] s_vdone_bin,
+    input  wire [                        31:0] s_vdone_fcw,
+    input  wire [                        31:0] s_vdone_metric
+);
+
+  localparam CELL_W = 188;
+  localparam CW = `XT_CODE_W;
+
+  localparam S_IDLE = 4'd0;
+  localparam S_ARM = 4'd1;
+  localparam S_ARMED = 4'd2;
+  localparam S_CAPTURE = 4'd3;
+  localparam S_PREP = 4'd4;
+  localparam S_PREP_WAIT = 4'd5;
+  localparam S_SEARCH = 4'd6;
+  localparam S_STOP = 4'd7;
+  localparam S_DRAIN = 4'd8;
+  localparam S_VERIFY = 4'd9;
+  localparam S_QUIESCE = 4'd10;
+  localparam S_END = 4'd11;
+
+  localparam OUT_PARK = 3'd0;
+  localparam OUT_VERIFY = 3'd1;
+  localparam OUT_DETECTED = 3'd3;
+  localparam OUT_NOT_FOUND = 3'd4;
+  localparam OUT_ABORTED = 3'd5;
+  localparam OUT_ERROR = 3'd6;
+
+  localparam USE_NONE = 2'd0;
+  localparam USE_INGRESS = 2'd1;
+  localparam USE_WIPE = 2'd2;
+
+  reg [3:0] state_reg;
+  reg [2:0] outcome_reg;
+  reg [`XT_JOB_W-1:0] job_reg;
+  reg [`XT_CODE_CFG_W-1:0] cfg_reg;
+  reg saved_reg;
+  reg [CELL_W-1:0] saved_cell_reg;
+  reg [1:0] capture_use_reg;
+  reg buffers_on_reg;
+  reg started_reg;
+  reg [`XT_TIME_W-1:0] time_reg;
+  reg [5:0] quiet_reg;
+  reg flush_reg;
+  reg [1:0] drain_wait_reg;
+  reg abort_queued_reg;
+  reg [`XT_LINK_W-1:0] abort_link_reg;
+  reg [`XT_RES_W-1:0] detect_reg;
+
+  // Job fields
+  wire [`XT_LINK_W-1:0] link = job_reg[`XT_JOB_LINK];
+  wire [`XT_LOG2N_W-1:0] log2n = job_reg[`XT_JOB_LOG2N];
+  wire [`XT_LOG2K_W-1:0] log2k = job_reg[`XT_JOB_LOG2K];
+  wire [CW-1:0] step = job_reg[`XT_JOB_STEP];
+  wire [CW-1:0] span = job_reg[`XT_JOB_WIN_SPAN];
+  wire [7:0] bin_count = job_reg[`XT_JOB_BINS];
+  wire [31:0] center_fcw = job_reg[`XT_JOB_CENTER_FCW];
+  wire [31:0] step_fcw = job_reg[`XT_JOB_STEP_FCW];
+  wire [31:0] budget = job_reg[`XT_JOB_BUDGET];
+  wire [CW-1:0] length = cfg_reg[`XT_CODE_LENGTH];
+
+  // Job store
+  wire pick_valid;
+  wire [`XT_LINK_W-1:0] pick_link;
+  wire [`XT_JOB_W-1:0] rd_job;
+  wire [`XT_CODE_CFG_W-1:0] rd_cfg;
+  wire rd_saved;
+  wire [CELL_W-1:0] rd_cursor;
+  reg set_state;
+  reg [`XT_LINK_W-1:0] set_link;
+  reg [`XT_JSTATE_W-1:0] set_value;
+  reg save;
+  wire [CELL_W-1:0] cursor_cell;
+  wire can_pick;
+
+  xt_seq_queue #(
+      .CELL_W(CELL_W)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_submit(job_submit),
+      .job(job),
+      .code_cfg_all(code_cfg_all),
+      .job_answer(job_answer),
+      .job_accept(job_accept),
+      .job_reason(job_reason),
+      .link_state(link_state),
+      .set_state(set_state),
+      .set_link(set_link),
+      .set_value(set_value),
+      .pick_valid(pick_valid),
+      .pick_link(pick_link),
+      .arm(can_pick),
+      .rd_link(pick_link),
+      .rd_job(rd_job),
+      .rd_cfg(rd_cfg),
+      .rd_saved(rd_saved),
+      .rd_cursor(rd_cursor),
+      .save(save),
+      .save_link(link),
+      .save_cursor(cursor_cell)
+  );
+
+  // Activation arithmetic
+  wire setup_ready;
+  wire [CW-1:0] step_mod;
+  wire [CW-1:0] base_offset;
+  wire [CW-1:0] window_start;
+  wire kept;
+  wire [2:0] slots;
+
+  xt_seq_setup u_setup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(state_reg == S_ARM),
+      .job(job_reg),
+      .length(length),
+      .cap_start(cap_start && state_reg == S_ARMED),
+      .cap_time(cap_time),
+      .ready(setup_ready),
+      .step_mod(step_mod),
+      .base_offset(base_offset),
+      .window_start(window_start),
+      .kept(kept),
+      .slots(slots)
+  );
+
+  // Activation cycles
+  wire [31:0] cycles;
+  wire spent;
+
+  xt_seq_budget u_budget (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(cap_start && state_reg == S_ARMED),
+      .budget(budget),
+      .cycles(cycles),
+      .spent(spent)
+  );
+
+  // Visited cursor
+  reg cursor_init;
+  reg cursor_load;
+  reg cursor_advance;
+  wire [7:0] cursor_bin;
+  wire [7:0] cursor_bin_index;
+  wire [31:0] cursor_fcw;
+  wire [CW-1:0] cursor_step;
+  wire [CW-1:0] cursor_base;
+  wire cursor_last_step;
+  wire cursor_last_bin;
+  wire cursor_busy;
+
+  xt_seq_cell #(
+      .CELL_W(CELL_W)
+  ) u_cursor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(cursor_init),
+      .load(cursor_load),
+      .load_cell(saved_cell_reg),
+      .advance(cursor_advance),
+      .step(step),
+      .step_mod(step_mod),
+      .base_offset(base_offset),
+      .length(length),
+      .span(span),
+      .bin_count(bin_count),
+      .center_fcw(center_fcw),
+      .step_fcw(step_fcw),
+      .cell_state(cursor_cell),
+      .bin_index(cursor_bin_index),
+      .bin_value(cursor_bin),
+      .fcw(cursor_fcw),
+      .step_index(cursor_step),
+      .base(cursor_base),
+      .last_step(cursor_last_step),
+      .last_bin(cursor_last_bin),
+      .busy(cursor_busy)
+  );
+
+
+
+  // Frame walker and issue
+  reg sched_restart;
+  reg sched_stop;
+  wire x_go_valid;
+  wire [`XT_KIND_W-1:0] x_go_kind;
+  wire x_go_chan;
+  wire [1:0] x_go_phase;
+  wire [2:0] x_go_slot;
+  wire x_end_valid;
+  wire [`XT_KIND_W-1:0] x_end_kind;
+  wire x_end_chan;
+  wire [2:0] x_end_slot;
+  wire [7:0] x_ready;
+  wire [6:0] slot_ready;
+  wire [7*16-1:0] slot_tag;
+  wire input_idle;
+  wire drained;
+  wire walk_done;
+  wire banks_free;
+
+  xt_seq_sched #(
+      .CELL_W(CELL_W)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(sched_restart),
+      .stop(sched_stop),
+      .flush(flush_reg),
+      .start_cell(cursor_cell),
+      .log2n(log2n),
+      .log2k(log2k),
+      .link(link),
+      .kept(kept),
+      .length(length),
+      .window_start(window_start),
+      .step(step),
+      .step_mod(step_mod),
+      .base_offset(base_offset),
+      .span(span),
+      .bin_count(bin_count),
+      .center_fcw(center_fcw),
+      .step_fcw(step_fcw),
+      .x_ready(x_ready),
+      .slot_ready(slot_ready),
+      .slot_tag(slot_tag),
+      .m_prep_valid(m_prep_valid),
+      .s_prep_ready(s_prep_ready),
+      .m_prep_desc(m_prep_desc),
+      .s_prep_done(s_prep_done),
+      .m_go(m_go),
+      .m_flush(m_flush),
+      .s_fr_valid(s_fr_valid),
+      .s_fr_last(s_fr_last),
+      .s_eng_valid(s_eng_valid),
+      .s_eng_last(s_eng_last),
+      .s_done_valid(s_done_valid),
+      .go_valid(x_go_valid),
+      .go_kind(x_go_kind),
+      .go_chan(x_go_chan),
+      .go_phase(x_go_phase),
+      .go_slot(x_go_slot),
+      .end_valid(x_end_valid),
+      .end_kind(x_end_kind),
+      .end_chan(x_end_chan),
+      .end_slot(x_end_slot),
+      .input_idle(input_idle),
+      .drained(drained),
+      .walk_done(walk_done)
+  );
+
+  // Bank owners
+  xt_seq_banks u_banks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .log2n(log2n),
+      .log2k(log2k),
+      .kept(kept),
+      .slots(slots),
+      .capture_use(capture_use_reg),
+      .buffers_on(buffers_on_reg),
+      .clear(state_reg == S_ARM),
+      .go_valid(x_go_valid),
+      .go_kind(x_go_kind),
+      .go_chan(x_go_chan),
+      .go_phase(x_go_phase),
+      .go_slot(x_go_slot),
+      .end_valid(x_end_valid),
+      .end_kind(x_end_kind),
+      .end_chan(x_end_chan),
+      .end_slot(x_end_slot),
+      .s_done_valid(s_done_valid),
+      .s_done_desc(s_done_desc),
+      .x_ready(x_ready),
+      .slot_ready(slot_ready),
+      .slot_tag(slot_tag),
+      .bank_owner(bank_owner),
+      .banks_free(banks_free)
+  );
+
+  wire unused_cursor = ^{cursor_bin_index, cursor_fcw, cursor_base, mem_err_pulse[5],
+                         mem_err_pulse[0], job_reg[`XT_JOB_RSVD], job_reg[`XT_JOB_HANDOFF], walk_done, s_cell_step, s_cell_bin, cursor_bin, cursor_step};
+
+  // Job events
+  wire busy_job = (state_reg != S_IDLE);
+  wire abort_here = job_abort && busy_job && (job_abort_link == link);
+  wire error_here = busy_job && (|mem_err_pulse[4:1]);
+  wire [2:0] stop_outcome = error_here ? OUT_ERROR : OUT_ABORTED;
+  wire last_cell = cursor_last_step && cursor_last_bin;
+  wire overridable = (outcome_reg == OUT_VERIFY) || (outcome_reg == OUT_PARK);
+  assign can_pick = (state_reg == S_IDLE) && pick_valid && drained && banks_free &&
+      !abort_queued_reg && !job_abort;
+
+  // Queue an abort of a waiting job
+  wire [`XT_JSTATE_W-1:0] abort_state = link_state[job_abort_link*`XT_JSTATE_W+:`XT_JSTATE_W];
+  wire fsm_sets_state = (state_reg == S_ARMED && cap_start) ||
+      (state_reg == S_CAPTURE && cap_drop) || (state_reg == S_END);
+  wire abort_emit = abort_queued_reg && !fsm_sets_state && !(state_reg == S_END);
+
+  // Job state machine
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= S_IDLE;
+      outcome_reg <= OUT_PARK;
+      job_reg <= {`XT_JOB_W{1'b0}};
+      cfg_reg <= {`XT_CODE_CFG_W{1'b0}};
+      saved_reg <= 1'b0;
+      capture_use_reg <= USE_NONE;
+      buffers_on_reg <= 1'b0;
+      started_reg <= 1'b0;
+      time_reg <= {`XT_TIME_W{1'b0}};
+      quiet_reg <= 6'd0;
+      flush_reg <= 1'b0;
+      drain_wait_reg <= 2'd0;
+      cap_abort <= 1'b0;
+      verify_grant <= 1'b0;
+      verify_abort <= 1'b0;
+      cursor_init <= 1'b0;
+      cursor_load <= 1'b0;
+      cursor_advance <= 1'b0;
+      sched_restart <= 1'b0;
+      sched_stop <= 1'b0;
+      set_state <= 1'b0;
+      set_link <= {`XT_LINK_W{1'b0}};
+      set_value <= `XT_JSTATE_IDLE;
+      save <= 1'b0;
+      res_valid <= 1'b0;
+      res <= {`XT_RES_W{1'b0}};
+      detect_reg <= {`XT_RES_W{1'b0}};
+      abort_queued_reg <= 1'b0;
+      abort_link_reg <= {`XT_LINK_W{1'b0}};
+    end else begin
+      cap_abort <= 1'b0;
+      verify_grant <= 1'b0;
+      verify_abort <= 1'b0;
+      cursor_init <= 1'b0;
+      cursor_load <= 1'b0;
+      cursor_advance <= 1'b0;
+      sched_restart <= 1'b0;
+      sched_stop <= 1'b0;
+      set_state <= 1'b0;
+      save <= 1'b0;
+      res_valid <= 1'b0;
+      flush_reg <= 1'b0;
+
+      // Abort of a queued job
+      if (job_abort && !abort_here && abort_state == `XT_JSTATE_QUEUED &&
+          !(busy_job && job_abort_link == link)) begin
+        abort_queued_reg <= 1'b1;
+        abort_link_reg   <= job_abort_link;
+      end
+      if (abort_emit) begin
+        abort_queued_reg <= 1'b0;
+        set_state <= 1'b1;
+        set_link <= abort_link_reg;
+        set_value <= `XT_JSTATE_ABORTED;
+        res_valid <= 1'b1;
+        res <= {`XT_RES_W{1'b0}};
+        res[`XT_RES_LINK] <= abort_link_reg;
+        res[`XT_RES_STATE] <= `XT_JSTATE_ABORTED;
+      end
+
+      case (state_reg)
+        S_IDLE: begin
+          if (can_pick) begin
+            job_reg <= rd_job;
+            cfg_reg <= rd_cfg;
+            saved_reg <= rd_saved;
+            started_reg <= 1'b0;
+            outcome_reg <= OUT_PARK;
+            state_reg <= S_ARM;
+          end
+        end
+        S_ARM: begin
+          capture_use_reg <= USE_INGRESS;
+          state_reg <= S_ARMED;
+        end
+        S_ARMED: begin
+          if (abort_here || error_here) begin
+            cap_abort   <= 1'b1;
+            outcome_reg <= stop_outcome;
+            state_reg   <= S_QUIESCE;
+            quiet_reg   <= 6'd63;
+          end else if (cap_start) begin
+            started_reg <= 1'b1;
+            time_reg <= cap_time;
+            buffers_on_reg <= 1'b1;
+            set_state <= 1'b1;
+            set_link <= link;
+            set_value <= `XT_JSTATE_ACTIVE;
+            state_reg <= S_CAPTURE;
+          end
+        end
+        S_CAPTURE: begin
+          if (abort_here || error_here) begin
+            cap_abort   <= 1'b1;
+            outcome_reg <= stop_outcome;
+            state_reg   <= S_QUIESCE;
+            quiet_reg   <= 6'd63;
+          end else if (cap_drop) begin
+            capture_use_reg <= USE_NONE;
+            buffers_on_reg <= 1'b0;
+            set_state <= 1'b1;
+            set_link <= link;
+            set_value <= `XT_JSTATE_QUEUED;
+            state_reg <= S_IDLE;
+          end else if (cap_done) begin
+            capture_use_reg <= USE_WIPE;
+            state_reg <= S_PREP;
+          end
+        end
+        S_PREP: begin
+          if (abort_here || error_here) begin
+            outcome_reg <= stop_outcome;
+            state_reg   <= S_END;
+          end else if (setup_ready) begin
+            cursor_init <= !saved_reg;
+            cursor_load <= saved_reg;
+            state_reg   <= S_PREP_WAIT;
+          end
+        end
+        S_PREP_WAIT: begin
+          if (abort_here || error_here) begin
+            outcome_reg <= stop_outcome;
+            sched_stop  <= 1'b1;
+            state_reg   <= S_STOP;
+          end else if (!cursor_busy && !cursor_init && !cursor_load && !cursor_advance) begin
+            sched_restart <= 1'b1;
+            state_reg <= S_SEARCH;
+          end
+        end
+        S_SEARCH: begin
+          if (abort_here || error_here) begin
+            outcome_reg <= stop_outcome;
+            sched_stop  <= 1'b1;
+            state_reg   <= S_STOP;
+          end else if (s_cell_valid && s_cell_candidate) begin
+            outcome_reg <= OUT_VERIFY;
+            sched_stop  <= 1'b1;
+            state_reg   <= S_STOP;
+          end else if (s_cell_valid) begin
+            if (last_cell) begin
+              outcome_reg <= OUT_NOT_FOUND;
+              sched_stop  <= 1'b1;
+              state_reg   <= S_STOP;
+            end else begin
+              cursor_advance <= 1'b1;
+              if (spent) begin
+                outcome_reg <= OUT_PARK;
+                sched_stop  <= 1'b1;
+                state_reg   <= S_STOP;
+              end
+            end
+          end
+        end
+        S_STOP: begin
+          if ((abort_here || error_here) && overridable) outcome_reg <= stop_outcome;
+          if (input_idle) begin
+            flush_reg <= 1'b1;
+            drain_wait_reg <= 2'd3;
+            state_reg <= S_DRAIN;
+          end
+        end
+        S_DRAIN: begin
+          if ((abort_here || error_here) && overridable) outcome_reg <= stop_outcome;
+          if (drain_wait_reg != 2'd0) drain_wait_reg <= drain_wait_reg - 1'b1;
+          else if (drained) begin
+            if (outcome_reg == OUT_VERIFY && !abort_here && !error_here) begin
+              verify_grant <= 1'b1;
+              state_reg <= S_VERIFY;
+            end else begin
+              state_reg <= S_END;
+            end
+          end
+        end
+        S_VERIFY: begin
+          if (abort_here || error_here) begin
+            verify_abort <= 1'b1;
+            outcome_reg <= stop_outcome;
+            quiet_reg <= 6'd63;
+            state_reg <= S_QUIESCE;
+          end else if (s_vdone_valid && s_vdone_confirmed) begin
+            outcome_reg <= OUT_DETECTED;
+            detect_reg <= {`XT_RES_W{1'b0}};
+            detect_reg[`XT_RES_NS] <= s_vdone_ns;
+            detect_reg[`XT_RES_SEGMENT] <= s_vdone_segment;
+            detect_reg[`XT_RES_BIN] <= s_vdone_bin;
+            detect_reg[`XT_RES_FCW] <= s_vdone_fcw;
+            detect_reg[`XT_RES_CHIPS] <= s_vdone_chips;
+            detect_reg[`XT_RES_FRAC] <= s_vdone_frac;
+            detect_reg[`XT_RES_METRIC] <= s_vdone_metric;
+            state_reg <= S_END;
+          end else if (s_vdone_valid) begin
+            if (last_cell) begin
+              outcome_reg <= OUT_NOT_FOUND;
+              state_reg   <= S_END;
+            end else begin
+              cursor_advance <= 1'b1;
+              if (spent) begin
+                outcome_reg <= OUT_PARK;
+                state_reg   <= S_END;
+              end else begin
+                state_reg <= S_PREP_WAIT;
+              end
+            end
+          end
+        end
+        S_QUIESCE: begin
+          if (quiet_reg != 6'd0) quiet_reg <= quiet_reg - 1'b1;
+          else state_reg <= S_END;
+        end
+        S_END: begin
+          if (!cursor_busy && !cursor_advance) begin
+            capture_use_reg <= USE_NONE;
+            buffers_on_reg <= 1'b0;
+            set_state <= 1'b1;
+            set_link <= link;
+            state_reg <= S_IDLE;
+            if (outcome_reg == OUT_PARK) begin
+              save <= 1'b1;
+              set_value <= `XT_JSTATE_QUEUED;
+            end else begin
+              set_value <= outcome_reg;
+              res_valid <= 1'b1;
+              res <= (outcome_reg == OUT_DETECTED) ? detect_reg : {`XT_RES_W{1'b0}};
+              res[`XT_RES_LINK] <= link;
+              res[`XT_RES_STATE] <= outcome_reg;
+              res[`XT_RES_TIME] <= started_reg ? time_reg : {`XT_TIME_W{1'b0}};
+              res[`XT_RES_CYCLES] <= started_reg ? cycles : 32'd0;
+            end
+          end
+        end
+        default: state_reg <= S_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) saved_cell_reg <= {CELL_W{1'b0}};
+    else if (state_reg == S_IDLE && can_pick) saved_cell_reg <= rd_cursor;
+  end
+
+  assign job_active = job_reg;
+  assign code_cfg_active = cfg_reg;
+  assign cap_arm = (state_reg == S_ARMED);
+  assign cap_link = link;
+  assign cap_log2n = log2n;
+  assign cap_log2k = log2k;
+  assign engine_busy = (state_reg > S_ARMED) || !drained;
+
+endmodule
