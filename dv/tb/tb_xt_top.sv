@@ -1,0 +1,601 @@
+// Top-level testbench
+module tb_xt_top;
+  import xt_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  xt_tb_if vif (.clk(clk));
+
+  xt_top dut (
+      .clk                 (clk),
+      .rst_n               (vif.rst_n),
+      .s_axis_sample_tvalid(vif.sample_tvalid),
+      .s_axis_sample_tready(vif.sample_tready),
+      .s_axis_sample_tdata (vif.sample_tdata),
+      .s_axis_sample_tuser (vif.sample_tuser),
+      .s_axis_sample_tlast (vif.sample_tlast),
+      .s_axil_awvalid      (vif.awvalid),
+      .s_axil_awready      (vif.awready),
+      .s_axil_awaddr       (vif.awaddr),
+      .s_axil_awprot       (vif.awprot),
+      .s_axil_wvalid       (vif.wvalid),
+      .s_axil_wready       (vif.wready),
+      .s_axil_wdata        (vif.wdata),
+      .s_axil_wstrb        (vif.wstrb),
+      .s_axil_bvalid       (vif.bvalid),
+      .s_axil_bready       (vif.bready),
+      .s_axil_bresp        (vif.bresp),
+      .s_axil_arvalid      (vif.arvalid),
+      .s_axil_arready      (vif.arready),
+      .s_axil_araddr       (vif.araddr),
+      .s_axil_arprot       (vif.arprot),
+      .s_axil_rvalid       (vif.rvalid),
+      .s_axil_rready       (vif.rready),
+      .s_axil_rdata        (vif.rdata),
+      .s_axil_rresp        (vif.rresp),
+      .m_axis_meas_tvalid  (vif.meas_tvalid),
+      .m_axis_meas_tready  (vif.meas_tready),
+      .m_axis_meas_tdata   (vif.meas_tdata),
+      .m_axis_meas_tlast   (vif.meas_tlast),
+      .time_strobe         (vif.time_strobe),
+      .irq                 (vif.irq)
+  );
+
+  xt_env env;
+  string test_name;
+  int seed;
+  longint max_cycles;
+  string cases;
+
+  // Check every ready and valid output in reset
+  always @(posedge clk) begin
+    if (env != null && vif.rst_n === 1'b0) begin
+      env.sb.check(!vif.awready && !vif.wready && !vif.arready && !vif.bvalid && !vif.rvalid,
+                   "register port readies and valids low in reset");
+      env.sb.check(!vif.irq, "irq low in reset");
+    end
+  end
+
+  // Stop a test that runs too long
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    repeat (max_cycles) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", max_cycles);
+    $finish;
+  end
+
+  task automatic apply_reset(int cycles);
+    vif.rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    vif.rst_n <= 1'b1;
+    env.regs.reset();
+    env.sample_mon.requant = 0;
+  endtask
+
+  // Read every mapped register and compare with the model
+  task automatic check_all_registers(bit live_too);
+    for (int w = 0; w < 1024; w++) begin
+      if (!env.regs.mapped[w]) continue;
+      if (env.regs.live[w] && !live_too) continue;
+      env.read_check(12'(w << 2));
+    end
+  endtask
+
+  // Reset values of every register
+  task automatic test_reg_reset();
+    $display("reading every register after reset");
+    check_all_registers(1);
+    $display("reading again with random ready delays");
+    env.axil.valid_delay_max = 3;
+    env.axil.ready_delay_max = 3;
+    check_all_registers(1);
+  endtask
+
+  // Random accesses against the register model
+  task automatic test_reg_access(int count);
+    xt_axil_txn txn = new();
+    for (int n = 0; n < count; n++) begin
+      bit [31:0] data;
+      if (!txn.randomize()) env.sb.check(0, "randomize register access");
+      txn.addr = env.regs.random_mapped();
+      if ($urandom_range(9, 0) == 0) txn.addr = env.regs.random_unmapped();
+      // Keep submit and abort for the job tests
+      if (txn.addr == REG_JOB_CMD) txn.data[1:0] = 2'b00;
+      if (txn.is_write) env.write(txn.addr, txn.data, txn.strb);
+      else env.read_check(txn.addr);
+      if (n % 200 == 0) $display("access %0d of %0d", n, count);
+    end
+    check_all_registers(1);
+  endtask
+
+  // Unmapped addresses answer SLVERR and change nothing
+  task automatic test_reg_slverr(int count);
+    bit [11:0] holes[$] = '{12'h02C, 12'h0FC, 12'h180, 12'h1FC, 12'h23C, 12'h3FC, 12'h500, 12'hFFC};
+    // Fill the RW registers with known values first
+    for (int w = 0; w < 1024; w++) begin
+      if (env.regs.mapped[w] && env.regs.access[w] == ACC_RW) env.write(12'(w << 2), $urandom);
+    end
+    foreach (holes[i]) begin
+      bit [31:0] data;
+      env.write(holes[i], $urandom);
+      env.read(holes[i], data);
+    end
+    for (int n = 0; n < count; n++) begin
+      bit [31:0] data;
+      bit [11:0] addr = env.regs.random_unmapped();
+      if ($urandom_range(1, 0)) env.write(addr, $urandom, 4'($urandom));
+      else env.read(addr, data);
+    end
+    $display("checking that no register changed");
+    check_all_registers(1);
+  endtask
+
+  // Concurrent reads and writes with random backpressure and handshake ordering
+  task automatic test_axil_backpressure(int count);
+    bit [11:0] targets[$] = '{
+        REG_IRQ_ENABLE,
+        REG_REQUANT,
+        REG_JOB_STEP,
+        REG_JOB_CONF_THR,
+        12'h134,
+        12'h108
+    };
+    longint write_cycle[$];
+    bit [11:0] write_addr[$];
+    bit [31:0] write_data[$];
+    longint read_cycle[$];
+    bit [11:0] read_addr[$];
+    bit [31:0] read_data[$];
+    int checked = 0;
+    env.axil.valid_delay_max = 4;
+    env.axil.ready_delay_max = 6;
+    fork
+      begin
+        for (int n = 0; n < count; n++) begin
+          bit [11:0] addr = targets[$urandom_range(targets.size()-1, 0)];
+          bit [31:0] data = $urandom;
+          bit [1:0] resp;
+          longint cycle;
+          env.axil.write(addr, data, 4'hF, resp, cycle);
+          env.sb.check(resp == RESP_OKAY, "write response OKAY");
+          write_cycle.push_back(cycle);
+          write_addr.push_back(addr);
+          write_data.push_back(data & env.regs.mask[addr>>2]);
+        end
+      end
+      begin
+        for (int n = 0; n < count; n++) begin
+          bit [11:0] addr = targets[$urandom_range(targets.size()-1, 0)];
+          bit [31:0] data;
+          bit [1:0] resp;
+          longint cycle;
+          env.axil.read(addr, data, resp, cycle);
+          env.sb.check(resp == RESP_OKAY, "read response OKAY");
+          read_cycle.push_back(cycle);
+          read_addr.push_back(addr);
+          read_data.push_back(data);
+          if (n % 100 == 0) $display("concurrent access %0d of %0d", n, count);
+        end
+      end
+    join
+    // A read returns the last write whose final handshake is not after its address handshake
+    foreach (read_cycle[r]) begin
+      bit [31:0] expected = env.regs.reset_value[read_addr[r]>>2];
+      foreach (write_cycle[w]) begin
+        if (write_addr[w] == read_addr[r] && write_cycle[w] <= read_cycle[r])
+          expected = write_data[w];
+      end
+      env.sb.check_eq(read_data[r], expected, $sformatf(
+                      "read of %s at cycle %0d", env.regs.reg_name(read_addr[r]), read_cycle[r]));
+      checked++;
+    end
+    $display("%0d reads ordered against %0d writes", checked, write_cycle.size());
+  endtask
+
+  // Start the sample driver in the background
+  task automatic start_stream();
+    fork
+      env.samples.run();
+    join_none
+  endtask
+
+  task automatic wait_stream_idle();
+    while (env.samples.beats.size() > 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Read TIME_LO and TIME_HI and check them against the accepted beat count
+  task automatic check_time(bit exact);
+    bit [31:0] lo, hi;
+    longint earlier = env.sample_mon.accepted;
+    env.read(REG_TIME_LO, lo);
+    if (exact) env.sb.check_eq(lo, env.sample_mon.accepted, "TIME_LO with the stream stopped");
+    else
+      env.sb.check(
+          lo >= earlier[31:0] && lo <= env.sample_mon.accepted[31:0], $sformatf(
+          "TIME_LO %0d within accepted count %0d .. %0d", lo, earlier, env.sample_mon.accepted));
+    env.read(REG_TIME_HI, hi);
+    env.sb.check_eq(hi, 0, "TIME_HI latched with TIME_LO");
+  endtask
+
+  // tready in every cycle and the sample counter
+  task automatic test_sample_time(int rounds);
+    check_time(1);
+    for (int r = 0; r < rounds; r++) begin
+      env.samples.gap_percent = $urandom_range(60, 0);
+      env.samples.add_random_slots(4, 300, 100);
+      start_stream();
+      while (env.samples.beats.size() > 0) begin
+        env.wait_cycles($urandom_range(50, 1));
+        check_time(0);
+      end
+      wait_stream_idle();
+      check_time(1);
+      $display("round %0d: %0d beats accepted", r, env.sample_mon.accepted);
+    end
+  endtask
+
+  // Saturation counter with every requantization shift
+  task automatic test_sat_count(int rounds);
+    bit [31:0] count;
+    for (int r = 0; r < rounds; r++) begin
+      int shift = $urandom_range(7, 0);
+      env.write(REG_REQUANT, shift);
+      if ($urandom_range(1, 0)) begin
+        // A partial strobe leaves the counter alone
+        env.write(REG_SAT_COUNT, $urandom, 4'h3);
+        env.read(REG_SAT_COUNT, count);
+        env.sb.check_eq(count, env.sample_mon.sat_count, "SAT_COUNT after a partial-strobe write");
+      end
+      env.write(REG_SAT_COUNT, $urandom);
+      env.sample_mon.sat_count = 0;
+      env.read(REG_SAT_COUNT, count);
+      env.sb.check_eq(count, 0, "SAT_COUNT cleared by a write");
+      env.samples.gap_percent = $urandom_range(30, 0);
+      env.samples.add_random_slots(3, 400, 20 + r * 12);
+      start_stream();
+      // Stop in the middle of the run and change REQUANT; it applies from the next slot start
+      env.wait_cycles(200);
+      env.samples.stop = 1;
+      env.wait_cycles(8);
+      env.write(REG_REQUANT, $urandom_range(7, 0));
+      start_stream();
+      wait_stream_idle();
+      env.wait_cycles(8);
+      env.read(REG_SAT_COUNT, count);
+      env.sb.check_eq(count, env.sample_mon.sat_count, $sformatf("SAT_COUNT after round %0d", r));
+      env.read(REG_SAT_COUNT, count);
+      env.sb.check_eq(count, env.sample_mon.sat_count, "SAT_COUNT unchanged by a read");
+      $display("round %0d: shift %0d, %0d saturated samples", r, shift, count);
+    end
+  endtask
+
+  // Reset alone while register and sample traffic runs
+  task automatic test_reset_mid_traffic(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      bit stop = 0;
+      env.samples.gap_percent = 20;
+      env.samples.add_random_slots(6, 300, 120);
+      start_stream();
+      env.axil.valid_delay_max = 2;
+      env.axil.ready_delay_max = 4;
+      fork
+        begin
+          while (!stop) begin
+            bit [11:0] addr = env.regs.random_mapped();
+            if (addr == REG_JOB_CMD) continue;
+            if ($urandom_range(1, 0)) env.write(addr, $urandom);
+            else begin
+              bit [31:0] data;
+              env.read(addr, data);
+            end
+          end
+        end
+        begin
+          env.wait_cycles($urandom_range(400, 20));
+          $display("round %0d: reset during traffic", r);
+          vif.rst_n <= 1'b0;
+          stop = 1;
+          env.wait_cycles($urandom_range(12, 1));
+          env.samples.stop = 1;
+          env.samples.beats.delete();
+          env.axil.idle();
+          vif.rst_n <= 1'b1;
+          env.regs.reset();
+          env.sample_mon.requant = 0;
+        end
+      join
+      @(posedge clk);
+      env.axil.idle();
+      env.samples.idle();
+      env.wait_cycles(2);
+      check_all_registers(1);
+      check_time(1);
+    end
+  endtask
+
+  // Accesses and a sample beat in the first cycle after reset
+  task automatic test_first_cycle(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      bit [31:0] data;
+      bit [1:0] resp;
+      longint cycle;
+      bit [31:0] enable = 32'($urandom_range(255, 0));
+      vif.rst_n <= 1'b0;
+      env.wait_cycles($urandom_range(6, 1));
+      env.axil.valid_delay_max = 0;
+      env.axil.ready_delay_max = 0;
+      // Release reset and present every request in the same cycle
+      vif.rst_n <= 1'b1;
+      env.regs.reset();
+      env.sample_mon.requant = 0;
+      vif.sample_tvalid <= 1'b1;
+      vif.sample_tdata  <= 16'($urandom);
+      vif.sample_tuser  <= 4'($urandom);
+      vif.sample_tlast  <= 1'b0;
+      fork
+        begin
+          env.axil.read(REG_ID, data, resp, cycle);
+        end
+        begin
+          @(posedge clk);
+          env.sb.check(vif.arready && vif.awready && vif.wready && vif.sample_tready,
+                       "every request channel ready in the first cycle after reset");
+          vif.sample_tvalid <= 1'b0;
+        end
+      join
+      env.sb.check_eq(data, 32'h5854_0001, "ID read in the first cycle after reset");
+      env.sb.check(resp == RESP_OKAY, "ID read response");
+      vif.rst_n <= 1'b0;
+      env.wait_cycles(3);
+      vif.rst_n <= 1'b1;
+      env.regs.reset();
+      fork
+        env.write(REG_IRQ_ENABLE, enable);
+      join
+      env.read_check(REG_IRQ_ENABLE);
+      env.sb.check(!vif.irq, "irq low with nothing pending");
+      check_time(1);
+    end
+  endtask
+
+  // Shadow registers of one legal job
+  typedef struct {
+    int link;
+    int log2n;
+    int f;
+    int log2k;
+    int nth;
+    bit handoff;
+    int step;
+    int win_start;
+    int win_span;
+    longint ref_time;
+    bit [31:0] center_fcw;
+    bit [31:0] step_fcw;
+    int bin_count;
+    int excl;
+    int peak_thr;
+    bit [31:0] conf_thr;
+    bit [31:0] budget;
+  } job_t;
+
+  function automatic job_t legal_job(int link);
+    job_t j;
+    j.link = link;
+    j.log2n = 12;
+    j.f = 10;
+    j.log2k = 0;
+    j.nth = 2;
+    j.handoff = 0;
+    j.step = 32768;
+    j.win_start = 0;
+    j.win_span = 131071;
+    j.ref_time = 0;
+    j.center_fcw = 0;
+    j.step_fcw = 32'h0001_0000;
+    j.bin_count = 3;
+    j.excl = 4;
+    j.peak_thr = 0;
+    j.conf_thr = 32'h7FFF_FFFF;
+    j.budget = 0;
+    return j;
+  endfunction
+
+  task automatic write_job(job_t j);
+    env.write(REG_JOB_CTRL,
+              (j.link & 7) | ((j.log2n & 15) << 4) | ((j.f & 63) << 8) |
+              ((j.log2k & 3) << 16) | ((j.nth & 7) << 20) | (j.handoff << 24));
+    env.write(REG_JOB_STEP, j.step);
+    env.write(REG_JOB_WIN_START, j.win_start);
+    env.write(REG_JOB_WIN_SPAN, j.win_span);
+    env.write(REG_JOB_REF_TIME_LO, j.ref_time[31:0]);
+    env.write(REG_JOB_REF_TIME_HI, j.ref_time[47:32]);
+    env.write(REG_JOB_CENTER_FCW, j.center_fcw);
+    env.write(REG_JOB_STEP_FCW, j.step_fcw);
+    env.write(REG_JOB_BINS, j.bin_count);
+    env.write(REG_JOB_EXCL, j.excl);
+    env.write(REG_JOB_PEAK_THR, j.peak_thr);
+    env.write(REG_JOB_CONF_THR, j.conf_thr);
+    env.write(REG_JOB_BUDGET, j.budget);
+  endtask
+
+  // Submit and return JOB_RESULT
+  task automatic submit(output bit [31:0] result);
+    env.write(REG_JOB_CMD, 32'h1);
+    env.read(REG_JOB_RESULT, result);
+  endtask
+
+  task automatic abort_link(int link);
+    env.write(REG_JOB_CMD, 32'h2 | ((link & 7) << 4));
+  endtask
+
+  // Every rejection reason, the rejection interrupt and the queued state
+  task automatic test_job_reject();
+    bit [31:0] result, status, irq_status;
+    job_t j;
+    env.write(REG_IRQ_ENABLE, 32'hFF);
+    for (int reason = 1; reason <= 13; reason++) begin
+      for (int variant = 0; variant < 2; variant++) begin
+        j = legal_job(reason % 8);
+        case (reason)
+          1: j.log2n = variant ? 14 : 9;
+          2: j.f = variant ? 33 : 0;
+          3:
+          if (variant) j.log2k = 3;
+          else begin
+            j.log2n = 13;
+            j.log2k = 2;
+            j.step  = 8192;
+          end
+          4: j.nth = variant ? 5 : 0;
+          5: begin
+            j.nth = variant ? 3 : 4;
+            j.f = variant ? 1 : 4;
+            j.step = 1;
+          end
+          6: j.step = 0;
+          7: j.step = variant ? (1 << 25) - 1 : 32769;
+          8: begin
+            j.nth = 1;
+            j.peak_thr = 0;
+          end
+          9: ;
+          10: j.bin_count = 0;
+          11: j.win_span = variant ? 131072 : 0;
+          12: ;
+          13: j.excl = variant ? 16383 : 4096;
+          default: ;
+        endcase
+        if (reason == 12) begin
+          env.write(REG_CODE_BASE + 12'((j.link & 7) * 16) + 4, variant ? 26 : 4);
+        end
+        if (reason == 9) begin
+          // Queue a legal job on the link first
+          write_job(j);
+          submit(result);
+          env.sb.check_eq(result, 32'h101, "legal job accepted");
+          env.read(REG_STATUS, status);
+          env.sb.check(status[j.link], "STATUS shows the queued link");
+        end
+        write_job(j);
+        env.write(REG_IRQ_STATUS, 32'hFF);
+        submit(result);
+        env.sb.check_eq(result, 32'h102 | (reason << 4), $sformatf(
+                        "JOB_RESULT for reason %0d variant %0d", reason, variant));
+        env.read(REG_IRQ_STATUS, irq_status);
+        env.sb.check(irq_status[3], "rejection sets interrupt 3");
+        env.sb.check(vif.irq, "irq high with interrupt 3 pending and enabled");
+        if (reason == 9) abort_link(j.link);
+        if (reason == 12) begin
+          env.write(REG_CODE_BASE + 12'((j.link & 7) * 16) + 4, 17);
+          env.write(REG_CODE_BASE + 12'((j.link & 7) * 16) + 12, 131071);
+        end
+        $display("reason %0d variant %0d: JOB_RESULT 0x%0h", reason, variant, result);
+      end
+    end
+    env.write(REG_IRQ_STATUS, 32'hFF);
+    env.read(REG_IRQ_STATUS, irq_status);
+    env.sb.check_eq(irq_status & 32'h08, 0, "interrupt 3 cleared by W1C");
+    env.wait_cycles(2);
+    env.sb.check(!vif.irq || irq_status != 0, "irq follows IRQ_STATUS and IRQ_ENABLE");
+  endtask
+
+  // Aborted queued jobs give records; hold the record stream to fill the FIFO
+  task automatic test_meas_backpressure(int rounds);
+    bit [31:0] result, data;
+    int expected_records = 0;
+    int dropped = 0;
+    env.write(REG_IRQ_ENABLE, 32'h24);
+    // Fill the FIFO with the stream held
+    env.records.ready_percent = 0;
+    env.wait_cycles(2);
+    for (int n = 0; n < 10; n++) begin
+      job_t j = legal_job(n % 8);
+      write_job(j);
+      submit(result);
+      env.sb.check_eq(result, 32'h101, "legal job accepted");
+      abort_link(j.link);
+      env.wait_cycles(4);
+      env.read(12'h400 + 12'((n % 8) * 32), data);
+      env.sb.check_eq(data[2:0], 5, "RES_STATE aborted");
+    end
+    env.read(REG_RECORD_DROPS, data);
+    env.sb.check_eq(data, 2, "RECORD_DROPS with eight records held");
+    env.read(REG_IRQ_STATUS, data);
+    env.sb.check(data[5] && data[2], "interrupts 5 and 2 pending");
+    env.sb.check(vif.irq, "irq high");
+    expected_records = 8;
+    // Drain with random backpressure while more records arrive
+    env.records.ready_percent = 30;
+    for (int n = 0; n < rounds; n++) begin
+      job_t j = legal_job($urandom_range(7, 0));
+      write_job(j);
+      submit(result);
+      env.sb.check_eq(result, 32'h101, "legal job accepted");
+      abort_link(j.link);
+      expected_records++;
+      env.wait_cycles($urandom_range(40, 0));
+    end
+    env.records.ready_percent = 100;
+    env.wait_cycles(200);
+    env.read(REG_RECORD_DROPS, data);
+    dropped = data;
+    env.sb.check_eq(env.records.records.size() + dropped - 2, expected_records,
+                    "every record sent or counted as dropped");
+    foreach (env.records.records[r]) begin
+      env.sb.check_eq(env.records.records[r][0][63:56], 8'h41, "record type");
+      env.sb.check_eq(env.records.records[r][0][50:48], 5, "record state aborted");
+    end
+    $display("%0d records received, %0d dropped", env.records.records.size(), dropped);
+    env.write(REG_IRQ_STATUS, 32'hFF);
+    env.wait_cycles(2);
+    env.sb.check(!vif.irq, "irq low after W1C");
+  endtask
+
+  // Interrupt line with no source pending
+  task automatic test_irq_idle(int rounds);
+    bit [31:0] data;
+    for (int r = 0; r < rounds; r++) begin
+      env.write(REG_IRQ_ENABLE, $urandom);
+      env.write(REG_IRQ_STATUS, $urandom);
+      env.read_check(REG_IRQ_ENABLE);
+      env.read(REG_IRQ_STATUS, data);
+      env.sb.check_eq(data, 0, "IRQ_STATUS with no source");
+      env.sb.check(!vif.irq, "irq low with no source");
+    end
+  endtask
+
+  initial begin
+    vif.rst_n = 1'b0;
+    vif.time_strobe = 1'b0;
+    vif.meas_tready = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reg_reset";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cases=%s", cases)) cases = ".";
+    void'($urandom(seed));
+    env = new(vif, test_name);
+    env.start();
+    $display("test %s, seed %0d", test_name, seed);
+    apply_reset(10);
+    env.wait_cycles(2);
+    case (test_name)
+      "reg_reset": test_reg_reset();
+      "reg_access": test_reg_access(1500);
+      "reg_slverr": test_reg_slverr(200);
+      "axil_backpressure": test_axil_backpressure(400);
+      "sample_time": test_sample_time(6);
+      "sat_count": test_sat_count(8);
+      "reset_mid_traffic": test_reset_mid_traffic(6);
+      "first_cycle": test_first_cycle(6);
+      "irq_idle": test_irq_idle(20);
+      "job_reject": test_job_reject();
+      "meas_backpressure": test_meas_backpressure(30);
+      default: env.sb.check(0, {"unknown test ", test_name});
+    endcase
+    env.wait_cycles(10);
+    env.sb.report();
+    $finish;
+  end
+endmodule
