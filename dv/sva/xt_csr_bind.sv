@@ -1,0 +1,2 @@
+// Register block checker binding
+bind xt_csr xt_csr_sva u_sva (.*);
