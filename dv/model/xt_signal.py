@@ -14,7 +14,7 @@ class SignalConfig:
     """
 
     def __init__(self, code=None, k=1, snr_db=-10.0, code_phase=0.0, fcw=0.0, carrier_phase=0.0,
-                 data_flips=(), scale=24.0, seed=1, noise=True, amplitude=None):
+                 data_flips=(), scale=24.0, seed=1, noise=True, amplitude=None, integrate=True):
         self.code = code or CodeConfig()
         self.k = k
         self.snr_db = snr_db
@@ -26,14 +26,22 @@ class SignalConfig:
         self.seed = seed
         self.noise = noise
         self.amplitude = amplitude
+        self.integrate = integrate
 
 
 def generate(sig, count, start=0):
     """Return (complex float signal, int8 I, int8 Q) for samples start .. start+count-1."""
     rng = np.random.default_rng(sig.seed)
     t = np.arange(start, start + count, dtype=np.float64)
-    chip_phase = np.floor(sig.code_phase + t / sig.k).astype(np.int64)
-    code = code_signs(sig.code)[np.mod(chip_phase, sig.code.length)].astype(np.float64)
+    start_phase = sig.code_phase + t / sig.k
+    chip_phase = np.floor(start_phase).astype(np.int64)
+    signs = code_signs(sig.code)
+    code = signs[np.mod(chip_phase, sig.code.length)].astype(np.float64)
+    if sig.integrate:
+        # Integrate over the sample period, which covers at most two chips
+        weight = np.minimum(1.0, (chip_phase + 1 - start_phase) * sig.k)
+        following = signs[np.mod(chip_phase + 1, sig.code.length)].astype(np.float64)
+        code = weight * code + (1.0 - weight) * following
     data = np.ones(count)
     for flip in sig.data_flips:
         data[t >= flip] *= -1.0
@@ -88,7 +96,8 @@ def stream(segments, sig_by_link, start_time=0):
         sig = sig_by_link.get(seg.link) if seg.active else None
         if sig is not None:
             local = SignalConfig(sig.code, sig.k, sig.snr_db, sig.code_phase, sig.fcw, sig.carrier_phase,
-                                 sig.data_flips, sig.scale, sig.seed * 1000 + index, sig.noise, sig.amplitude)
+                                 sig.data_flips, sig.scale, sig.seed * 1000 + index, sig.noise, sig.amplitude,
+                                 sig.integrate)
             _, i8[span], q8[span] = generate(local, seg.length, start_time + position)
         else:
             i8[span] = np.clip(np.round(noise_rng.standard_normal(seg.length) * 20), -128, 127)

@@ -1,0 +1,457 @@
+"""Bit-exact transaction-level model of the acquisition path"""
+import numpy as np
+
+from xt_code import CodeConfig, code_chips, fold_replica
+from xt_ingress import requantize
+
+MASK32 = (1 << 32) - 1
+
+# Wipe sine table: T[n] = floor(32767 sin(2 pi (n + 0.5) / 1024) + 0.5)
+WIPE_TABLE = np.floor(32767 * np.sin(2 * np.pi * (np.arange(256) + 0.5) / 1024) + 0.5).astype(np.int64)
+
+
+def _twiddles():
+    g = np.arange(8192)
+    wr = np.round(32767 * np.cos(2 * np.pi * g / 16384)).astype(np.int64)
+    wi = -np.round(32767 * np.sin(2 * np.pi * g / 16384)).astype(np.int64)
+    wr[0], wi[0] = 32768, 0
+    wr[4096], wi[4096] = 0, -32768
+    return wr, wi
+
+
+FFT_WR, FFT_WI = _twiddles()
+
+
+def rnd(v, a):
+    """floor(v / 2^a + 1/2) for a > 0, v for a = 0; v and a may be arrays."""
+    v = np.asarray(v, dtype=np.int64)
+    a = np.asarray(a, dtype=np.int64)
+    half = np.where(a > 0, np.left_shift(np.int64(1), np.maximum(a - 1, 0)), 0)
+    return np.where(a > 0, np.right_shift(v + half, a), v)
+
+
+def signed8(v):
+    v = int(v) & 0xFF
+    return v - 256 if v >= 128 else v
+
+
+# Wipe
+
+def wipe_cos_sin(phase):
+    """Rotator cosine and sine for 32-bit NCO phases."""
+    p = (np.asarray(phase, dtype=np.uint64) >> np.uint64(22)).astype(np.int64)
+    q = p >> 8
+    n = p & 255
+    t_n = WIPE_TABLE[n]
+    t_m = WIPE_TABLE[255 - n]
+    cos = np.select([q == 0, q == 1, q == 2, q == 3], [t_m, -t_n, -t_m, t_n])
+    sin = np.select([q == 0, q == 1, q == 2, q == 3], [t_n, t_m, -t_n, -t_m])
+    return cos, sin
+
+
+def wipe_samples(qi, qq, fcw, index):
+    """Rotate 4-bit capture samples at capture indices; returns 16-bit (I, Q), value data * 2^-11."""
+    index = np.asarray(index, dtype=np.uint64)
+    phase = (index * np.uint64(fcw & MASK32)) & np.uint64(MASK32)
+    cos, sin = wipe_cos_sin(phase)
+    qi = np.asarray(qi, dtype=np.int64)
+    qq = np.asarray(qq, dtype=np.int64)
+    yi = qi * cos + qq * sin
+    yq = qq * cos - qi * sin
+    return (yi + 8) >> 4, (yq + 8) >> 4
+
+
+def wipe_block(qi, qq, fcw, n, k, c, i):
+    """X frame input of block (c, i): 2N points in natural order, exponent -11."""
+    m = np.arange(2 * n)
+    s = (c * 2 * n + m) * k + i
+    di, dq = wipe_samples(np.asarray(qi)[s], np.asarray(qq)[s], fcw, s)
+    return di, dq, -11
+
+
+def wipe_stream(qi, qq, fcw, n, k):
+    """Verify stream: every capture sample in order, wiped."""
+    s = np.arange(4 * n * k)
+    return wipe_samples(np.asarray(qi)[s], np.asarray(qq)[s], fcw, s)
+
+
+# Engine
+
+def bitreverse(values, bits):
+    values = np.asarray(values, dtype=np.int64)
+    out = np.zeros_like(values)
+    for b in range(bits):
+        out |= ((values >> b) & 1) << (bits - 1 - b)
+    return out
+
+
+def fft(re, im, exp_in, inverse=False):
+    """Engine transform. Returns (re, im) 16-bit in natural order, output exponent, largest component."""
+    xr = np.array(re, dtype=np.int64)
+    xi = np.array(im, dtype=np.int64)
+    if inverse:
+        xr, xi = xi, xr
+    size = len(xr)
+    log2m = size.bit_length() - 1
+    bound = int(np.abs(xr).sum() + np.abs(xi).sum())
+    shift = 0
+    while shift < 16 and bound + size > 32767 * (1 << shift):
+        shift += 1
+    for s in range(1, log2m + 1):
+        h = size >> s
+        xr = xr.reshape(-1, 2, h)
+        xi = xi.reshape(-1, 2, h)
+        ar, ai = xr[:, 0, :], xi[:, 0, :]
+        cr, ci = xr[:, 1, :], xi[:, 1, :]
+        g = np.arange(h) * (16384 // (2 * h))
+        wr, wi = FFT_WR[g], FFT_WI[g]
+        vr, vi = ar - cr, ai - ci
+        br = (vr * wr - vi * wi + (1 << 14)) >> 15
+        bi = (vr * wi + vi * wr + (1 << 14)) >> 15
+        xr = np.stack([ar + cr, br], axis=1).reshape(-1)
+        xi = np.stack([ai + ci, bi], axis=1).reshape(-1)
+    order = bitreverse(np.arange(size), log2m)
+    xr, xi = xr[order], xi[order]
+    if shift > 0:
+        xr = (xr + (1 << (shift - 1))) >> shift
+        xi = (xi + (1 << (shift - 1))) >> shift
+    if inverse:
+        xr, xi = xi, xr
+    largest = int(max(np.abs(xr).max(), np.abs(xi).max()))
+    return xr, xi, signed8(exp_in + shift), largest
+
+
+def fft_error_bound(re, im, shift):
+    """Bound of |D * 2^e - Y| from the engine specification."""
+    size = len(re)
+    log2m = size.bit_length() - 1
+    bound = float(np.abs(re).sum() + np.abs(im).sum())
+    return 0.75 * ((1 << shift) + size) + log2m * bound / 16384.0
+
+
+# Product
+
+def bits(v):
+    return int(v).bit_length()
+
+
+def xmul(spectra, records, h, h_record):
+    """Fused conjugate product of one channel.
+
+    spectra: list over phases of (re, im); records: list of (exp, max) per
+    phase; h: (re, im) of the replica and h_record its (exp, max).
+    Returns (re, im, exp).
+    """
+    exps = [e for e, _ in records]
+    big_e = max(exps)
+    zr = 0
+    zi = 0
+    r_sum = 0
+    for (xr, xi), (e, m) in zip(spectra, records):
+        a = min(big_e - e, 16)
+        zr = zr + rnd(xr, a)
+        zi = zi + rnd(xi, a)
+        r_sum += int(rnd(m, a))
+    hr, hi = (np.asarray(v, dtype=np.int64) for v in h)
+    pr = zr * hr + zi * hi
+    pi = zi * hr - zr * hi
+    sh = max(0, bits(r_sum) + bits(h_record[1]) - 14)
+    return rnd(pr, sh), rnd(pi, sh), signed8(big_e + h_record[0] + sh)
+
+
+# Peak search
+
+def peak_search(re, im, log2n, excl, threshold):
+    """Peak result of one Y frame in natural order: ((pos, val, pass) x 2, sum)."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    power = re * re + im * im
+    size = len(power)
+    total = int(power.sum())
+    block = size // 128
+    # Rank by (v, -position): argmax returns the lowest position among equals
+    first = int(np.argmax(power))
+    lo = (first - excl) // block
+    hi = (first + excl) // block
+    span = hi - lo
+    blocks = np.arange(128)
+    excluded = (span >= 127) | (np.mod(blocks - lo, 128) <= span)
+    allowed = np.repeat(~excluded, block)
+    peaks = [(first, int(power[first]))]
+    if allowed.any():
+        masked = np.where(allowed, power, -1)
+        second = int(np.argmax(masked))
+        peaks.append((second, int(power[second])))
+    else:
+        peaks.append(None)
+    out = []
+    for entry in peaks:
+        if entry is None:
+            out.append((0, 0, False))
+        else:
+            pos, val = entry
+            out.append((pos, val, (val << (log2n + 9)) >= threshold * total))
+    return out, total
+
+
+# Verification decision
+
+def segment_range(chan, pos, n, folds):
+    if chan == 0 and pos < n:
+        return 0, folds - 1
+    if chan == 0:
+        return -1, folds
+    if pos < n:
+        return -2, folds - 3
+    return -3, folds - 2
+
+
+def cell_groups(peaks, exps, n, k, folds, nth):
+    """Groups of a cell in verification order.
+
+    peaks: four (chan, pos, val, pass) in peak-number order; exps: frame
+    exponent per channel. Returns (list of groups, Ns of the cell); a group is
+    a dict with ns, leader, d, lo, hi, members.
+    """
+    kept = [(number, p) for number, p in enumerate(peaks) if p[3]]
+    if not kept:
+        return [], 0
+    min_exp = min(exps)
+
+    def strength(p):
+        return int(p[2]) << (2 * (exps[p[0]] - min_exp))
+
+    def agree(a, b):
+        t = (a - b) % n
+        return min(t, n - t) <= k - 1
+
+    sets = []
+    for number, p in kept:
+        members = tuple(m for m, q in kept if agree(p[1], q[1]))
+        if members not in sets:
+            sets.append(members)
+    groups = []
+    for members in sets:
+        ranked = sorted(members, key=lambda m: (-strength(peaks[m]), m))
+        leader = ranked[0]
+        lo, hi = -1, folds
+        for m in members:
+            a, b = segment_range(peaks[m][0], peaks[m][1], n, folds)
+            lo, hi = max(lo, a), min(hi, b)
+        groups.append({"ns": len(members), "leader": leader, "strength": strength(peaks[leader]),
+                       "d": peaks[leader][1] % n, "lo": lo, "hi": hi, "members": members})
+    cell_ns = max(g["ns"] for g in groups)
+    verified = [g for g in groups if g["ns"] >= nth and g["lo"] <= g["hi"]]
+    verified.sort(key=lambda g: (-g["ns"], -g["strength"], g["leader"]))
+    return verified, cell_ns
+
+
+def correlate(di, dq, code, phase, offset, n, k):
+    """Time-domain metric of one correlator: chip c(phase + floor((s + offset) / K))."""
+    s = np.arange(4 * n * k, dtype=np.int64)
+    chips = code_chips(code)[np.mod(phase + np.floor_divide(s + offset, k), code.length)]
+    sign = 1 - 2 * chips.astype(np.int64)
+    ai = (di * sign).reshape(4, n * k).sum(axis=1)
+    aq = (dq * sign).reshape(4, n * k).sum(axis=1)
+    return min(int(np.abs(ai).sum() + np.abs(aq).sum()), MASK32)
+
+
+def refine(qi, qq, code, job, winner_phase, fcw, n, k):
+    """Refinement over three bins and offsets; returns (chips, frac, bin delta, fcw)."""
+    step_fcw = job["step_fcw"]
+    bins = [(0, fcw), (-1, (fcw - step_fcw) & MASK32), (1, (fcw + step_fcw) & MASK32)]
+    table = []
+    for delta, word in bins:
+        di, dq = wipe_stream(qi, qq, word, n, k)
+        metrics = {o: correlate(di, dq, code, winner_phase, o, n, k) for o in range(-(k + 1), k + 2)}
+        table.append((delta, word, metrics))
+    best = None
+    for order, (delta, word, metrics) in enumerate(table):
+        for o in range(-k, k + 1):
+            key = (metrics[o], -order, -o)
+            if best is None or key > best[0]:
+                best = (key, delta, word, o, metrics)
+    _, delta, word, o, metrics = best
+    m0, mm, mp = metrics[o], metrics[o - 1], metrics[o + 1]
+    lo, hi = min(mm, mp), max(mm, mp)
+    den = (m0 + hi - 2 * lo) if k == 1 else 2 * (m0 - lo)
+    qd = 0 if den == 0 else (abs(mp - mm) * 256) // den
+    sign = 1 if mp >= mm else -1
+    theta = winner_phase * 256 + (o * 256 + sign * qd) // k
+    return (theta // 256) % code.length, theta % 256, delta, word
+
+
+def verify_cell(qi, qq, code, job, base, fcw, bin_value, groups, cell_ns, n, k, folds):
+    """Verification of a candidate cell; returns the m_vdone fields."""
+    di, dq = wipe_stream(qi, qq, fcw, n, k)
+    last_best = None
+    for group in groups:
+        candidates = []
+        for j in range(group["lo"], group["hi"] + 1):
+            phase = (base + j * n - group["d"]) % code.length
+            candidates.append((correlate(di, dq, code, phase, 0, n, k), j, phase))
+        metric = max(c[0] for c in candidates)
+        winner = next(c for c in candidates if c[0] == metric)
+        last_best = winner
+        if metric >= job["conf_thr"]:
+            chips, frac, delta, word = refine(qi, qq, code, job, winner[2], fcw, n, k)
+            return {"confirmed": True, "chips": chips, "frac": frac, "segment": winner[1], "ns": group["ns"],
+                    "bin": (bin_value + delta) & 0xFF, "fcw": word, "metric": metric}
+    return {"confirmed": False, "chips": 0, "frac": 0, "segment": last_best[1] if last_best else 0,
+            "ns": cell_ns, "bin": bin_value & 0xFF, "fcw": fcw, "metric": last_best[0] if last_best else 0}
+
+
+# Sequencer
+
+def coverage(folds, nth, log2n):
+    if nth <= 3 and folds >= 3:
+        g = folds - 2
+    elif nth == 4 and folds >= 5:
+        g = folds - 4
+    elif (folds, nth) in ((1, 1), (2, 1), (2, 2)):
+        g = 1
+    else:
+        g = 0
+    return g << log2n
+
+
+def check_job(job, code, link_busy=False):
+    """Rejection reason of a job (0 when accepted)."""
+    log2n, folds, log2k, nth = job["log2n"], job["folds"], job["log2k"], job["nth"]
+    if not 10 <= log2n <= 13:
+        return 1
+    if not 1 <= folds <= 32:
+        return 2
+    if log2k > 2 or log2n + log2k > 14:
+        return 3
+    if not 1 <= nth <= 4:
+        return 4
+    c = coverage(folds, nth, log2n)
+    if c == 0:
+        return 5
+    if job["step"] == 0:
+        return 6
+    if job["step"] > c:
+        return 7
+    if nth == 1 and job["peak_thr"] == 0:
+        return 8
+    if link_busy:
+        return 9
+    if job["bins"] == 0:
+        return 10
+    if job["span"] == 0 or job["span"] > code.length:
+        return 11
+    if not 5 <= code.degree <= 25 or code.length == 0:
+        return 12
+    if job["excl"] >= (1 << log2n):
+        return 13
+    return 0
+
+
+def bin_order(count):
+    """Signed bin values in search order 0, +1, -1, +2, ..."""
+    out = [0]
+    step = 1
+    while len(out) < count:
+        out.append(step)
+        if len(out) < count:
+            out.append(-step)
+        step += 1
+    return out
+
+
+def window_start(job, code, cap_time):
+    e = cap_time - job["ref_time"]
+    moved = abs(e) >> job["log2k"]
+    sign = 1 if e >= 0 else -1
+    return (job["win_start"] + sign * moved) % code.length
+
+
+def step_bases(job, code, w):
+    n = 1 << job["log2n"]
+    first = w + (n if job["nth"] <= 3 else 0)
+    bases = []
+    s = 0
+    while True:
+        bases.append((first + s * job["step"]) % code.length)
+        if (s + 1) * job["step"] >= job["span"]:
+            break
+        s += 1
+    return bases
+
+
+class Acquisition:
+    """Bit-exact search of one capture.
+
+    job holds log2n, folds, log2k, nth, step, win_start, span, ref_time,
+    center_fcw, step_fcw, bins, excl, peak_thr, conf_thr.
+    """
+
+    def __init__(self, job, code, qi, qq, cap_time=0):
+        self.job = job
+        self.code = code
+        self.qi = np.asarray(qi, dtype=np.int64)
+        self.qq = np.asarray(qq, dtype=np.int64)
+        self.cap_time = cap_time
+        self.n = 1 << job["log2n"]
+        self.k = 1 << job["log2k"]
+        self.w = window_start(job, code, cap_time)
+        self.bases = step_bases(job, code, self.w)
+        self.replicas = {}
+        self.cells = []
+
+    def replica(self, base):
+        if base not in self.replicas:
+            r = fold_replica(self.code, base, self.n, self.job["folds"])
+            re, im, e, m = fft(r, np.zeros_like(r), 0)
+            self.replicas[base] = (re, im, e, m)
+        return self.replicas[base]
+
+    def spectra(self, fcw):
+        out = []
+        for c in range(2):
+            chan = []
+            for i in range(self.k):
+                di, dq, e = wipe_block(self.qi, self.qq, fcw, self.n, self.k, c, i)
+                chan.append(fft(di, dq, e))
+            out.append(chan)
+        return out
+
+    def cell(self, spectra, base):
+        hr, hi, he, hm = self.replica(base)
+        peaks = []
+        exps = []
+        for c in range(2):
+            yr, yi, ye = xmul([(s[0], s[1]) for s in spectra[c]], [(s[2], s[3]) for s in spectra[c]],
+                              (hr, hi), (he, hm))
+            tr, ti, te, _ = fft(yr, yi, ye, inverse=True)
+            result, _ = peak_search(tr, ti, self.job["log2n"], self.job["excl"], self.job["peak_thr"])
+            for pos, val, ok in result:
+                peaks.append((c, pos, val, ok))
+            exps.append(te)
+        return peaks, exps
+
+    def run(self, max_cells=None):
+        """Search until detection or the end of the grid; returns the outcome dict."""
+        job = self.job
+        visited = 0
+        for bin_value in bin_order(job["bins"]):
+            fcw = (job["center_fcw"] + bin_value * job["step_fcw"]) & MASK32
+            spectra = self.spectra(fcw)
+            for step, base in enumerate(self.bases):
+                peaks, exps = self.cell(spectra, base)
+                groups, cell_ns = cell_groups(peaks, exps, self.n, self.k, job["folds"], job["nth"])
+                visited += 1
+                record = {"bin": bin_value, "step": step, "base": base, "peaks": peaks, "exps": exps,
+                          "candidate": bool(groups), "ns": cell_ns}
+                self.cells.append(record)
+                if groups:
+                    result = verify_cell(self.qi, self.qq, self.code, job, base, fcw, bin_value, groups,
+                                         cell_ns, self.n, self.k, job["folds"])
+                    record["verify"] = result
+                    if result["confirmed"]:
+                        result.update({"state": 3, "visited": visited, "cell_bin": bin_value, "cell_step": step})
+                        return result
+                if max_cells is not None and visited >= max_cells:
+                    return {"state": None, "visited": visited}
+        return {"state": 4, "visited": visited}
