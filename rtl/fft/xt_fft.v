@@ -137,7 +137,7 @@ module xt_fft (
 
       if (p == 1) begin : g_first
         assign bf_valid = inj_select_reg[1];
-        assign bf_first = inj_first_reg;
+        assign bf_first = inj_select_reg[1] && inj_first_reg;
         assign bf_last = inj_last_reg;
         assign bf_upper = {
           inj_data0_reg[31], inj_data0_reg[31:16], inj_data0_reg[15], inj_data0_reg[15:0]

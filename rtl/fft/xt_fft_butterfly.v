@@ -49,7 +49,7 @@ module xt_fft_butterfly #(
         marks_reg[i] <= {MARK_W{1'b0}};
       end
     end else begin
-      marks_reg[0] <= {s_valid, s_first, s_last};
+      marks_reg[0] <= {s_valid, s_valid && s_first, s_valid && s_last};
       for (i = 1; i < LATENCY; i = i + 1) begin
         marks_reg[i] <= marks_reg[i-1];
       end
@@ -64,12 +64,12 @@ module xt_fft_butterfly #(
     if (STAGE <= 12) begin : g_multiply
       localparam INDEX_W = 14 - STAGE;
       reg  [INDEX_W-1:0] index_reg;
-      wire [INDEX_W-1:0] index_now = s_first ? {INDEX_W{1'b0}} : index_reg;
+      wire [INDEX_W-1:0] index_now = (s_valid && s_first) ? {INDEX_W{1'b0}} : index_reg;
       wire [       16:0] tw_re;
       wire [       16:0] tw_im;
       reg  [  OUT_W-1:0] align_re_reg;
       reg  [  OUT_W-1:0] align_im_reg;
-      reg  [2*OUT_W-1:0] upper_reg                                         [0:4];
+      reg  [2*OUT_W-1:0] upper_reg                                                      [0:4];
       wire [  OUT_W-1:0] product_re;
       wire [  OUT_W-1:0] product_im;
 
@@ -130,7 +130,7 @@ module xt_fft_butterfly #(
         if (!rst_n) begin
           rotate_reg <= 1'b0;
         end else begin
-          rotate_reg <= !s_first && !rotate_reg;
+          rotate_reg <= !(s_valid && s_first) && !rotate_reg;
         end
       end
 

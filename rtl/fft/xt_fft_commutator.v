@@ -23,7 +23,7 @@ module xt_fft_commutator #(
   localparam LINE_W = 2 * DATA_W + MARK_W;
 
   reg  [ COUNT_W-1:0] count_reg;
-  wire [ COUNT_W-1:0] count_now = s_first ? {COUNT_W{1'b0}} : count_reg;
+  wire [ COUNT_W-1:0] count_now = (s_valid && s_first) ? {COUNT_W{1'b0}} : count_reg;
   wire                swap = count_now[COUNT_W-1];
   wire [  LINE_W-1:0] lower_line;
   wire                lower_filled;
@@ -47,7 +47,7 @@ module xt_fft_commutator #(
   ) u_lower_line (
       .clk(clk),
       .rst_n(rst_n),
-      .s_data({s_valid, s_first, s_last, s_lower}),
+      .s_data({s_valid, s_valid && s_first, s_valid && s_last, s_lower}),
       .m_data(lower_line),
       .m_filled(lower_filled)
   );

@@ -70,9 +70,9 @@ module xt_fft_output #(
   reg  [127:0] desc_hold_reg;
   reg  [  7:0] exp_hold_reg;
 
-  wire [  4:0] shift_now = s_first ? head_shift : shift_hold_reg;
-  wire [  3:0] log2m_now = s_first ? head_log2m : log2m_hold_reg;
-  wire         inverse_now = s_first ? head_inverse : inverse_hold_reg;
+  wire [  4:0] shift_now = pop ? head_shift : shift_hold_reg;
+  wire [  3:0] log2m_now = pop ? head_log2m : log2m_hold_reg;
+  wire         inverse_now = pop ? head_inverse : inverse_hold_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -92,7 +92,7 @@ module xt_fft_output #(
 
   // Count beats and reverse the bits of the count
   reg     [12:0] beat_reg;
-  wire    [12:0] beat_now = s_first ? 13'd0 : beat_reg;
+  wire    [12:0] beat_now = pop ? 13'd0 : beat_reg;
   reg     [12:0] beat_reversed;
   integer        b;
 
@@ -151,7 +151,7 @@ module xt_fft_output #(
         marks_reg[c] <= {MARK_W{1'b0}};
       end
     end else begin
-      marks_reg[0] <= {s_valid, s_first, s_last};
+      marks_reg[0] <= {s_valid, pop, s_valid && s_last};
       for (c = 1; c < 4; c = c + 1) begin
         marks_reg[c] <= marks_reg[c-1];
       end

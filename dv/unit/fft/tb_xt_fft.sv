@@ -49,21 +49,22 @@ module tb_xt_fft;
   );
 
   // Case files
-  logic   [ 31:0] counts      [           0:1];
-  logic   [167:0] frames      [0:MAX_FRAMES-1];
-  logic   [ 63:0] results     [0:MAX_FRAMES-1];
-  logic   [ 63:0] beats       [ 0:MAX_BEATS-1];
-  logic   [ 31:0] words       [0:MAX_POINTS-1];
-  logic   [127:0] refs        [0:MAX_POINTS-1];
+  logic   [ 31:0] counts        [           0:1];
+  logic   [167:0] frames        [0:MAX_FRAMES-1];
+  logic   [ 63:0] results       [0:MAX_FRAMES-1];
+  logic   [ 63:0] beats         [ 0:MAX_BEATS-1];
+  logic   [ 31:0] words         [0:MAX_POINTS-1];
+  logic   [127:0] refs          [0:MAX_POINTS-1];
   int             frame_count;
   int             beat_count;
-  int             frame_log2m [0:MAX_FRAMES-1];
-  int             frame_base  [0:MAX_FRAMES-1];
-  int             frame_gap   [0:MAX_FRAMES-1];
-  longint         frame_bound [0:MAX_FRAMES-1];
-  longint         in_cycle    [0:MAX_FRAMES-1];
-  longint         out_cycle   [0:MAX_FRAMES-1];
-  longint         end_cycle   [0:MAX_FRAMES-1];
+  int             frame_log2m   [0:MAX_FRAMES-1];
+  int             frame_base    [0:MAX_FRAMES-1];
+  int             frame_gap     [0:MAX_FRAMES-1];
+  longint         frame_bound   [0:MAX_FRAMES-1];
+  longint         in_cycle      [0:MAX_FRAMES-1];
+  longint         out_cycle     [0:MAX_FRAMES-1];
+  longint         end_cycle     [0:MAX_FRAMES-1];
+  int             out_frame = 0;
   longint         cycle = 0;
   int             checks = 0;
   int             errors = 0;
@@ -108,7 +109,7 @@ module tb_xt_fft;
     $readmemh({cases, "/words.hex"}, words, 0, 2 * beat_count - 1);
     $readmemh({cases, "/refs.hex"}, refs, 0, 2 * beat_count - 1);
     begin
-      int base = 0;
+      automatic int base = 0;
       for (int f = 0; f < frame_count; f++) begin
         frame_log2m[f] = int'(frames[f][8:5]) + 1;
         frame_gap[f]   = int'(frames[f][167:136]);
@@ -197,7 +198,7 @@ module tb_xt_fft;
   end
 
   // Check the output
-  int out_frame = 0;
+
   int out_beat = 0;
   bit in_frame = 1'b0;
   bit seen[0:8191];
