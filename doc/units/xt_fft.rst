@@ -180,7 +180,7 @@ value of the ``2M`` output components of the frame.
 A forward frame computes ``X[k] = sum x[n] exp(-2 pi j n k / M)``. Because
 swapping real and imaginary parts at both ends equals conjugation at both
 ends, an inverse frame computes ``sum x[n] exp(+2 pi j n k / M)``, which is
-``M`` times the inverse transform. The engine never divides by ``M``; the
+``M`` times the inverse transform. The engine never divides by ``M``, and the
 exponent carries the scale.
 
 Error bound
@@ -230,6 +230,23 @@ the data and the two bytes of the twiddle, the four products, the real and
 imaginary sums, and the rounding increment.
 
 Storage. At 16,384 points the delay lines hold 633,984 bits in RAM
-(stages 2 to 7) and 13,053 bits in flops (stages 8 to 14). The twiddle table
-is 65,568 bits of constant logic before the stages that read a subset of it
-are reduced.
+(stages 2 to 7, 12 lines in 34 macros) and 13,053 bits in flops (stages 8
+to 14). The pipeline registers add about 15,900 flops. The twiddle table is
+65,568 bits of constant logic, and the stages that read a subset of it are
+reduced by synthesis. A line shorter than a macro is rounded up to a whole
+macro depth, so stages 3 and 4 leave part of their 2,048-word macros unused.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/fft`` runs every size from 256 to 16,384
+points with random, full-scale, constant, single-tone, impulse, small, zero
+and inverse frames. It compares every output word, the exponent and the
+largest component with a bit-exact model of the arithmetic above, checks
+every output against the floating-point transform within the error bound,
+and checks the output order, the index of every beat, the latency and the
+absence of gaps between back-to-back frames. A further test changes the size
+from frame to frame with the minimum gap. The bound checkers assert frame
+contiguity, the pairing of first and last beats, zero outputs while idle,
+the growth bound of every stage, the frame queue and the entry of a smaller
+frame.
