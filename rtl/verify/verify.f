@@ -1,0 +1,8 @@
++incdir+rtl/include
+-f rtl/codegen/codegen.f
+rtl/verify/xt_verify_modl.v
+rtl/verify/xt_verify_frac.v
+rtl/verify/xt_verify_corr.v
+rtl/verify/xt_verify_decide.v
+rtl/verify/xt_verify_ctrl.v
+rtl/verify/xt_verify.v
