@@ -1,0 +1,315 @@
+// Polyphase fusion and conjugate product
+`include "xt_defs.vh"
+
+module xt_xmul (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                  s_prep_valid,
+    output wire                  s_prep_ready,
+    input  wire [`XT_DESC_W-1:0] s_prep_desc,
+    output wire                  prep_done,
+    input  wire                  go,
+    input  wire                  flush,
+
+    input wire                    s_eng_valid,
+    input wire                    s_eng_first,
+    input wire                    s_eng_last,
+    input wire [  `XT_DESC_W-1:0] s_eng_desc,
+    input wire [`XT_FR_EXP_W-1:0] s_eng_exp,
+    input wire [            15:0] s_eng_max,
+
+    output wire [              9:0] m_mem_req,
+    output wire [10*`XT_MEM_AW-1:0] m_mem_addr,
+    input  wire [10*`XT_WORD_W-1:0] s_mem_rdata,
+
+    output wire                     m_fr_valid,
+    output wire                     m_fr_first,
+    output wire                     m_fr_last,
+    output wire [`XT_FR_DATA_W-1:0] m_fr_data0,
+    output wire [`XT_FR_DATA_W-1:0] m_fr_data1,
+    output wire [   `XT_DESC_W-1:0] m_fr_desc,
+    output wire [ `XT_FR_EXP_W-1:0] m_fr_exp
+);
+
+  localparam LANE_AW = `XT_LANE_AW;
+  localparam MEM_AW = `XT_MEM_AW;
+  localparam WORD_W = `XT_WORD_W;
+  localparam BEAT_W = `XT_LOG2N_MAX;
+  localparam CHANNELS = 10;
+  localparam H_CHANNEL = 8;
+  localparam GO_DELAY = 2;
+  localparam FLAG_STAGES = 13;
+  localparam RETURN_FLAG = `XT_MEM_RD_LATENCY;
+  localparam SHIFT_FLAG = 9;
+  localparam OUT_FLAG = FLAG_STAGES - 1;
+  localparam [LANE_AW-1:0] SPECTRA_BASE = `XT_SPECTRA_BASE;
+
+  // Preparation steps
+  localparam [1:0] PREP_IDLE = 2'd0;
+  localparam [1:0] PREP_CHANNEL = 2'd1;
+  localparam [1:0] PREP_PHASES = 2'd2;
+  localparam [1:0] PREP_DONE = 2'd3;
+
+  integer i;
+
+  // ---------------------------------------------------------------------------
+  // Holding register and spectrum bases
+  reg hold_valid_reg;
+  reg [1:0] prep_step_reg;
+  reg [`XT_DESC_W-1:0] hold_desc_reg;
+  reg [LANE_AW-1:0] chan_base_reg;
+  reg [LANE_AW-1:0] x_base_reg[0:3];
+
+  wire go_accept = go && prep_done;
+  wire [`XT_LOG2K_W-1:0] hold_log2k = hold_desc_reg[`XT_DESC_LOG2K];
+  wire hold_chan = hold_desc_reg[`XT_DESC_CHAN];
+  wire [LANE_AW-1:0] hold_hbase = hold_desc_reg[`XT_DESC_HBASE];
+
+  assign s_prep_ready = !hold_valid_reg;
+  assign prep_done = hold_valid_reg && (prep_step_reg == PREP_DONE);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      hold_valid_reg <= 1'b0;
+      prep_step_reg  <= PREP_IDLE;
+    end else if (s_prep_valid && s_prep_ready) begin
+      hold_valid_reg <= 1'b1;
+      prep_step_reg  <= PREP_CHANNEL;
+    end else if (go_accept) begin
+      hold_valid_reg <= 1'b0;
+      prep_step_reg  <= PREP_IDLE;
+    end else if (hold_valid_reg && prep_step_reg != PREP_DONE) begin
+      prep_step_reg <= prep_step_reg + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_prep_valid && s_prep_ready) hold_desc_reg <= s_prep_desc;
+    if (prep_step_reg == PREP_CHANNEL)
+      chan_base_reg <= SPECTRA_BASE + ({{(LANE_AW - 1) {1'b0}}, hold_chan} << (4'd14 - {2'b00, hold_log2k}));
+    if (prep_step_reg == PREP_PHASES) begin
+      for (i = 0; i < 4; i = i + 1)
+      x_base_reg[i] <= chan_base_reg + (i[LANE_AW-1:0] << (4'd15 - {2'b00, hold_log2k}));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records, read at go
+  wire [5*4-1:0] record_bank;
+  wire [5*`XT_FR_EXP_W-1:0] record_exp;
+  wire [5*16-1:0] record_max;
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_bank
+      assign record_bank[g*4+:4] = x_base_reg[g][LANE_AW-1:LANE_AW-4];
+    end
+  endgenerate
+  assign record_bank[4*4+:4] = hold_hbase[LANE_AW-1:LANE_AW-4];
+
+  xt_xmul_records #(
+      .READS(5)
+  ) u_records (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_eng_valid(s_eng_valid),
+      .s_eng_first(s_eng_first),
+      .s_eng_last(s_eng_last),
+      .s_eng_desc(s_eng_desc),
+      .s_eng_exp(s_eng_exp),
+      .s_eng_max(s_eng_max),
+      .rd_bank(record_bank),
+      .rd_exp(record_exp),
+      .rd_max(record_max)
+  );
+
+  wire [4*5-1:0] scale_align;
+  wire [5:0] scale_shift;
+  wire [`XT_FR_EXP_W-1:0] scale_exp;
+
+  xt_xmul_scale u_scale (
+      .clk(clk),
+      .load(go_accept),
+      .s_log2k(hold_log2k),
+      .s_x_exp(record_exp[4*`XT_FR_EXP_W-1:0]),
+      .s_x_max(record_max[4*16-1:0]),
+      .s_h_exp(record_exp[4*`XT_FR_EXP_W+:`XT_FR_EXP_W]),
+      .s_h_max(record_max[4*16+:16]),
+      .m_align(scale_align),
+      .m_shift(scale_shift),
+      .m_exp(scale_exp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Launch at go
+  reg [`XT_DESC_W-1:0] launch_desc_reg;
+  reg [LANE_AW-1:0] launch_base_reg[0:4];
+  reg [GO_DELAY-1:0] go_delay_reg;
+
+  always @(posedge clk) begin
+    if (go_accept) begin
+      launch_desc_reg <= hold_desc_reg;
+      for (i = 0; i < 4; i = i + 1) launch_base_reg[i] <= x_base_reg[i];
+      launch_base_reg[4] <= hold_hbase;
+    end
+  end
+
+  // Delay the start so that the first beat leaves exactly at the go latency
+  always @(posedge clk) begin
+    if (!rst_n || flush) go_delay_reg <= {GO_DELAY{1'b0}};
+    else go_delay_reg <= {go_delay_reg[GO_DELAY-2:0], go_accept};
+  end
+
+  wire start = go_delay_reg[GO_DELAY-1];
+  wire [`XT_LOG2N_W-1:0] launch_log2n = launch_desc_reg[`XT_DESC_LOG2N];
+  wire [`XT_LOG2K_W-1:0] launch_log2k = launch_desc_reg[`XT_DESC_LOG2K];
+
+  // ---------------------------------------------------------------------------
+  // Beat counter
+  reg count_valid_reg;
+  reg count_first_reg;
+  reg [BEAT_W-1:0] count_beat_reg;
+  reg [BEAT_W-1:0] count_end_reg;
+  reg [3:0] count_phases_reg;
+  reg [LANE_AW-1:0] count_base_reg[0:4];
+  wire count_last = (count_beat_reg == count_end_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      count_valid_reg <= 1'b0;
+      count_first_reg <= 1'b0;
+    end else if (start) begin
+      count_valid_reg <= 1'b1;
+      count_first_reg <= 1'b1;
+    end else begin
+      count_valid_reg <= count_valid_reg && !count_last;
+      count_first_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      count_beat_reg <= {BEAT_W{1'b0}};
+      count_end_reg <= ({{(BEAT_W - 1) {1'b0}}, 1'b1} << launch_log2n) - 1'b1;
+      count_phases_reg <= {launch_log2k == 2'd2, launch_log2k == 2'd2, launch_log2k != 2'd0, 1'b1};
+      for (i = 0; i < 5; i = i + 1) count_base_reg[i] <= launch_base_reg[i];
+    end else begin
+      count_beat_reg <= count_beat_reg + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory requests, X phase i lane l on 2i + l, H lane l on 8 + l
+  reg [CHANNELS-1:0] mem_req_reg;
+  reg [LANE_AW-1:0] mem_word_reg[0:4];
+  wire [LANE_AW-1:0] count_offset = {{(LANE_AW - BEAT_W) {1'b0}}, count_beat_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      mem_req_reg <= {CHANNELS{1'b0}};
+    end else begin
+      for (i = 0; i < 4; i = i + 1) begin
+        mem_req_reg[2*i]   <= count_valid_reg && count_phases_reg[i];
+        mem_req_reg[2*i+1] <= count_valid_reg && count_phases_reg[i];
+      end
+      mem_req_reg[H_CHANNEL]   <= count_valid_reg;
+      mem_req_reg[H_CHANNEL+1] <= count_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 5; i = i + 1) mem_word_reg[i] <= count_base_reg[i] + count_offset;
+  end
+
+  generate
+    for (g = 0; g < CHANNELS; g = g + 1) begin : g_addr
+      assign m_mem_addr[g*MEM_AW+:MEM_AW] = mem_req_reg[g] ?
+          {g[0], mem_word_reg[g/2]} : {MEM_AW{1'b0}};
+    end
+  endgenerate
+  assign m_mem_req = mem_req_reg;
+
+  // ---------------------------------------------------------------------------
+  // Beat flags and per-frame settings
+  reg [FLAG_STAGES-1:0] flag_valid_reg;
+  reg [FLAG_STAGES-1:0] flag_first_reg;
+  reg [FLAG_STAGES-1:0] flag_last_reg;
+  reg [4*5-1:0] align_reg;
+  reg [3:0] phase_enable_reg;
+  reg [5:0] shift_reg;
+  reg [`XT_FR_EXP_W-1:0] out_exp_reg;
+  reg [`XT_DESC_W-1:0] out_desc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) flag_valid_reg <= {FLAG_STAGES{1'b0}};
+    else flag_valid_reg <= {flag_valid_reg[FLAG_STAGES-2:0], count_valid_reg};
+  end
+
+  always @(posedge clk) begin
+    flag_first_reg <= {flag_first_reg[FLAG_STAGES-2:0], count_first_reg};
+    flag_last_reg  <= {flag_last_reg[FLAG_STAGES-2:0], count_valid_reg && count_last};
+  end
+
+  // Take each setting as the first beat reaches its stage
+  wire return_first = flag_valid_reg[RETURN_FLAG] && flag_first_reg[RETURN_FLAG];
+  wire shift_first = flag_valid_reg[SHIFT_FLAG] && flag_first_reg[SHIFT_FLAG];
+  wire out_first = flag_valid_reg[OUT_FLAG-1] && flag_first_reg[OUT_FLAG-1];
+
+  always @(posedge clk) begin
+    if (return_first) begin
+      align_reg <= scale_align;
+      phase_enable_reg <= {launch_log2k == 2'd2, launch_log2k == 2'd2, launch_log2k != 2'd0, 1'b1};
+    end
+    if (shift_first) shift_reg <= scale_shift;
+    if (out_first) begin
+      out_exp_reg  <= scale_exp;
+      out_desc_reg <= launch_desc_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  wire [4*WORD_W-1:0] lane0_x;
+  wire [4*WORD_W-1:0] lane1_x;
+  wire [  WORD_W-1:0] lane0_data;
+  wire [  WORD_W-1:0] lane1_data;
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_lane_x
+      assign lane0_x[g*WORD_W+:WORD_W] = s_mem_rdata[(2*g)*WORD_W+:WORD_W];
+      assign lane1_x[g*WORD_W+:WORD_W] = s_mem_rdata[(2*g+1)*WORD_W+:WORD_W];
+    end
+  endgenerate
+
+  xt_xmul_lane u_lane0 (
+      .clk(clk),
+      .s_x(lane0_x),
+      .s_h(s_mem_rdata[H_CHANNEL*WORD_W+:WORD_W]),
+      .s_align(align_reg),
+      .s_phase_enable(phase_enable_reg),
+      .s_shift(shift_reg),
+      .m_data(lane0_data)
+  );
+
+  xt_xmul_lane u_lane1 (
+      .clk(clk),
+      .s_x(lane1_x),
+      .s_h(s_mem_rdata[(H_CHANNEL+1)*WORD_W+:WORD_W]),
+      .s_align(align_reg),
+      .s_phase_enable(phase_enable_reg),
+      .s_shift(shift_reg),
+      .m_data(lane1_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  assign m_fr_valid = flag_valid_reg[OUT_FLAG];
+  assign m_fr_first = m_fr_valid && flag_first_reg[OUT_FLAG];
+  assign m_fr_last  = m_fr_valid && flag_last_reg[OUT_FLAG];
+  assign m_fr_data0 = m_fr_valid ? lane0_data : {`XT_FR_DATA_W{1'b0}};
+  assign m_fr_data1 = m_fr_valid ? lane1_data : {`XT_FR_DATA_W{1'b0}};
+  assign m_fr_desc  = m_fr_valid ? out_desc_reg : {`XT_DESC_W{1'b0}};
+  assign m_fr_exp   = m_fr_valid ? out_exp_reg : {`XT_FR_EXP_W{1'b0}};
+
+endmodule
