@@ -68,7 +68,8 @@ The kind is taken from the descriptor on the first beat. For an X or H frame
 each beat writes ``s_eng_data0`` to lane 0 at lane word address
 ``desc.wbase + k`` through channel 3 and ``s_eng_data1`` to lane 1 at the
 same address through channel 4 (``k`` = ``s_eng_index``, the sum taken modulo
-``2^16``). Both writes are requested in the cycle after the beat. Y frames
+``2^16``). Both writes are requested in the cycle after the beat, so the done
+pulse comes two cycles after the last beat. Y frames
 write nothing and give no done pulse. ``m_done_valid`` pulses in the cycle
 after the request of the frame's last writes. A read of that frame requested
 in or after that cycle returns the new data, because the memory serves the
@@ -174,7 +175,8 @@ have been computed.
 Y frames
 --------
 
-Preparation takes two cycles after the handover. The first beat leaves
+Preparation takes two cycles, so ``prep_done`` rises in the third cycle
+after the handover. The first beat leaves
 exactly 16 cycles after ``go`` and the frame lasts ``N`` cycles, as for every
 frame source. ``m_fr_desc`` carries the descriptor unchanged (the sequencer
 sets ``inverse``).
