@@ -250,7 +250,8 @@ Group order
 ~~~~~~~~~~~
 
 Groups are verified one at a time, in order of larger ``Ns`` first, then
-stronger leader, then lower leader peak number. The cell ends when a group
+stronger leader, then lower leader peak number, then lower number of the
+peak that defines the group. The cell ends when a group
 is confirmed or every group has failed.
 
 Verification passes
@@ -312,9 +313,11 @@ width ``K`` samples: at ``K = 1`` the far neighbour lies on the clipped
 side of the triangle, at larger ``K`` both lie on its slopes. The
 magnitude is computed as the 8-bit quotient::
 
-    qd = floor(|m+ - m-| * 256 / den)      (0 .. 128; 0 when den = 0)
+    qd = min(255, floor(|m+ - m-| * 256 / den))      (0 when den = 0)
 
-by eight steps of shift and subtract, and takes the sign of ``m+ - m-``.
+by eight steps of shift and subtract, and takes the sign of ``m+ - m-``
+(negative when ``m+ < m-``). When the winner is not at the edge of the
+offsets, ``qd`` is at most 128.
 The refined phase in 1/256 chip is::
 
     theta = q_w*256 + floor((o*256 + sign*qd) / K)
@@ -363,7 +366,8 @@ per bit, restoring). For a group it forms ``N mod L``, ``(d + N) mod L`` and
 previous one plus ``N mod L``, less ``L`` when that reaches ``L``. A
 refinement correlator at offset ``o`` starts at ``(q_w + 2L + floor(o/K))
 mod L`` with sub-chip count ``o mod K``, and the result chips are
-``(q_w + 4L + floor(theta_offset / 256)) mod L``. Each start phase is sent to
+``(q_w + 4L + floor(theta_offset / 256)) mod L``, where ``theta_offset`` is
+``theta - q_w*256``. The arithmetic assumes ``L`` of at least 2. Each start phase is sent to
 the jump engine, and the correlator's generator is loaded with the returned
 state and phase.
 
@@ -376,9 +380,15 @@ waits for its response), the wipe's latency from command to first beat, the
 ``F`` = 10, ``K`` = 1 a group needs at most two segment passes (``F + 2``
 = 12 candidates) and three refinement passes, which is about
 ``5 * (8,192 + 8*70 + 60)`` = 44,000 cycles with the jump engine at its
-64-cycle bound, against two bin times (81,920 cycles). Each further group
-of a cell that fails adds its segment passes. The testbench measures the
-cycles from ``verify_grant`` to ``m_vdone_valid``.
+64-cycle bound, against two bin times (81,920 cycles). The testbench
+measures 43,499 cycles from ``verify_grant`` to ``m_vdone_valid`` for a
+group of ``F + 2`` candidates that is confirmed and refined. Each further
+group of a cell that fails adds its segment passes, about 9,000 cycles per
+pass, so a cell whose first group fails can exceed two bin times.
+
+Noise-free, the fraction is exact for an ideal correlation triangle. The
+partial correlation of the code over ``N*K`` samples adds an error of the
+order of ``1/sqrt(N*K)`` chip.
 
 Parameters of later builds
 --------------------------

@@ -198,6 +198,7 @@ module tb_xt_verify;
     longint start;
     int got_cell;
     int max_cycles = 0;
+    int limit;
 
     if (!$value$plusargs("cases=%s", cases)) begin
       $display("TEST FAILED: no +cases directory");
@@ -343,6 +344,13 @@ module tb_xt_verify;
     end
     $fclose(fd);
     $display("longest verification %0d cycles", max_cycles);
+    if ($value$plusargs("MAXCYCLES=%d", limit)) begin
+      checks++;
+      if (max_cycles > limit) begin
+        errors++;
+        $display("verification above %0d cycles", limit);
+      end
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else if (checks == 0) $display("TEST FAILED: nothing checked");
     else $display("TEST FAILED: %0d errors", errors);
