@@ -126,8 +126,8 @@ Register access
 The slave keeps one request of each channel. It accepts a write address when
 no write address is held and no write response waits, a write data beat
 under the same condition, and a read address when no read address is held
-and no read response waits. Every ready depends on registered state only,
-never on a valid in the same cycle. The write address and data can arrive in
+and no read response waits. Every ready depends on registered state and
+``rst_n`` only, never on a valid in the same cycle. The write address and data can arrive in
 any order and in different cycles.
 
 A write takes effect in the cycle after the later of its two handshakes, and
@@ -142,10 +142,13 @@ therefore ordered by their handshakes:
 - A read whose address handshake is earlier returns the value before it.
 
 Each channel answers its own requests in order. A write response and a read
-response are independent of each other and can leave in any order. With
-``bready`` and ``rready`` held high, a write takes three cycles from
-``awvalid`` and ``wvalid`` to ``bvalid`` (accept, execute, respond), and a new
-write is accepted in the cycle after its response. A read behaves the same.
+response are independent of each other and can leave in any order. A read
+of an unmapped address returns zero data with SLVERR.
+
+With ``bready`` held high, ``bvalid`` is high two cycles after the cycle of
+the later handshake, and the next write is accepted in the cycle after
+``bvalid``. Back-to-back writes therefore complete one every three cycles,
+and reads behave the same (60 of each took 181 cycles in the unit test).
 
 A read of ``TIME_LO`` returns the sample counter in the cycle in which the
 read samples, and latches bits ``[47:32]`` of that same value into

@@ -791,11 +791,36 @@ module tb_xt_csr;
     check_eq(resp, SLVERR, "SLVERR on an unmapped read");
   endtask
 
+  // Back-to-back accesses with no backpressure
+  task automatic measure_rates();
+    longint start;
+    longint write_cycles;
+    longint read_cycles;
+    aw_gap_max = 0;
+    w_gap_max  = 0;
+    ar_gap_max = 0;
+    bready_pct = 100;
+    rready_pct = 100;
+    settle(4);
+    start = cycle;
+    for (int i = 0; i < 60; i++) post_write(12'(W_IRQ_ENABLE * 4), $urandom, 4'hF);
+    drain(1000);
+    write_cycles = cycle - start;
+    start = cycle;
+    for (int i = 0; i < 60; i++) post_read(12'(W_IRQ_ENABLE * 4));
+    drain(1000);
+    read_cycles = cycle - start;
+    $display("60 writes in %0d cycles, 60 reads in %0d cycles", write_cycles, read_cycles);
+    check(write_cycles <= 3 * 60 + 6, "one write every three cycles");
+    check(read_cycles <= 3 * 60 + 6, "one read every three cycles");
+  endtask
+
   // Random concurrent traffic on both channels
   task automatic test_axi_random();
     int pool[$];
     int hot_words[$];
     dyn_static = 1'b1;
+    measure_rates();
     for (int w = 0; w < WORDS; w++) if (kind[w] != K_WO) pool.push_back(w);
     hot_words = '{W_IRQ_ENABLE, W_REQUANT, W_JOB_CTRL + 6, W_CODE + 5};
     for (int phase = 0; phase < 6; phase++) begin
