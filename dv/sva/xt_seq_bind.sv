@@ -1,0 +1,2 @@
+// Sequencer checker binding
+bind xt_seq xt_seq_sva u_sva (.*);

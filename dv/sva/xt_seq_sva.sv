@@ -1,0 +1,93 @@
+// Sequencer checker
+`include "xt_defs.vh"
+
+module xt_seq_sva (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            job_submit,
+    input logic                            job_answer,
+    input logic [                     2:0] m_go,
+    input logic [                     2:0] s_prep_done,
+    input logic [                     2:0] m_flush,
+    input logic                            verify_grant,
+    input logic                            drained,
+    input logic                            input_idle,
+    input logic [`XT_BANKS*`XT_PORT_W-1:0] bank_owner,
+    input logic                            cap_start,
+    input logic                            cap_arm,
+    input logic                            res_valid,
+    input logic [           `XT_RES_W-1:0] res,
+    input logic                            s_cell_valid,
+    input logic                            s_cell_candidate,
+    input logic [                    15:0] s_cell_step,
+    input logic [                     7:0] s_cell_bin,
+    input logic [                     3:0] state_reg,
+    input logic [                    24:0] cursor_step,
+    input logic [                     7:0] cursor_bin,
+    input logic [           `XT_JOB_W-1:0] job_reg
+);
+
+  localparam logic [3:0] S_SEARCH = 4'd6;
+  localparam logic [3:0] S_STOP = 4'd7;
+
+  // Answer timing
+  a_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) job_submit |-> ##3 job_answer);
+
+  // One source started at a time, and only when prepared
+  a_go_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_go));
+  a_go_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_go & ~s_prep_done) == 3'b000);
+  a_go_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_go != 3'b000 |-> (state_reg == S_SEARCH || state_reg == S_STOP));
+
+  // Frames at least N cycles apart
+  int since_go;
+  always @(posedge clk) begin
+    if (!rst_n) since_go <= 1 << 20;
+    else if (m_go != 3'b000) since_go <= 1;
+    else if (since_go < (1 << 20)) since_go <= since_go + 1;
+  end
+  a_go_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_go != 3'b000 |-> since_go >= (1 << job_reg[`XT_JOB_LOG2N]));
+
+  // Flush only between frames, grant only when drained
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) m_flush != 3'b000 |-> input_idle);
+  a_grant_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) verify_grant |-> drained);
+
+  // One owner per bank pair and legal codes
+  genvar b;
+  generate
+    for (b = 0; b < `XT_LANE_BANKS; b = b + 1) begin : g_bank
+      a_lanes_agree :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       bank_owner[b*3+:3] == bank_owner[(b+`XT_LANE_BANKS)*3+:3]);
+      a_owner_code :
+      assert property (@(posedge clk) disable iff (!rst_n) bank_owner[b*3+:3] <= `XT_PORT_TRACKER);
+    end
+  endgenerate
+
+  // Capture request drops after the start
+  a_arm_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_start |=> !cap_arm);
+
+  // Results are single pulses with a final state
+  a_res_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |=> !res_valid);
+  a_res_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_valid |-> res[`XT_RES_STATE] >= `XT_JSTATE_DETECTED &&
+                   res[`XT_RES_STATE] <= `XT_JSTATE_ERROR);
+
+  // A visited cell is the cursor cell
+  a_cell_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_cell_valid && !s_cell_candidate && state_reg == S_SEARCH |->
+                   s_cell_step == cursor_step[15:0] && s_cell_bin == cursor_bin);
+
+endmodule
