@@ -15,7 +15,7 @@ module xt_ram_sp #(
   localparam BITS = DEPTH * WIDTH;
 
   // Macro geometry
-  localparam SMALL = (DEPTH <= 256);
+  localparam SMALL = (DEPTH <= 1024);
   localparam MACRO_DEPTH = SMALL ? 256 : 2048;
   localparam MACRO_WIDTH = SMALL ? 32 : 39;
   localparam MACRO_AW = SMALL ? 8 : 11;
@@ -41,9 +41,16 @@ module xt_ram_sp #(
     end else begin : g_macros
       wire [PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
       wire [PAD_W-1:0] row_rdata[0:ROWS-1];
-      wire [MACRO_AW-1:0] macro_addr = addr[MACRO_AW-1:0];
+      wire [MACRO_AW-1:0] macro_addr;
       genvar row;
       genvar col;
+
+      // Zero-extend short addresses to the macro's
+      if (ADDR_W < MACRO_AW) begin : g_addr_pad
+        assign macro_addr = {{(MACRO_AW - ADDR_W) {1'b0}}, addr};
+      end else begin : g_addr_cut
+        assign macro_addr = addr[MACRO_AW-1:0];
+      end
 
       // Select the row that answers
       if (ROWS > 1) begin : g_row_sel
