@@ -57,6 +57,7 @@ module xt_csr (
   localparam REQUANT_W = 3;
   localparam PORTS = 6;
   localparam SHADOWS = 13;
+  localparam SHADOW_SLOTS = 16;
   localparam REC_RECORDS = 8;
 
   // Register word addresses (byte offset / 4)
@@ -137,11 +138,11 @@ module xt_csr (
   reg                           bank_clear_reg;
   reg                           bank_clear_next;
 
-  reg     [         CODE_W-1:0] code_taps_reg   [  0:LINKS-1];
-  reg     [          DEG_W-1:0] code_degree_reg [  0:LINKS-1];
-  reg     [         CODE_W-1:0] code_init_reg   [  0:LINKS-1];
-  reg     [         CODE_W-1:0] code_length_reg [  0:LINKS-1];
-  reg     [         DATA_W-1:0] shadow_reg      [0:SHADOWS-1];
+  reg     [         CODE_W-1:0] code_taps_reg   [       0:LINKS-1];
+  reg     [          DEG_W-1:0] code_degree_reg [       0:LINKS-1];
+  reg     [         CODE_W-1:0] code_init_reg   [       0:LINKS-1];
+  reg     [         CODE_W-1:0] code_length_reg [       0:LINKS-1];
+  reg     [         DATA_W-1:0] shadow_reg      [0:SHADOW_SLOTS-1];
 
   reg                           wait_reg;
   reg                           wait_next;
@@ -154,15 +155,15 @@ module xt_csr (
   reg     [                8:0] job_result_reg;
   reg     [                8:0] job_result_next;
 
-  reg     [   `XT_JSTATE_W-1:0] res_state_reg   [  0:LINKS-1];
-  reg     [                2:0] res_ns_reg      [  0:LINKS-1];
-  reg     [                7:0] res_segment_reg [  0:LINKS-1];
-  reg     [         CODE_W-1:0] res_chips_reg   [  0:LINKS-1];
-  reg     [                7:0] res_frac_reg    [  0:LINKS-1];
-  reg     [         DATA_W-1:0] res_fcw_reg     [  0:LINKS-1];
-  reg     [                7:0] res_bin_reg     [  0:LINKS-1];
-  reg     [     `XT_TIME_W-1:0] res_time_reg    [  0:LINKS-1];
-  reg     [         DATA_W-1:0] res_cycles_reg  [  0:LINKS-1];
+  reg     [   `XT_JSTATE_W-1:0] res_state_reg   [       0:LINKS-1];
+  reg     [                2:0] res_ns_reg      [       0:LINKS-1];
+  reg     [                7:0] res_segment_reg [       0:LINKS-1];
+  reg     [         CODE_W-1:0] res_chips_reg   [       0:LINKS-1];
+  reg     [                7:0] res_frac_reg    [       0:LINKS-1];
+  reg     [         DATA_W-1:0] res_fcw_reg     [       0:LINKS-1];
+  reg     [                7:0] res_bin_reg     [       0:LINKS-1];
+  reg     [     `XT_TIME_W-1:0] res_time_reg    [       0:LINKS-1];
+  reg     [         DATA_W-1:0] res_cycles_reg  [       0:LINKS-1];
 
   // Decoded writes
   wire                          wr_irq_status;
@@ -350,7 +351,7 @@ module xt_csr (
   // Job shadow registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (n = 0; n < SHADOWS; n = n + 1) shadow_reg[n] <= {DATA_W{1'b0}};
+      for (n = 0; n < SHADOW_SLOTS; n = n + 1) shadow_reg[n] <= {DATA_W{1'b0}};
     end else if (wr_shadow) begin
       shadow_reg[wr_shadow_idx] <= reg_wr_data & shadow_mask(wr_shadow_idx);
     end
