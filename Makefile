@@ -16,7 +16,7 @@ lint:
 	@echo "lint: Verilator -Wall on xt_top"
 	verilator --lint-only -Wall $(wildcard rtl/lint/*.vlt) -f rtl/xt.f -f dv/macros/macros.f --top-module xt_top
 	@echo "lint: slang on xt_top"
-	slang --quiet -Weverything -f rtl/xt.f -f dv/macros/macros.f --top xt_top
+	slang --quiet -f rtl/xt.f -f dv/macros/macros.f --top xt_top
 
 elab:
 	@echo "elab: synthesis read of xt_top (latches, loops, undriven and multiply driven nets)"

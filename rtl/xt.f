@@ -1,0 +1,48 @@
++incdir+rtl/include
+rtl/common/xt_ram_sp.v
+rtl/ingress/xt_ingress_quant.v
+rtl/ingress/xt_ingress_capture.v
+rtl/ingress/xt_ingress.v
+rtl/mem/xt_mem_xbar.v
+rtl/mem/xt_mem.v
+rtl/csr/xt_csr_axil.v
+rtl/csr/xt_csr_rec_fifo.v
+rtl/csr/xt_csr.v
+rtl/codegen/xt_codegen_gen.v
+rtl/codegen/xt_codegen_jump.v
+rtl/wipe/xt_wipe_sine.v
+rtl/wipe/xt_wipe_rotator.v
+rtl/wipe/xt_wipe.v
+rtl/fold/xt_fold.v
+rtl/fft/xt_fft_twiddle_rom.v
+rtl/fft/xt_fft_twiddle.v
+rtl/fft/xt_fft_cmul.v
+rtl/fft/xt_fft_delay.v
+rtl/fft/xt_fft_commutator.v
+rtl/fft/xt_fft_entry.v
+rtl/fft/xt_fft_butterfly.v
+rtl/fft/xt_fft_bound.v
+rtl/fft/xt_fft_output.v
+rtl/fft/xt_fft.v
+rtl/xmul/xt_specwr.v
+rtl/xmul/xt_xmul_records.v
+rtl/xmul/xt_xmul_scale.v
+rtl/xmul/xt_xmul_lane.v
+rtl/xmul/xt_xmul.v
+rtl/peak/xt_peak.v
+rtl/verify/xt_verify_modl.v
+rtl/verify/xt_verify_frac.v
+rtl/verify/xt_verify_corr.v
+rtl/verify/xt_verify_decide.v
+rtl/verify/xt_verify_ctrl.v
+rtl/verify/xt_verify.v
+rtl/seq/xt_seq_coverage.v
+rtl/seq/xt_seq_queue.v
+rtl/seq/xt_seq_setup.v
+rtl/seq/xt_seq_cell.v
+rtl/seq/xt_seq_budget.v
+rtl/seq/xt_seq_banks.v
+rtl/seq/xt_seq_sched.v
+rtl/seq/xt_seq.v
+rtl/seq/xt_frame_mux.v
+rtl/top/xt_top.v
