@@ -73,7 +73,7 @@ and 2 for xt_xmul. Descriptor vectors hold source ``k`` at
    * - ``job_answer``
      - out
      - 1
-     - Answer pulse, two cycles after ``job_submit``
+     - Answer pulse, three cycles after ``job_submit``
    * - ``job_accept``, ``job_reason``
      - out
      - 1, 4
@@ -171,8 +171,8 @@ and 2 for xt_xmul. Descriptor vectors hold source ``k`` at
 Job submission
 --------------
 
-A submission is checked in the cycle after ``job_submit`` and answered one
-cycle later. The job takes the code configuration of its link in the cycle
+A submission is checked over two cycles and answered three cycles after
+``job_submit``. The job takes the code configuration of its link in the cycle
 of ``job_submit``. When several checks fail, the lowest reason code is
 reported. An accepted job is stored in the entry of its link, and the link
 state becomes queued.
@@ -576,7 +576,7 @@ read it are still streaming. Its bank passes to the engine output at the
 last input beat of the last such reader, which comes before the writer's
 first output beat because the engine latency is longer than a frame. A
 written buffer is marked valid at ``s_done_valid`` and invalid at the
-``go`` of its next writer. Valid marks are cleared at activation.
+``go`` of its next writer. Valid marks are cleared when a job is armed.
 
 Decision
 --------
@@ -607,8 +607,8 @@ last cell of the last bin is visited, the job ends as not found.
 
 ``job_abort`` for a queued job ends it at once. For the armed or active job
 it pulses ``cap_abort`` (armed or capturing) or ``verify_abort``
-(verifying), stops the search, waits until the engine has drained, and ends
-the job as aborted. A ``mem_err_pulse`` bit of the ingress, wipe, engine
+(verifying) and then waits 64 cycles, or it stops the search and waits until
+the engine has drained, and ends the job as aborted. A ``mem_err_pulse`` bit of the ingress, wipe, engine
 output or product port while a job is armed or active ends that job the same
 way with the error state.
 
@@ -628,18 +628,48 @@ an outcome does not produce are zero.
    * - ns, segment, bin, fcw, chips, frac, metric
      - from ``s_vdone_*`` when detected
    * - time
-     - ``cap_time`` of the last activation, 0 if none
+     - ``cap_time`` of the activation that ends the job, 0 when the job
+       ends while it is queued or armed
    * - cycles
-     - cycles from the last ``cap_start`` to ``res_valid``, 0 if none
+     - cycles from that ``cap_start`` to ``res_valid``, 0 when the job ends
+       while it is queued or armed
 
 Search rate
 ~~~~~~~~~~~
 
-A bin costs ``(2K + 2S) * N`` cycles plus ``N`` cycles for each H frame, plus
-the wait of ``Y0(0)`` for its spectra, which is about the engine latency
-minus ``(2K - K) * N`` plus the writer delay. The unit testbench measures it
-with an engine model whose first output comes ``2N + 100`` cycles after its
-first input; the figures are in the test log of ``seq_rate``.
+A bin costs ``(2K + 2S) * N`` cycles, plus ``N`` cycles for each H frame,
+plus one stall before ``Y0(0)``, which waits until the last spectrum of
+channel 0 has been written. The stall is the engine latency (first input to
+first output) minus ``(2K - 1) * N``, plus the writer delay and about 25
+cycles of pipeline. The unit testbench measures it with an engine whose first
+output comes ``2N + 100`` cycles after its first input and a writer that
+reports 12 cycles after the last output beat, at N = 4,096, F = 10, K = 1 and
+L = 131,071 over five bins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nth
+     - Step
+     - S
+     - First bin
+     - Later bins
+     - Mean of the first four bins
+   * - 2
+     - 32,768
+     - 4
+     - 61,710
+     - 45,191
+     - 49,320
+   * - 4
+     - 24,576
+     - 6
+     - 86,286
+     - 61,575
+     - 67,752
+
+At Nth = 4 the mean over a pass of ``B`` bins is ``61,575 + 24,711 / B``
+cycles, so it stays under 64,000 cycles from 11 bins on.
 
 xt_frame_mux
 ------------
