@@ -161,13 +161,9 @@ def xmul(spectra, records, h, h_record):
 
 # Peak search
 
-def peak_search(re, im, log2n, excl, threshold):
-    """Peak result of one Y frame in natural order: ((pos, val, pass) x 2, sum)."""
-    re = np.asarray(re, dtype=np.int64)
-    im = np.asarray(im, dtype=np.int64)
-    power = re * re + im * im
+def top_two_blocks(power, excl):
+    """First peak and best point outside its block-rounded exclusion window (None when all excluded)."""
     size = len(power)
-    total = int(power.sum())
     block = size // 128
     # Rank by (v, -position): argmax returns the lowest position among equals
     first = int(np.argmax(power))
@@ -177,21 +173,35 @@ def peak_search(re, im, log2n, excl, threshold):
     blocks = np.arange(128)
     excluded = (span >= 127) | (np.mod(blocks - lo, 128) <= span)
     allowed = np.repeat(~excluded, block)
-    peaks = [(first, int(power[first]))]
+    second = None
     if allowed.any():
-        masked = np.where(allowed, power, -1)
-        second = int(np.argmax(masked))
-        peaks.append((second, int(power[second])))
-    else:
-        peaks.append(None)
+        second = int(np.argmax(np.where(allowed, power, -1)))
+    return first, second
+
+
+def peak_search(re, im, log2n, excl, threshold):
+    """Peak result of one Y frame in natural order: ((pos, val, pass) x 2, sum)."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    power = re * re + im * im
+    total = int(power.sum())
+    first, second = top_two_blocks(power, excl)
     out = []
-    for entry in peaks:
-        if entry is None:
+    for pos in (first, second):
+        if pos is None:
             out.append((0, 0, False))
         else:
-            pos, val = entry
+            val = int(power[pos])
             out.append((pos, val, (val << (log2n + 9)) >= threshold * total))
     return out, total
+
+
+def peak_search_float(power, excl):
+    """Same search on floating-point power: ((pos, val) x 2, sum)."""
+    first, second = top_two_blocks(power, excl)
+    out = [(first, float(power[first]))]
+    out.append((second, float(power[second])) if second is not None else (0, 0.0))
+    return out, float(power.sum())
 
 
 # Verification decision
@@ -206,7 +216,7 @@ def segment_range(chan, pos, n, folds):
     return -3, folds - 2
 
 
-def cell_groups(peaks, exps, n, k, folds, nth):
+def cell_groups(peaks, exps, n, k, folds, nth, strength=None):
     """Groups of a cell in verification order.
 
     peaks: four (chan, pos, val, pass) in peak-number order; exps: frame
@@ -218,8 +228,11 @@ def cell_groups(peaks, exps, n, k, folds, nth):
         return [], 0
     min_exp = min(exps)
 
-    def strength(p):
+    def exact_strength(p):
         return int(p[2]) << (2 * (exps[p[0]] - min_exp))
+
+    if strength is None:
+        strength = exact_strength
 
     def agree(a, b):
         t = (a - b) % n

@@ -567,6 +567,116 @@ module tb_xt_top;
     end
   endtask
 
+  // Read "key value" lines of the case generator
+  function automatic void read_expected(string path, ref longint fields[string]);
+    int fd = $fopen(path, "r");
+    string key;
+    longint value;
+    if (fd == 0) begin
+      env.sb.check(0, {"cannot open ", path});
+      return;
+    end
+    while ($fscanf(fd, "%s %d", key, value) == 2) fields[key] = value;
+    $fclose(fd);
+  endfunction
+
+  // Acquisition from generated stimulus against the bit-exact model
+  task automatic test_acq();
+    longint expected[string];
+    int fd;
+    bit [31:0] addr, data, result;
+    bit [15:0] tdata;
+    bit [3:0] tuser;
+    bit tlast;
+    bit [63:0] rec[4];
+    bit [31:0] res_base;
+    longint wait_cycles;
+    read_expected({cases, "/expected.txt"}, expected);
+    if (!expected.exists("state")) return;
+    fd = $fopen({cases, "/job.txt"}, "r");
+    while ($fscanf(fd, "%h %h", addr, data) == 2) env.write(12'(addr), data);
+    $fclose(fd);
+    fd = $fopen({cases, "/stream.hex"}, "r");
+    while ($fscanf(
+        fd, "%h %h %h", tdata, tuser, tlast
+    ) == 3) begin
+      beat_t beat;
+      beat.tdata = tdata;
+      beat.tuser = tuser;
+      beat.tlast = tlast;
+      env.samples.beats.push_back(beat);
+    end
+    $fclose(fd);
+    $display("%0d beats of stimulus, expected state %0d", env.samples.beats.size(),
+             expected["state"]);
+    env.write(REG_IRQ_ENABLE, 32'h47);
+    submit(result);
+    if (expected["reason"] != 0) begin
+      env.sb.check_eq(result, 32'h102 | (expected["reason"] << 4), "JOB_RESULT of a rejected job");
+      return;
+    end
+    env.sb.check_eq(result, 32'h101, "JOB_RESULT accepted");
+    env.samples.gap_percent = 5;
+    start_stream();
+    // Wait for the acquisition record
+    wait_cycles = 0;
+    while (env.records.records.size() == 0 && wait_cycles < max_cycles) begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles % 50000 == 0) $display("waiting for the result, cycle %0d", wait_cycles);
+    end
+    env.sb.check(env.records.records.size() == 1, "one acquisition record");
+    if (env.records.records.size() == 0) return;
+    rec = env.records.records[0];
+    env.sb.check_eq(rec[0][63:56], 8'h41, "record type");
+    env.sb.check_eq(rec[0][55:53], expected["link"], "record link");
+    env.sb.check_eq(rec[0][50:48], expected["state"], "record state");
+    env.sb.check_eq(rec[0][47:0], expected["cap_time"], "record capture timestamp");
+    if (expected["state"] == 3) begin
+      env.sb.check_eq(rec[1][63:32], expected["fcw"], "record carrier word");
+      env.sb.check_eq(rec[1][31:24], expected["bin"], "record bin");
+      env.sb.check_eq(rec[1][18:16], expected["ns"], "record Ns");
+      env.sb.check_eq(rec[1][15:8], expected["segment"], "record segment");
+      env.sb.check_eq(rec[2][32:8], expected["chips"], "record code phase chips");
+      env.sb.check_eq(rec[2][7:0], expected["frac"], "record code phase fraction");
+      env.sb.check_eq(rec[3][31:0], expected["metric"], "record metric");
+      if (expected["signal"] != 0) begin
+        longint error = longint'(rec[2][32:8]) - expected["true_chips"];
+        env.sb.check(error >= -1 && error <= 1,
+                     "detected phase within a chip of the injected phase");
+      end
+    end
+    // Result registers, interrupts and ownership errors
+    res_base = 32'h400 + 32'(expected["link"] * 32);
+    env.read(12'(res_base), data);
+    env.sb.check_eq(data[2:0], expected["state"], "RES_STATE");
+    if (expected["state"] == 3) begin
+      env.sb.check_eq(data[10:8], expected["ns"], "RES_STATE Ns");
+      env.sb.check_eq(data[23:16], expected["segment"], "RES_STATE segment");
+      env.read(12'(res_base + 4), data);
+      env.sb.check_eq(data, expected["chips"], "RES_CHIPS");
+      env.read(12'(res_base + 8), data);
+      env.sb.check_eq(data, expected["frac"], "RES_FRAC");
+      env.read(12'(res_base + 12), data);
+      env.sb.check_eq(data, expected["fcw"], "RES_FCW");
+      env.read(12'(res_base + 16), data);
+      env.sb.check_eq(data, expected["bin"], "RES_BIN");
+    end
+    env.read(12'(res_base + 20), data);
+    env.sb.check_eq(data, expected["cap_time"], "RES_TIME_LO");
+    env.read(12'(res_base + 28), data);
+    env.sb.check_eq(data, rec[3][63:32], "RES_CYCLES equals the record");
+    $display("result: state %0d, %0d cycles for %0d cells (%0d false alarms in the model)",
+             rec[0][50:48], data, expected["cells"], expected["false_alarms"]);
+    env.read(REG_BANK_ERROR, data);
+    env.sb.check_eq(data, 0, "BANK_ERROR zero after the search");
+    env.read(REG_IRQ_STATUS, data);
+    env.sb.check(data[expected["state"]==3?0 : 1], "done interrupt pending");
+    env.sb.check(vif.irq, "irq high");
+    env.read(REG_STATUS, data);
+    env.sb.check_eq(data[7:0], 0, "no job queued or active after the result");
+  endtask
+
   initial begin
     vif.rst_n = 1'b0;
     vif.time_strobe = 1'b0;
@@ -592,6 +702,7 @@ module tb_xt_top;
       "irq_idle": test_irq_idle(20);
       "job_reject": test_job_reject();
       "meas_backpressure": test_meas_backpressure(30);
+      "acq": test_acq();
       default: env.sb.check(0, {"unknown test ", test_name});
     endcase
     env.wait_cycles(10);

@@ -1,0 +1,263 @@
+Verification
+============
+
+xt is verified at the top level against two models written from the
+specification. The bit-exact model in ``dv/model`` reproduces every number
+that the block reports for an acquisition, and the floating-point model
+gives the reference performance of the method. A class-based SystemVerilog
+testbench in ``dv/tb`` drives ``xt_top`` through its ports only, checks
+every response against a register model or against the bit-exact model,
+and collects functional coverage. Unit testbenches under ``dv/unit`` cover
+each unit alone and are described in the unit pages.
+
+Models
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/model/xt_code.py``
+     - Code configuration, Fibonacci recurrence with the wrap at ``L``,
+       register state at a phase (jump), folded replica. The recurrence is
+       computed in blocks with the squared recurrence
+       ``a(n) = XOR g_t a(n - t*2^k)``, so a period of ``2^25 - 1`` chips
+       takes well under a second. ``galois_sequence`` gives the reference
+       sequence from the ``galois`` package.
+   * - ``dv/model/xt_ingress.py``
+     - Requantization and saturation, slot starts, saturation count,
+       capture layout (pack and unpack), channel and phase blocks.
+   * - ``dv/model/xt_signal.py``
+     - Signal generator: code with a fractional chip delay, ``K`` samples
+       per chip with integrate-and-dump sampling, carrier offset and phase,
+       data sign changes at given sample times, complex noise at a given
+       per-sample SNR, 8-bit I and Q with clipping, slot patterns of
+       several links, and the stimulus file writer.
+   * - ``dv/model/xt_model.py``
+     - Bit-exact model: wipe (NCO, table, rotator, rounding), engine
+       (staged radix-2 transform, twiddle table, frame shift, exponent,
+       largest component), product (alignment, fusion, shift rule),
+       peak search (ranking, block exclusion, threshold), verifier (groups,
+       segment ranges, group order, time-domain metric, refinement,
+       fraction), sequencer (checks, coverage, window move, step bases, bin
+       order) and ``Acquisition``, which searches a capture cell by cell.
+   * - ``dv/model/xt_float.py``
+     - Floating-point model of the method: two channels of ``2N`` samples,
+       ``F`` folded segments zero-padded to ``2N``, circular correlation by
+       FFT with the polyphase sum, two largest peaks per channel, agreement
+       directly or at offset ``N``, and the time-domain post-process over
+       the candidate segments.
+   * - ``dv/model/loss_study.py``
+     - Implementation loss study and parameter sweep (see below).
+
+The replica frame that ``xt_fold`` emits is taken as the integer folded sum
+``r(n)`` with exponent 0. If the fold specification sets another scale, only
+``Acquisition.replica`` changes.
+
+Testbench
+---------
+
+The testbench is ``dv/tb/tb_xt_top.sv`` with the classes of
+``dv/tb/xt_tb_pkg.sv`` and the interface ``dv/tb/xt_tb_if.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Role
+   * - ``xt_axil_driver``
+     - AXI4-Lite master. Address and data channels start in random order
+       with random delays, ``bready`` and ``rready`` are held back for a
+       random time, and it checks that ``bvalid``, ``rvalid`` and their
+       payload stay stable until accepted. It returns the handshake cycle
+       used for ordering checks.
+   * - ``xt_reg_model``
+     - Every register with its reset value, field mask and access type (RO,
+       RW, W1C, RC, WO). A write with a strobe other than ``4'hF`` changes
+       nothing, and an address outside the map answers SLVERR.
+   * - ``xt_sample_driver``
+     - Sample stream from a stimulus file or random slots of random links,
+       with random gaps in ``tvalid``.
+   * - ``xt_sample_monitor``
+     - Counts accepted beats (the sample counter), decodes slot starts,
+       applies the shift in force at each slot start and counts saturated
+       in-slot samples. It checks ``tready`` in every cycle.
+   * - ``xt_record_monitor``
+     - Applies random ``tready`` on ``m_axis_meas``, checks that a beat is
+       held until accepted, that a record has exactly four beats with
+       ``tlast`` on the fourth and no gap, and that the payload is zero
+       when not valid.
+   * - ``xt_scoreboard``
+     - Counts checks and failures. A test prints ``TEST PASSED`` only when
+       at least one check ran and none failed.
+   * - ``xt_coverage``
+     - Register access coverage: region (global, code, job, result,
+       unmapped) crossed with read and write, strobe and response.
+   * - ``xt_env``
+     - Holds the above and offers ``write``, ``read`` and ``read_check``.
+
+The test is chosen with ``+test=NAME``. Every test has a cycle watchdog
+(``+max_cycles``, 200,000 by default), prints its progress and fixes its
+seed in ``dv/tb/tests.txt``. Acquisition tests take their stimulus from
+``dv/tb/gen.py``, which the runner calls with the test's plusargs. It writes
+``stream.hex`` (one beat per line), ``job.txt`` (register writes) and
+``expected.txt`` (the bit-exact model's outcome) into the test's run folder.
+
+Tests
+-----
+
+Register, stream and job tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``top_reg_reset``
+     - Every register reads its reset value, twice, with and without
+       random delays.
+     - runs on the register-only top; waiting for ``xt_top``
+   * - ``top_reg_access``
+     - 1,500 random reads and writes, including partial strobes and
+       unmapped addresses, against the register model. Writes to RO and
+       WO registers change nothing and answer OKAY.
+     - as above
+   * - ``top_reg_slverr``
+     - Reads and writes of unmapped word addresses answer SLVERR and change
+       no register.
+     - as above
+   * - ``top_axil_backpressure``
+     - Concurrent reads and writes of the same registers with random
+       valid and ready delays. A read returns the last write whose final
+       handshake is not after its address handshake.
+     - as above
+   * - ``top_sample_time``
+     - ``tready`` high in every cycle out of reset. ``TIME_LO`` equals the
+       accepted beat count with the stream stopped and lies between the
+       counts at the read's two handshakes while it runs. ``TIME_HI`` is
+       latched by the ``TIME_LO`` read.
+     - as above
+   * - ``top_sat_count``
+     - Saturated in-slot samples for every ``REQUANT`` value, idle beats not
+       counted, the shift taken at slot starts only, clear by a full-strobe
+       write, no clear by a partial strobe or a read.
+     - as above
+   * - ``top_reset_mid_traffic``
+     - Reset at a random time during register and sample traffic. Every
+       ready and valid output and ``irq`` are low in every reset cycle,
+       every register returns to its reset value and the sample counter
+       restarts.
+     - as above
+   * - ``top_first_cycle``
+     - A read, a write and a sample beat in the first cycle with ``rst_n``
+       high are accepted in that cycle, and the beat gets sample time 0.
+     - as above
+   * - ``top_irq_idle``
+     - ``irq`` stays low and ``IRQ_STATUS`` zero with any enable when no
+       source fires. W1C of zero bits.
+     - as above
+   * - ``top_job_reject``
+     - Every rejection reason 1 to 13, two variants each, with the lowest
+       code reported, ``JOB_RESULT`` and interrupt 3, ``irq``, a queued job
+       in ``STATUS`` and the link-busy rejection.
+     - needs ``xt_seq`` in ``xt_top``
+   * - ``top_meas_backpressure``
+     - Aborted queued jobs give aborted records. With ``tready`` low eight
+       records are held and two are dropped (``RECORD_DROPS``, interrupt
+       5), then records drain under random backpressure, none lost.
+     - needs ``xt_seq``
+
+Acquisition tests
+~~~~~~~~~~~~~~~~~
+
+Each test below compares the acquisition record and the result registers
+with the bit-exact model field by field (state, timestamp, carrier word,
+bin, ``Ns``, segment, chips, fraction, metric), checks that the detected
+phase is within a chip of the injected one, that ``BANK_ERROR`` is zero and
+that the done interrupt is pending. The case name is the ``+case`` plusarg
+of ``gen.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Scenario
+     - Status
+   * - ``worked``
+     - The reference document's worked case: SNR -10 dB, N = 4,096, F = 8,
+       k = 200, Nth = 2.
+     - model passes; not run yet at the top
+   * - ``clean``
+     - Noise-free signal, N = 1,024, F = 6, Nth = 4: two equal peaks
+       ``N`` apart in each channel.
+     - model passes; not run yet at the top
+   * - ``k_one``, ``k_n``
+     - Peak position k = 1 and k = N (d = 1 and d = 0).
+     - model passes; not run yet
+   * - ``relpos_zero``
+     - F = 3, Nth = 2, true phase at segment 0 with d = 0, which relies on
+       the post-process.
+     - model passes; not run yet
+   * - ``fold_wrap``
+     - A replica whose segments cross the end of the code.
+     - model passes; not run yet
+   * - ``data_flip_mid``, ``data_flip_sub``
+     - A data sign change at the middle of channel 1 and inside a
+       sub-block.
+     - model passes; not run yet
+   * - ``window_nth{2,3,4}_{start,end}``
+     - Noise-free true phase at the first and last chip of a one-step
+       window at Nth = 2, 3 and 4.
+     - model passes; not run yet
+   * - ``false_alarm``
+     - Nth = 1 with a low peak threshold: a noise cell passes the peaks,
+       fails the confirmation threshold, and the search goes on to detect
+       the signal with no ownership error.
+     - model shows one false alarm then a detection; not run yet
+   * - ``noise_nth1``
+     - Noise only, Nth = 1, threshold set. The candidate count is printed
+       by ``gen.py`` and the job must end not found.
+     - model gives no candidate in 8 cells; not run yet
+   * - ``random``
+     - Constrained-random acquisitions at K = 1 across N, F, Nth, L and
+       taps, with the signal in a random cell and bin.
+     - not run yet
+   * - ``rate_nth2``, ``rate_nth4``
+     - Search rate at N = 4,096, F = 10, K = 1, full code, noise only.
+       ``RES_CYCLES`` with one bin gives the first bin and with four bins
+       the steady state, against 64,000 cycles per bin.
+     - not run yet
+
+Cover points
+------------
+
+Register accesses are covered by region, direction, strobe and response.
+The acquisition cases cover Nth 1 to 4, F from 3 to 12, N of 1,024 and
+4,096, peak positions 0, 1 and near ``N``, a fold across the code end,
+data transitions, window ends, false alarm, noise only and rejection of
+every reason. Code coverage comes from the runner's ``--coverage`` option.
+
+Not yet covered
+---------------
+
+K of 2 and 4 at the top, budgets and resume across slots, a slot ending
+during the capture (capture drop), two links searched in turn, aborts during
+a search or a verification, the time strobe and tracking. These need
+stimulus with several slots and are planned for the same generator.
+
+Studies
+-------
+
+``dv/model/loss_study.py`` runs outside the test suite, on all cores:
+
+* ``python3 dv/model/loss_study.py loss --trials 1000`` estimates Pd at
+  Nth = 2 for the bit-exact and the floating-point model at each SNR point
+  (N = 4,096, F = 10, one cell, seeded trials) and prints the SNR at
+  Pd = 0.9 for both and the loss, against the 0.5 dB target.
+* ``python3 dv/model/loss_study.py sweep --cases 200`` runs random jobs
+  across N, F, Nth, K and codes at -5 dB with the bit-exact model, prints
+  every miss with its parameters and seed, and reports the share of
+  correct phase and bin against the 95 % target.

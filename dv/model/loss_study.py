@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Implementation loss study and parameter sweep on the acquisition models"""
+import argparse
+import multiprocessing
+import sys
+import time
+
+import numpy as np
+
+import xt_float as xf
+import xt_model as xm
+from xt_code import CodeConfig
+from xt_ingress import requantize
+from xt_signal import SignalConfig, generate
+
+REQUANT = 3
+SCALE = 24.0
+CODES = {10: [3, 10], 11: [2, 11], 15: [1, 15], 17: [3, 17], 18: [7, 18], 20: [3, 20], 21: [2, 21], 23: [5, 23]}
+
+
+def noise_metric(di, dq, n, k):
+    """Expected time-domain metric at a wrong phase."""
+    rms = float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2)))
+    return 8.0 * np.sqrt(n * k) * rms / np.sqrt(2.0)
+
+
+def float_cell_detect(x, code, base, n, folds, k, excl, nth, true_phase):
+    """Float model of one cell: peaks with the block exclusion, agreement and segment post-process."""
+    y = xf.correlate(xf.split_blocks(x, n, k), xf.replica_spectrum(code, base, n, folds))
+    peaks = []
+    for c in range(2):
+        power = np.abs(y[c]) ** 2
+        result, _ = xm.peak_search_float(power, excl)
+        for pos, val in result:
+            peaks.append((c, pos, val, True))
+    groups, _ = xm.cell_groups(peaks, [0, 0], n, k, folds, nth, strength=lambda p: p[2])
+    for group in groups:
+        candidates = []
+        for j in range(group["lo"], group["hi"] + 1):
+            phase = (base + j * n - group["d"]) % code.length
+            candidates.append((xf.td_metric(x, code, phase, n, k), phase))
+        metric, phase = max(candidates)
+        return abs(((phase - true_phase + code.length // 2) % code.length) - code.length // 2) <= 1
+    return False
+
+
+def exact_cell_detect(qi, qq, code, job, base, true_phase):
+    n, k = 1 << job["log2n"], 1 << job["log2k"]
+    acq = xm.Acquisition(job, code, qi, qq)
+    spectra = acq.spectra(0)
+    peaks, exps = acq.cell(spectra, base)
+    groups, cell_ns = xm.cell_groups(peaks, exps, n, k, job["folds"], job["nth"])
+    if not groups:
+        return False
+    di, dq = xm.wipe_stream(qi, qq, 0, n, k)
+    group = groups[0]
+    candidates = []
+    for j in range(group["lo"], group["hi"] + 1):
+        phase = (base + j * n - group["d"]) % code.length
+        candidates.append((xm.correlate(di, dq, code, phase, 0, n, k), -j, phase))
+    _, _, phase = max(candidates)
+    return abs(((phase - true_phase + code.length // 2) % code.length) - code.length // 2) <= 1
+
+
+def loss_trial(arguments):
+    snr_db, seed, log2n, folds = arguments
+    rng = np.random.default_rng(seed)
+    n = 1 << log2n
+    code = CodeConfig()
+    job = {"log2n": log2n, "folds": folds, "log2k": 0, "nth": 2, "excl": n // 64, "peak_thr": 0, "conf_thr": 0,
+           "step_fcw": 0, "step": (folds - 2) * n, "span": (folds - 2) * n, "ref_time": 0, "win_start": 0,
+           "center_fcw": 0, "bins": 1}
+    base = int(rng.integers(0, code.length))
+    true_phase = (base + int(rng.integers(0, folds - 2)) * n - int(rng.integers(0, n))) % code.length
+    sig = SignalConfig(code, 1, snr_db, true_phase, 0.0, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed,
+                       integrate=False)
+    x, i8, q8 = generate(sig, 4 * n)
+    qi, _ = requantize(i8, REQUANT)
+    qq, _ = requantize(q8, REQUANT)
+    exact = exact_cell_detect(qi, qq, code, job, base, true_phase)
+    floating = float_cell_detect(x, code, base, n, folds, 1, job["excl"], 2, true_phase)
+    return snr_db, exact, floating
+
+
+def crossing(snrs, pd, target=0.9):
+    """SNR where Pd first reaches the target, interpolated linearly."""
+    for i in range(1, len(snrs)):
+        if pd[i - 1] < target <= pd[i]:
+            return snrs[i - 1] + (target - pd[i - 1]) * (snrs[i] - snrs[i - 1]) / (pd[i] - pd[i - 1])
+    return None
+
+
+def run_loss(options):
+    snrs = [float(s) for s in np.arange(options.low, options.high + 1e-9, options.step)]
+    jobs = [(s, 1000 * i + t, options.log2n, options.folds) for i, s in enumerate(snrs) for t in range(options.trials)]
+    print("loss study: N %d F %d Nth 2, %d trials at each of %d SNR points, %d processes" % (
+        1 << options.log2n, options.folds, options.trials, len(snrs), options.processes), flush=True)
+    start = time.time()
+    hits = {s: [0, 0] for s in snrs}
+    with multiprocessing.Pool(options.processes) as pool:
+        for count, (snr, exact, floating) in enumerate(pool.imap_unordered(loss_trial, jobs, chunksize=4), 1):
+            hits[snr][0] += exact
+            hits[snr][1] += floating
+            if count % max(1, len(jobs) // 20) == 0:
+                print("  %d of %d trials, %.0f s" % (count, len(jobs), time.time() - start), flush=True)
+    pd_exact = [hits[s][0] / options.trials for s in snrs]
+    pd_float = [hits[s][1] / options.trials for s in snrs]
+    print("SNR dB   Pd bit-exact   Pd float")
+    for s, a, b in zip(snrs, pd_exact, pd_float):
+        print("%6.1f   %12.3f   %8.3f" % (s, a, b))
+    at_exact = crossing(snrs, pd_exact)
+    at_float = crossing(snrs, pd_float)
+    if at_exact is None or at_float is None:
+        print("Pd 0.9 not bracketed; widen the SNR range")
+        return 1
+    loss = at_exact - at_float
+    print("Pd 0.9 at %.2f dB (bit-exact) and %.2f dB (float): loss %.2f dB, target 0.5 dB: %s" % (
+        at_exact, at_float, loss, "met" if loss <= 0.5 else "MISSED"))
+    return 0 if loss <= 0.5 else 1
+
+
+def sweep_case(seed):
+    """One random job at -5 dB through the bit-exact model."""
+    rng = np.random.default_rng(seed)
+    log2k = int(rng.integers(0, 3))
+    log2n = int(rng.integers(10, 14 - log2k + (1 if log2k == 0 else 0)))
+    log2n = min(log2n, 14 - log2k, 13)
+    n, k = 1 << log2n, 1 << log2k
+    nth = int(rng.integers(1, 5))
+    folds = int(rng.integers(5 if nth == 4 else 3, 17))
+    degrees = [d for d in CODES if (1 << (d - 1)) > 2 * folds * n]
+    degree = int(rng.choice(degrees))
+    taps = sum(1 << (t - 1) for t in CODES[degree])
+    length = int(rng.integers(1 << (degree - 1), 1 << degree))
+    code = CodeConfig(taps, degree, int(rng.integers(1, 1 << degree)), length)
+    step = xm.coverage(folds, nth, log2n)
+    job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "step": step,
+           "span": min(length, step * int(rng.integers(1, 3))), "win_start": int(rng.integers(0, length)),
+           "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * k), "bins": int(rng.integers(1, 4)),
+           "excl": n // 64, "peak_thr": 2000 if nth == 1 else 0, "conf_thr": 0}
+    bins = xm.bin_order(job["bins"])
+    signal_bin = int(rng.choice(bins))
+    fcw = signal_bin * job["step_fcw"] / 2.0 ** 32
+    offset = int(rng.integers(0, job["span"]))
+    true_phase = (job["win_start"] + offset) % length + float(rng.uniform(0, 1))
+    sig = SignalConfig(code, k, -5.0, true_phase, fcw, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed)
+    x, i8, q8 = generate(sig, 4 * n * k)
+    qi, _ = requantize(i8, REQUANT)
+    qq, _ = requantize(q8, REQUANT)
+    di, dq = xm.wipe_stream(qi, qq, 0, n, k)
+    job["conf_thr"] = int(4 * noise_metric(di, dq, n, k))
+    result = xm.Acquisition(job, code, qi, qq).run()
+    measured = None
+    ok = False
+    if result["state"] == 3:
+        measured = result["chips"] + result["frac"] / 256.0
+        error = ((measured - true_phase + length / 2) % length) - length / 2
+        ok = abs(error) <= 1.0 and ((result["bin"] ^ 0x80) - 0x80) == signal_bin
+    summary = "seed %d N %d K %d F %d Nth %d L %d bins %d signal bin %d phase %.2f -> state %s phase %s bin %s" % (
+        seed, n, k, folds, nth, length, job["bins"], signal_bin, true_phase, result["state"],
+        "%.2f" % measured if measured is not None else "-",
+        ((result["bin"] ^ 0x80) - 0x80) if "bin" in result else "-")
+    return ok, summary
+
+
+def run_sweep(options):
+    seeds = list(range(options.first_seed, options.first_seed + options.cases))
+    print("parameter sweep at -5 dB: %d cases, %d processes" % (len(seeds), options.processes), flush=True)
+    start = time.time()
+    good = 0
+    misses = []
+    with multiprocessing.Pool(options.processes) as pool:
+        for count, (ok, summary) in enumerate(pool.imap_unordered(sweep_case, seeds), 1):
+            good += ok
+            if not ok:
+                misses.append(summary)
+                print("MISS " + summary, flush=True)
+            if count % max(1, len(seeds) // 10) == 0:
+                print("  %d of %d cases, %.0f s" % (count, len(seeds), time.time() - start), flush=True)
+    share = good / len(seeds)
+    print("correct phase and bin in %d of %d cases (%.1f %%), target 95 %%: %s" % (
+        good, len(seeds), 100 * share, "met" if share >= 0.95 else "MISSED"))
+    return 0 if share >= 0.95 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("study", choices=["loss", "sweep"])
+    parser.add_argument("--trials", type=int, default=1000)
+    parser.add_argument("--low", type=float, default=-18.0)
+    parser.add_argument("--high", type=float, default=-10.0)
+    parser.add_argument("--step", type=float, default=1.0)
+    parser.add_argument("--log2n", type=int, default=12)
+    parser.add_argument("--folds", type=int, default=10)
+    parser.add_argument("--cases", type=int, default=200)
+    parser.add_argument("--first-seed", type=int, default=1)
+    parser.add_argument("--processes", type=int, default=multiprocessing.cpu_count())
+    options = parser.parse_args()
+    return run_loss(options) if options.study == "loss" else run_sweep(options)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+"""Write stimulus and expected results of a top-level acquisition test"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from xt_code import CodeConfig  # noqa: E402
+from xt_ingress import requantize  # noqa: E402
+from xt_model import Acquisition, check_job, coverage, correlate, wipe_stream  # noqa: E402
+from xt_signal import Segment, SignalConfig, stream, write_stream  # noqa: E402
+
+IDLE = 400
+REQUANT = 3
+SCALE = 24.0
+
+# Primitive trinomials and pentanomials for random codes: degree -> taps
+CODES = {
+    7: [1, 7], 9: [4, 9], 10: [3, 10], 11: [2, 11], 15: [1, 15], 17: [3, 17], 18: [7, 18],
+    20: [3, 20], 21: [2, 21], 22: [1, 22], 23: [5, 23], 25: [3, 25],
+}
+
+
+def parse_plusargs(words):
+    args = {}
+    for word in words:
+        if word.startswith("+") and "=" in word:
+            key, value = word[1:].split("=", 1)
+            args[key] = value
+    return args
+
+
+def base_job(log2n=12, folds=8, log2k=0, nth=2):
+    n = 1 << log2n
+    return {"link": 0, "log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "handoff": 0,
+            "step": coverage(folds, nth, log2n), "win_start": 0, "span": coverage(folds, nth, log2n),
+            "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * (1 << log2k)), "bins": 1, "excl": n // 64,
+            "peak_thr": 0, "conf_thr": 0, "budget": 0}
+
+
+class Case:
+    """One acquisition scenario and its expected outcome."""
+
+    def __init__(self, name, job, code, phase, snr_db=-10.0, fcw=0.0, noise=True, flips=(), window=0,
+                 seed=1, signal=True, carrier_phase=0.7):
+        self.name = name
+        self.job = job
+        self.code = code
+        self.phase = phase
+        self.snr_db = snr_db
+        self.fcw = fcw
+        self.noise = noise
+        self.flips = flips
+        self.window = window
+        self.seed = seed
+        self.signal = signal
+        self.carrier_phase = carrier_phase
+
+
+def one_step_case(name, log2n, folds, nth, d, segment, seed, **kw):
+    """A single-step window with the true phase at segment j and position d."""
+    code = kw.pop("code", CodeConfig())
+    job = base_job(log2n, folds, 0, nth)
+    n = 1 << log2n
+    window = kw.pop("window", 20000 % code.length)
+    base = window + (n if nth <= 3 else 0)
+    phase = (base + segment * n - d) % code.length
+    return Case(name, job, code, phase, window=window, seed=seed, **kw)
+
+
+def window_end_case(name, nth, at_end, seed):
+    """Noise-free signal at either end of a one-step predicted window."""
+    log2n, folds = 10, 8
+    n = 1 << log2n
+    job = base_job(log2n, folds, 0, nth)
+    code = CodeConfig()
+    window = 50000
+    phase = window if not at_end else window + job["step"] - 1
+    return Case(name, job, code, phase, noise=False, window=window, seed=seed)
+
+
+def random_case(seed):
+    rng = np.random.default_rng(seed)
+    log2n = int(rng.integers(10, 12))
+    nth = int(rng.integers(1, 5))
+    folds = int(rng.integers(5 if nth == 4 else 3, 13))
+    degree = int(rng.choice([d for d in CODES if (1 << (d - 1)) > (folds << (log2n + 1))]))
+    taps = sum(1 << (t - 1) for t in CODES[degree])
+    length = int(rng.integers(1 << (degree - 1), 1 << degree))
+    code = CodeConfig(taps, degree, int(rng.integers(1, 1 << degree)), length)
+    job = base_job(log2n, folds, 0, nth)
+    n = 1 << log2n
+    c = coverage(folds, nth, log2n)
+    job["step"] = int(rng.integers(c // 2, c + 1))
+    job["span"] = min(code.length, job["step"] * int(rng.integers(1, 4)))
+    job["bins"] = int(rng.integers(1, 4))
+    if nth == 1:
+        job["peak_thr"] = 3000
+    window = int(rng.integers(0, code.length))
+    offset = int(rng.integers(0, job["span"]))
+    phase = (window + offset) % code.length
+    bins = [0, 1, -1, 2, -2][:job["bins"]]
+    signal_bin = int(rng.choice(bins))
+    fcw = signal_bin * job["step_fcw"] / 2.0 ** 32
+    return Case("random_%d" % seed, job, code, phase, snr_db=-3.0, fcw=fcw, window=window, seed=seed)
+
+
+def build_case(name, seed, args):
+    if name == "worked":
+        return one_step_case(name, 12, 8, 2, 200, 2, seed)
+    if name == "clean":
+        return one_step_case(name, 10, 6, 4, 300, 1, seed, noise=False)
+    if name == "k_one":
+        return one_step_case(name, 10, 6, 2, 1, 2, seed, snr_db=-3.0)
+    if name == "k_n":
+        return one_step_case(name, 10, 6, 2, 0, 2, seed, snr_db=-3.0)
+    if name == "relpos_zero":
+        return one_step_case(name, 10, 3, 2, 0, 0, seed, snr_db=0.0)
+    if name == "fold_wrap":
+        code = CodeConfig()
+        return one_step_case(name, 10, 8, 2, 77, 3, seed, snr_db=-3.0, code=code, window=code.length - 3000)
+    if name == "data_flip_mid":
+        n = 1024
+        return one_step_case(name, 10, 6, 2, 500, 1, seed, snr_db=0.0, flips=(IDLE + 3 * n,))
+    if name == "data_flip_sub":
+        n = 1024
+        return one_step_case(name, 10, 6, 2, 500, 1, seed, snr_db=0.0, flips=(IDLE + 2 * n + 300,))
+    if name.startswith("window_"):
+        nth = int(name[len("window_nth")])
+        return window_end_case(name, nth, name.endswith("end"), seed)
+    if name == "noise_nth1":
+        job = base_job(10, 6, 0, 1)
+        job["peak_thr"] = int(args.get("peak_thr", "4000"))
+        job["span"] = 4 * job["step"]
+        job["bins"] = 2
+        return Case(name, job, CodeConfig(), 0, signal=False, seed=seed)
+    if name == "false_alarm":
+        job = base_job(10, 6, 0, 1)
+        job["peak_thr"] = int(args.get("peak_thr", "1800"))
+        job["span"] = 3 * job["step"]
+        window = 30000
+        phase = window + 2 * job["step"] + 100
+        return Case(name, job, CodeConfig(), phase, snr_db=-3.0, window=window, seed=seed)
+    if name == "rate_nth2" or name == "rate_nth4":
+        nth = 2 if name.endswith("2") else 4
+        job = base_job(12, 10, 0, nth)
+        job["span"] = 131071
+        job["bins"] = int(args.get("bins", "4"))
+        job["conf_thr"] = 0xFFFFFFFF
+        return Case(name, job, CodeConfig(), 0, signal=False, seed=seed)
+    if name == "random":
+        return random_case(seed)
+    raise SystemExit("unknown case " + name)
+
+
+def expected_conf(case, qi, qq):
+    """Confirmation threshold halfway between the noise level and the true metric."""
+    job = case.job
+    n, k = 1 << job["log2n"], 1 << job["log2k"]
+    di, dq = wipe_stream(qi, qq, 0, n, k)
+    noise = 8.0 * np.sqrt(n * k) * float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2)))
+    if not case.signal:
+        return int(job["conf_thr"] or 4 * noise)
+    true_metric = correlate(*wipe_stream(qi, qq, int(case.fcw * 2 ** 32) & 0xFFFFFFFF, n, k), case.code,
+                            case.phase, 0, n, k)
+    return int(max(2 * noise, 0.4 * true_metric))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    options, rest = parser.parse_known_args()
+    args = parse_plusargs(rest)
+    if args.get("test", "acq") != "acq":
+        return 0
+    case = build_case(args.get("case", "worked"), options.seed, args)
+    job = case.job
+    n, k = 1 << job["log2n"], 1 << job["log2k"]
+    capture_len = 4 * n * k
+    cap_time = IDLE
+    job["ref_time"] = 0
+    job["win_start"] = (case.window - (cap_time >> job["log2k"])) % case.code.length
+    sig = SignalConfig(case.code, k, case.snr_db, (case.phase - cap_time / k) % case.code.length, case.fcw,
+                       case.carrier_phase, case.flips, SCALE, case.seed, case.noise)
+    segments = [Segment(IDLE, 0, False), Segment(capture_len + 64, job["link"], True, True), Segment(32, 0, False)]
+    beats = stream(segments, {job["link"]: sig} if case.signal else {}, 0)
+    if not case.signal:
+        rng = np.random.default_rng(case.seed)
+        beats["i8"][:] = np.clip(np.round(rng.standard_normal(len(beats["i8"])) * SCALE), -128, 127)
+        beats["q8"][:] = np.clip(np.round(rng.standard_normal(len(beats["q8"])) * SCALE), -128, 127)
+    qi, _ = requantize(beats["i8"][cap_time:cap_time + capture_len], REQUANT)
+    qq, _ = requantize(beats["q8"][cap_time:cap_time + capture_len], REQUANT)
+    if job["conf_thr"] == 0:
+        job["conf_thr"] = expected_conf(case, qi, qq)
+    reason = check_job(job, case.code)
+    print("case %s seed %d: N %d F %d K %d Nth %d L %d step %d span %d bins %d phase %d reason %d" % (
+        case.name, options.seed, n, job["folds"], k, job["nth"], case.code.length, job["step"], job["span"],
+        job["bins"], case.phase, reason))
+    acq = Acquisition(job, case.code, qi, qq, cap_time)
+    result = acq.run()
+    false_alarms = sum(1 for c in acq.cells if "verify" in c and not c["verify"]["confirmed"])
+    print("model: state %s after %d cells, %d false alarms, %s" % (result["state"], result["visited"], false_alarms,
+                                                                   {k2: v for k2, v in result.items()}))
+    os.makedirs(options.out, exist_ok=True)
+    write_stream(os.path.join(options.out, "stream.hex"), beats)
+    link = job["link"]
+    writes = [(0x100 + 16 * link + 0, case.code.taps), (0x100 + 16 * link + 4, case.code.degree),
+              (0x100 + 16 * link + 8, case.code.init), (0x100 + 16 * link + 12, case.code.length),
+              (0x010, REQUANT),
+              (0x200, link | (job["log2n"] << 4) | (job["folds"] << 8) | (job["log2k"] << 16) | (job["nth"] << 20)
+               | (job["handoff"] << 24)),
+              (0x204, job["step"]), (0x208, job["win_start"]), (0x20C, job["span"]),
+              (0x210, job["ref_time"] & 0xFFFFFFFF), (0x214, job["ref_time"] >> 32),
+              (0x218, job["center_fcw"]), (0x21C, job["step_fcw"]), (0x220, job["bins"]), (0x224, job["excl"]),
+              (0x228, job["peak_thr"]), (0x22C, job["conf_thr"]), (0x230, job["budget"])]
+    with open(os.path.join(options.out, "job.txt"), "w") as handle:
+        for addr, data in writes:
+            handle.write("%03x %08x\n" % (addr, data & 0xFFFFFFFF))
+    state = result["state"] if result["state"] is not None else 0
+    fields = {"reason": reason, "link": link, "state": state, "cap_time": cap_time,
+              "chips": result.get("chips", 0), "frac": result.get("frac", 0), "bin": result.get("bin", 0),
+              "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
+              "metric": result.get("metric", 0), "cells": result["visited"], "false_alarms": false_alarms,
+              "true_chips": int(np.floor(case.phase)) % case.code.length, "signal": int(case.signal)}
+    with open(os.path.join(options.out, "expected.txt"), "w") as handle:
+        for key, value in fields.items():
+            handle.write("%s %d\n" % (key, value))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
