@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/codegen/codegen.f
+rtl/fold/xt_fold.v
