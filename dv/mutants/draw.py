@@ -39,7 +39,7 @@ def candidates(unit):
     for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
-            if not code.strip() or code.strip().startswith(("input", "output", "parameter", "localparam", "`")):
+            if not code.strip() or code.strip().startswith(("input", "output", "parameter", "localparam", "`", "for ")):
                 continue
             for pattern, replacement in OPERATORS:
                 if re.search(pattern, code):
@@ -67,7 +67,7 @@ def main():
     rows = candidates(args.unit)
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
-    next_id = len(existing)
+    next_id = max(len(existing) - 1, 0)
     added = []
     for kind, count in (("control", args.control), ("data", args.data)):
         pool = ["%s:%d" % (r[0], r[1]) for r in rows if r[2] == kind and (r[0], str(r[1])) not in taken]

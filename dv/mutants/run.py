@@ -26,9 +26,12 @@ def load(path):
 def apply(copy, row):
     path = copy / row["file"]
     lines = path.read_text().splitlines()
-    number = int(row["line"]) - 1
-    if row["old"] not in lines[number]:
+    drawn = int(row["line"]) - 1
+    # Follow the line if edits above it have moved it
+    matches = [n for n, text in enumerate(lines) if row["old"] in text]
+    if not matches:
         return False
+    number = min(matches, key=lambda n: abs(n - drawn))
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     path.write_text("\n".join(lines) + "\n")
     return True
