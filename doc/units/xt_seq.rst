@@ -658,17 +658,17 @@ L = 131,071 over five bins:
    * - 2
      - 32,768
      - 4
-     - 61,710
-     - 45,191
-     - 49,320
+     - 61,712
+     - 45,192
+     - 49,322
    * - 4
      - 24,576
      - 6
-     - 86,286
-     - 61,575
-     - 67,752
+     - 86,288
+     - 61,576
+     - 67,754
 
-At Nth = 4 the mean over a pass of ``B`` bins is ``61,575 + 24,711 / B``
+At Nth = 4 the mean over a pass of ``B`` bins is ``61,576 + 24,712 / B``
 cycles, so it stays under 64,000 cycles from 11 bins on.
 
 xt_frame_mux

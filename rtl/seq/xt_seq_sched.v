@@ -377,11 +377,20 @@ module xt_seq_sched #(
   wire [3:0] x_chan_ready = head_chan ? x_ready[7:4] : x_ready[3:0];
   wire inputs_ready = (&(x_chan_ready | ~k_mask)) && slot_ready[head_slot] &&
       (slot_tag[head_slot*16+:16] == head_step);
+
+  // Register the input check to keep the go decision short. It lags the head
+  // by one cycle, which the N-cycle gap after every go covers.
+  reg inputs_ready_reg;
   wire unused_head = ^{head_desc[`XT_DESC_W-1:28], head_desc[11:5]};
   reg [13:0] gap_reg;
   wire go_fire = !stop && (q_count_reg != 3'd0) && q_sent_reg[q_head_reg] &&
       s_prep_done[head_src] && (gap_reg == 14'd0) &&
-      (head_kind != `XT_KIND_Y || inputs_ready);
+      (head_kind != `XT_KIND_Y || inputs_ready_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) inputs_ready_reg <= 1'b0;
+    else inputs_ready_reg <= inputs_ready && !go_fire;
+  end
 
   // Update the queue
   integer e;

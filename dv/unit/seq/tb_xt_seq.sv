@@ -1164,6 +1164,21 @@ module tb_xt_seq;
         repeat (100) @(negedge clk);
         checks++;
         if (bank_owner != '0) fail("banks kept after abort in verification");
+        // Abort during the capture
+        cand_times = 0;
+        fork
+          run_search(5, 10, 3, 0, 2, 1024, 4096, 2, 0, `XT_JSTATE_ABORTED);
+          begin
+            @(posedge cap_start);
+            repeat (500) @(negedge clk);
+            checks++;
+            if (!capturing) fail("capture not running");
+            abort_link(5);
+          end
+        join
+        repeat (100) @(negedge clk);
+        checks++;
+        if (bank_owner != '0 || capturing) fail("capture or banks kept after abort in capture");
       end
       "slot_drop": begin
         // The first slot is too short for the capture
