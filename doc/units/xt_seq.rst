@@ -451,8 +451,8 @@ At ``cap_start`` the window start is moved to the capture:
 
 ``|e| >> log2K`` is reduced modulo ``L`` one bit per cycle (restoring
 shift and subtract, 48 cycles), and every later sum is reduced by one
-conditional subtraction of ``L``. The step ``JOB_STEP`` and the offset
-``N`` are reduced modulo ``L`` at arming the same way.
+conditional subtraction of ``L``. ``JOB_STEP``, ``JOB_WIN_START`` and the
+offset ``N`` are reduced modulo ``L`` at arming the same way.
 
 Search grid
 -----------
