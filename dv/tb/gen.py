@@ -226,6 +226,8 @@ def main():
               "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
               "metric": result.get("metric", 0), "cells": result["visited"], "false_alarms": false_alarms,
               "true_chips": int(np.floor(case.phase)) % case.code.length, "signal": int(case.signal)}
+    if case.name.startswith("rate_") and (job["bins"] > 1 or job["nth"] <= 3):
+        fields["cycle_limit"] = 64000 * job["bins"]
     with open(os.path.join(options.out, "expected.txt"), "w") as handle:
         for key, value in fields.items():
             handle.write("%s %d\n" % (key, value))

@@ -427,8 +427,16 @@ module tb_xt_top;
     env.read(REG_JOB_RESULT, result);
   endtask
 
+  // Abort the job of a link and wait for its result state (an armed job takes up to about 64 cycles)
   task automatic abort_link(int link);
+    bit [31:0] state;
+    int polls = 0;
     env.write(REG_JOB_CMD, 32'h2 | ((link & 7) << 4));
+    do begin
+      env.read(REG_RES_BASE + 12'((link & 7) * 32), state);
+      polls++;
+    end while (state[2:0] != 5 && polls < 100);
+    env.sb.check_eq(state[2:0], 5, $sformatf("RES_STATE of link %0d aborted", link));
   endtask
 
   // Every rejection reason, the rejection interrupt and the queued state
@@ -517,9 +525,6 @@ module tb_xt_top;
       submit(result);
       env.sb.check_eq(result, 32'h101, "legal job accepted");
       abort_link(j.link);
-      env.wait_cycles(4);
-      env.read(12'h400 + 12'((n % 8) * 32), data);
-      env.sb.check_eq(data[2:0], 5, "RES_STATE aborted");
     end
     env.read(REG_RECORD_DROPS, data);
     env.sb.check_eq(data, 2, "RECORD_DROPS with eight records held");
@@ -668,6 +673,11 @@ module tb_xt_top;
     env.sb.check_eq(data, rec[3][63:32], "RES_CYCLES equals the record");
     $display("result: state %0d, %0d cycles for %0d cells (%0d false alarms in the model)",
              rec[0][50:48], data, expected["cells"], expected["false_alarms"]);
+    if (expected.exists("cycle_limit")) begin
+      $display("search rate: %0d cycles for %0d cells, limit %0d", data, expected["cells"],
+               expected["cycle_limit"]);
+      env.sb.check(data <= expected["cycle_limit"], "search cycles within 64,000 per bin");
+    end
     env.read(REG_BANK_ERROR, data);
     env.sb.check_eq(data, 0, "BANK_ERROR zero after the search");
     env.read(REG_IRQ_STATUS, data);
