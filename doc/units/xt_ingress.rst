@@ -244,8 +244,8 @@ The slot ends before the capture is complete in two ways:
 After ``cap_drop`` the ingress writes nothing more for that capture. The
 partly filled packing registers are discarded. If the slot's first beat also
 has ``tlast`` high, ``cap_start`` and ``cap_drop`` pulse in the same cycle.
-The beat that ends a slot never starts a capture of its own unless the
-previous capture has already ended.
+A beat that ends a running capture by starting another slot does not start
+a capture itself.
 
 Abort
 ~~~~~
