@@ -119,56 +119,56 @@ Register, stream and job tests
    * - ``top_reg_reset``
      - Every register reads its reset value, twice, with and without
        random delays.
-     - runs on the register-only top; waiting for ``xt_top``
+     - passes
    * - ``top_reg_access``
      - 1,500 random reads and writes, including partial strobes and
        unmapped addresses, against the register model. Writes to RO and
        WO registers change nothing and answer OKAY.
-     - as above
+     - passes
    * - ``top_reg_slverr``
      - Reads and writes of unmapped word addresses answer SLVERR and change
        no register.
-     - as above
+     - passes
    * - ``top_axil_backpressure``
      - Concurrent reads and writes of the same registers with random
        valid and ready delays. A read returns the last write whose final
        handshake is not after its address handshake.
-     - as above
+     - passes
    * - ``top_sample_time``
      - ``tready`` high in every cycle out of reset. ``TIME_LO`` equals the
        accepted beat count with the stream stopped and lies between the
        counts at the read's two handshakes while it runs. ``TIME_HI`` is
        latched by the ``TIME_LO`` read.
-     - as above
+     - passes
    * - ``top_sat_count``
      - Saturated in-slot samples for every ``REQUANT`` value, idle beats not
        counted, the shift taken at slot starts only, clear by a full-strobe
        write, no clear by a partial strobe or a read.
-     - as above
+     - passes
    * - ``top_reset_mid_traffic``
      - Reset at a random time during register and sample traffic. Every
        ready and valid output and ``irq`` are low in every reset cycle,
        every register returns to its reset value and the sample counter
        restarts.
-     - as above
+     - passes
    * - ``top_first_cycle``
      - A read, a write and a sample beat in the first cycle with ``rst_n``
        high are accepted in that cycle, and the beat gets sample time 0.
-     - as above
+     - passes
    * - ``top_irq_idle``
      - ``irq`` stays low and ``IRQ_STATUS`` zero with any enable when no
        source fires. W1C of zero bits.
-     - as above
+     - passes
    * - ``top_job_reject``
      - Every rejection reason 1 to 13, two variants each, with the lowest
        code reported, ``JOB_RESULT`` and interrupt 3, ``irq``, a queued job
        in ``STATUS`` and the link-busy rejection.
-     - needs ``xt_seq`` in ``xt_top``
+     - passes
    * - ``top_meas_backpressure``
      - Aborted queued jobs give aborted records. With ``tready`` low eight
        records are held and two are dropped (``RECORD_DROPS``, interrupt
        5), then records drain under random backpressure, none lost.
-     - needs ``xt_seq``
+     - passes
 
 Acquisition tests
 ~~~~~~~~~~~~~~~~~
@@ -189,47 +189,80 @@ of ``gen.py``.
    * - ``worked``
      - The reference document's worked case: SNR -10 dB, N = 4,096, F = 8,
        k = 200, Nth = 2.
-     - model passes; not run yet at the top
+     - passes
    * - ``clean``
      - Noise-free signal, N = 1,024, F = 6, Nth = 4: two equal peaks
        ``N`` apart in each channel.
-     - model passes; not run yet at the top
+     - passes
    * - ``k_one``, ``k_n``
      - Peak position k = 1 and k = N (d = 1 and d = 0).
-     - model passes; not run yet
+     - passes
    * - ``relpos_zero``
      - F = 3, Nth = 2, true phase at segment 0 with d = 0, which relies on
        the post-process.
-     - model passes; not run yet
+     - passes
    * - ``fold_wrap``
      - A replica whose segments cross the end of the code.
-     - model passes; not run yet
+     - passes
    * - ``data_flip_mid``, ``data_flip_sub``
      - A data sign change at the middle of channel 1 and inside a
        sub-block.
-     - model passes; not run yet
+     - passes
    * - ``window_nth{2,3,4}_{start,end}``
      - Noise-free true phase at the first and last chip of a one-step
        window at Nth = 2, 3 and 4.
-     - model passes; not run yet
+     - passes
    * - ``false_alarm``
      - Nth = 1 with a low peak threshold: a noise cell passes the peaks,
        fails the confirmation threshold, and the search goes on to detect
        the signal with no ownership error.
-     - model shows one false alarm then a detection; not run yet
+     - fails: the search stops with the job active (hang)
    * - ``noise_nth1``
      - Noise only, Nth = 1, threshold set. The candidate count is printed
        by ``gen.py`` and the job must end not found.
-     - model gives no candidate in 8 cells; not run yet
+     - passes, no candidate in 8 cells
    * - ``random``
      - Constrained-random acquisitions at K = 1 across N, F, Nth, L and
        taps, with the signal in a random cell and bin.
-     - not run yet
+     - seeds 1 and 3 pass; seeds 2 and 4 hang like ``false_alarm``
    * - ``rate_nth2``, ``rate_nth4``
      - Search rate at N = 4,096, F = 10, K = 1, full code, noise only.
        ``RES_CYCLES`` with one bin gives the first bin and with four bins
-       the steady state, against 64,000 cycles per bin.
-     - not run yet
+       the steady state, against 64,000 cycles per bin. The activation
+       counter includes the capture (``4*N*K`` cycles with no stream gap),
+       which the limit adds.
+     - Nth = 2 passes, Nth = 4 over four bins fails by about 1 %
+
+Measured figures
+----------------
+
+Search rate at N = 4,096, F = 10, K = 1, L = 131,071, with the capture of
+16,384 cycles taken out of ``RES_CYCLES``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nth
+     - First bin
+     - Steady bin
+     - Mean over 4 bins
+   * - 2
+     - 61,797
+     - 41,058
+     - 46,243
+   * - 4
+     - 87,223
+     - 57,159
+     - 64,675
+
+The implementation loss study (1,000 trials per point, -19 to -13 dB in
+0.5 dB steps) gives Pd = 0.9 at -15.55 dB for the bit-exact model and
+-15.66 dB for the floating-point model, a loss of 0.11 dB. The parameter
+sweep of 200 random jobs at -5 dB gives the correct phase and bin in 190
+cases (95.0 %). Eight of the ten misses are at K = 1 with a code delay
+within 0.07 chip of half a chip and Nth of 3 or 4. With integrate-and-dump
+sampling such a delay splits each peak over two adjacent positions, and at
+K = 1 two positions agree only when equal, so fewer than Nth peaks agree.
 
 Cover points
 ------------
@@ -253,7 +286,8 @@ Studies
 
 ``dv/model/loss_study.py`` runs outside the test suite, on all cores:
 
-* ``python3 dv/model/loss_study.py loss --trials 1000`` estimates Pd at
+* ``python3 dv/model/loss_study.py loss --trials 1000 --low -19 --high -13
+  --step 0.5`` estimates Pd at
   Nth = 2 for the bit-exact and the floating-point model at each SNR point
   (N = 4,096, F = 10, one cell, seeded trials) and prints the SNR at
   Pd = 0.9 for both and the loss, against the 0.5 dB target.

@@ -227,7 +227,8 @@ def main():
               "metric": result.get("metric", 0), "cells": result["visited"], "false_alarms": false_alarms,
               "true_chips": int(np.floor(case.phase)) % case.code.length, "signal": int(case.signal)}
     if case.name.startswith("rate_") and (job["bins"] > 1 or job["nth"] <= 3):
-        fields["cycle_limit"] = 64000 * job["bins"]
+        # The activation counter includes the capture of 4*N*K samples at one per cycle
+        fields["cycle_limit"] = 64000 * job["bins"] + capture_len
     with open(os.path.join(options.out, "expected.txt"), "w") as handle:
         for key, value in fields.items():
             handle.write("%s %d\n" % (key, value))

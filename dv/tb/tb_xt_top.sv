@@ -621,17 +621,23 @@ module tb_xt_top;
       return;
     end
     env.sb.check_eq(result, 32'h101, "JOB_RESULT accepted");
-    env.samples.gap_percent = 5;
+    env.samples.gap_percent = expected.exists("cycle_limit") ? 0 : 5;
     start_stream();
     // Wait for the acquisition record
     wait_cycles = 0;
-    while (env.records.records.size() == 0 && wait_cycles < max_cycles) begin
+    while (env.records.records.size() == 0 && wait_cycles < max_cycles - 4000) begin
       @(posedge clk);
       wait_cycles++;
       if (wait_cycles % 50000 == 0) $display("waiting for the result, cycle %0d", wait_cycles);
     end
     env.sb.check(env.records.records.size() == 1, "one acquisition record");
-    if (env.records.records.size() == 0) return;
+    if (env.records.records.size() == 0) begin
+      env.read(REG_STATUS, data);
+      env.read(REG_RES_BASE + 12'(expected["link"] * 32), result);
+      $display("no result after %0d cycles: STATUS 0x%0h, RES_STATE 0x%0h", wait_cycles, data,
+               result);
+      return;
+    end
     rec = env.records.records[0];
     env.sb.check_eq(rec[0][63:56], 8'h41, "record type");
     env.sb.check_eq(rec[0][55:53], expected["link"], "record link");
