@@ -205,6 +205,7 @@ module tb_xt_fold;
       end
       @(negedge clk);
       other_valid[c] = 1'b0;
+      while (!jresp_valid[c]) @(posedge clk);
     end
   endtask
 
