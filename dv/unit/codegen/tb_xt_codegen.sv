@@ -79,6 +79,7 @@ module tb_xt_codegen;
   longint cycle = 0;
   int worst_latency = 0;
   int contended = 0;
+  int split_wraps = 0;
   int grants = 0;
   longint first_grant = -1;
   longint last_grant = 0;
@@ -210,6 +211,7 @@ module tb_xt_codegen;
              gen_chip[g]
              ));
       gen_adv[g] = 2'($urandom_range(0, 5) == 0 ? 0 : $urandom_range(1, 2));
+      if (gen_adv[g] == 2'd2 && gen_phase[g] == length - 1) split_wraps++;
       position += gen_adv[g];
       @(negedge clk);
     end
@@ -275,7 +277,9 @@ module tb_xt_codegen;
     end
     wait fork;
 
+    $display("%0d double steps split by the wrap", split_wraps);
     if (contended == 0) fail("no contention between clients");
+    if (split_wraps == 0) fail("no double step across the wrap");
     if (errors == 0 && checks > 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
     $finish;

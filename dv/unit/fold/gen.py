@@ -91,6 +91,7 @@ def main():
     if code.length % (f * (1 << sizes[0])) == 0:
         print("warning: L is divisible by F*N")
     print("%d of %d frames cross the end of the code" % (crossing, len(desc_lines)))
+    assert crossing > 0 or profile != "wrap", "no frame crosses the end of the code"
     (out / "setup.hex").write_text("%020x\n%x\n%x\n" % (code.cfg(), f, len(desc_lines)))
     (out / "descs.hex").write_text("\n".join(desc_lines) + "\n")
     (out / "values.hex").write_text("\n".join(value_lines) + "\n")
