@@ -1,0 +1,110 @@
+#!/usr/bin/env bash
+# Unit synthesis at the ASAP7 slow corner
+#
+# Usage: tools/synth_unit.sh TOP [FILE_LIST]
+# Runs gatesyn on one unit with the RVT slow-corner NLDM cells and the
+# fakeram macros, under syn/unit.sdc, and prints cells, area, the worst
+# setup slack and the worst path. Output goes to build/synth/TOP/.
+# Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT.
+set -euo pipefail
+
+top=${1:?usage: tools/synth_unit.sh TOP [FILE_LIST]}
+sdc=${SDC:-syn/unit.sdc}
+threads=${THREADS:-8}
+effort=${EFFORT:-2}
+goal=${GOAL:-balanced}
+mem_max_bits=${MEM_MAX_BITS:-4096}
+lib_dir=${FLOW_HOME:?FLOW_HOME must name the flow}/platforms/asap7/lib/NLDM
+
+# Pick the unit's file list
+if [ $# -ge 2 ]; then
+  flist=$2
+else
+  case $top in
+    xt_specwr | xt_xmul) flist=rtl/xmul/xmul.f ;;
+    xt_codegen_gen | xt_codegen_jump) flist=rtl/codegen/codegen.f ;;
+    xt_frame_mux | xt_seq) flist=rtl/seq/seq.f ;;
+    xt_top) flist=rtl/xt.f ;;
+    *) flist=rtl/${top#xt_}/${top#xt_}.f ;;
+  esac
+fi
+[ -f "$flist" ] || {
+  echo "synth_unit: no file list $flist" >&2
+  exit 2
+}
+
+out=${OUT:-build/synth/$top}
+mkdir -p "$out"
+
+# Flatten the file list into sources and include folders
+sources=()
+incdirs=()
+expand() {
+  local word
+  while read -r word rest; do
+    case $word in
+      '' | '#'* | //*) ;;
+      +incdir+*) incdirs+=("${word#+incdir+}") ;;
+      -f) expand "$rest" ;;
+      *) sources+=("$word") ;;
+    esac
+  done <"$1"
+}
+expand "$flist"
+
+# Slow-corner cells first (picoseconds), the macros (nanoseconds) last
+libs=(
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/fakeram7_2048x39.lib"
+  "$lib_dir/fakeram7_256x32.lib"
+)
+
+# Write the run script
+tcl=$out/run.tcl
+{
+  for lib in "${libs[@]}"; do
+    echo "read_liberty $lib"
+  done
+  echo "set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}"
+  echo "set_thread_count $threads"
+  echo "set_memory_limit $mem_max_bits"
+  echo "set_design_rules -same_polarity"
+  echo "set_reset_inputs rst_n"
+  printf 'read_rtl -top %s' "$top"
+  for dir in "${incdirs[@]}"; do
+    printf ' -include %s' "$dir"
+  done
+  printf ' %s' "${sources[@]}"
+  echo
+  echo "read_sdc $sdc"
+  echo "synthesize -effort $effort -goal $goal"
+  echo "report_results"
+  echo "report_checks -path_count 1 > $out/worst_path.txt"
+  echo "report_checks -path_count 20 -format end > $out/endpoints.txt"
+  echo "report_estimate -path_count 4 > $out/estimate.txt"
+  echo "report_cell_usage > $out/cells.txt"
+  echo "write_netlist $out/$top.v"
+} >"$tcl"
+
+echo "synth_unit: $top from $flist under $sdc, log in $out/synth.log"
+start=$(date +%s)
+if ! gatesyn "$tcl" >"$out/synth.log" 2>&1; then
+  grep -E 'ERROR|error' "$out/synth.log" | head -20 >&2
+  echo "synth_unit: $top failed" >&2
+  exit 1
+fi
+echo "synth_unit: done in $(($(date +%s) - start)) s"
+
+# Summarize
+echo "synth_unit: result by the layout estimate"
+grep -E 'FLOW-04[0-2]|FLOW-046|SDC-00|SEQ-0|LIB-0' "$out/synth.log" || true
+echo "synth_unit: netlist timing, ideal clock and fan-out wires before repair"
+grep -E '^(cells|registers|area|worst slack|total negative slack) ' "$out/synth.log" || true
+echo "synth_unit: latest paths of the estimate ($out/estimate.txt)"
+grep -E '^Path from' "$out/estimate.txt" || true
+echo "synth_unit: worst netlist path ($out/worst_path.txt)"
+cat "$out/worst_path.txt"
