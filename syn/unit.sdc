@@ -1,0 +1,17 @@
+# Unit clock, 533 MHz at the slow corner
+set_units -time ps
+create_clock -name clk -period 1876 [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Unit port delays, a fifth of the period for the neighbour's logic
+set unit_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -max 375 -clock clk $unit_inputs
+set_input_delay -min 20 -clock clk $unit_inputs
+set_output_delay -max 375 -clock clk [all_outputs]
+set_output_delay -min 20 -clock clk [all_outputs]
+
+# Leave the reset net to placement
+# The synchronous reset fans out to every register and is buffered only in
+# layout, so before placement the data pins alone are timed.
+set_input_delay -max 375 -clock clk [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
