@@ -165,6 +165,7 @@ module xt_seq_banks (
   end
 
   // Pick each lane bank's owner
+  wire [15:0] engine_pad = {1'b0, engine_reg};
   reg [`XT_PORT_W-1:0] owner[0:LANE_BANKS-1];
   integer o;
   always @(*) begin
@@ -174,7 +175,7 @@ module xt_seq_banks (
         if (capture_use == USE_INGRESS) owner[o] = `XT_PORT_INGRESS;
         else if (capture_use == USE_WIPE) owner[o] = `XT_PORT_WIPE;
       end else if (map_kind[o] == MAP_BUFFER && buffers_on) begin
-        owner[o] = engine_reg[map_index[o]] ? `XT_PORT_ENGINE : `XT_PORT_PRODUCT;
+        owner[o] = engine_pad[map_index[o]] ? `XT_PORT_ENGINE : `XT_PORT_PRODUCT;
       end
     end
   end

@@ -85,8 +85,8 @@ module xt_seq_sched #(
   reg [CW:0] sum_reg;
   reg [CW-1:0] base_reg;
   reg [CW-1:0] next_base_reg;
-  reg [6:0] hold_ok_reg;
-  reg [15:0] hold_tag_reg[0:6];
+  reg [7:0] hold_ok_reg;
+  reg [15:0] hold_tag_reg[0:7];
 
   // Walker cell
   wire advance;
@@ -136,6 +136,11 @@ module xt_seq_sched #(
   reg [QD-1:0] q_sent_reg;
   reg [1:0] q_head_reg;
   reg [2:0] q_count_reg;
+
+  // Pad the per-slot vectors to eight entries so every 3-bit index is in range
+  wire [7:0] slot_ready_pad = {1'b0, slot_ready};
+  wire [8*16-1:0] slot_tag_pad = {16'd0, slot_tag};
+  wire [3:0] prep_done_pad = {1'b0, s_prep_done};
 
   // Buffer addresses
   wire wide = (log2n == 4'd13);
@@ -269,14 +274,14 @@ module xt_seq_sched #(
       sum_reg <= {(CW + 1) {1'b0}};
       base_reg <= {CW{1'b0}};
       next_base_reg <= {CW{1'b0}};
-      hold_ok_reg <= 7'd0;
-      for (h = 0; h < 7; h = h + 1) hold_tag_reg[h] <= 16'd0;
+      hold_ok_reg <= 8'd0;
+      for (h = 0; h < 8; h = h + 1) hold_tag_reg[h] <= 16'd0;
     end else if (stop) begin
       walk_reg <= W_IDLE;
     end else if (restart) begin
       walk_reg <= W_LOAD;
-      hold_ok_reg <= slot_ready;
-      for (h = 0; h < 7; h = h + 1) hold_tag_reg[h] <= slot_tag[h*16+:16];
+      hold_ok_reg <= slot_ready_pad;
+      for (h = 0; h < 8; h = h + 1) hold_tag_reg[h] <= slot_tag_pad[h*16+:16];
     end else begin
       case (walk_reg)
         W_LOAD: begin
@@ -375,8 +380,8 @@ module xt_seq_sched #(
   wire [2:0] head_slot = kept ? head_step[2:0] : {2'd0, head_step[0]};
   wire [3:0] k_mask = (log2k == 2'd0) ? 4'b0001 : (log2k == 2'd1) ? 4'b0011 : 4'b1111;
   wire [3:0] x_chan_ready = head_chan ? x_ready[7:4] : x_ready[3:0];
-  wire inputs_ready = (&(x_chan_ready | ~k_mask)) && slot_ready[head_slot] &&
-      (slot_tag[head_slot*16+:16] == head_step);
+  wire inputs_ready = (&(x_chan_ready | ~k_mask)) && slot_ready_pad[head_slot] &&
+      (slot_tag_pad[head_slot*16+:16] == head_step);
 
   // Register the input check to keep the go decision short. It lags the head
   // by one cycle, which the N-cycle gap after every go covers.
@@ -384,7 +389,7 @@ module xt_seq_sched #(
   wire unused_head = ^{head_desc[`XT_DESC_W-1:28], head_desc[11:5]};
   reg [13:0] gap_reg;
   wire go_fire = !stop && (q_count_reg != 3'd0) && q_sent_reg[q_head_reg] &&
-      s_prep_done[head_src] && (gap_reg == 14'd0) &&
+      prep_done_pad[head_src] && (gap_reg == 14'd0) &&
       (head_kind != `XT_KIND_Y || inputs_ready_reg);
 
   always @(posedge clk) begin
