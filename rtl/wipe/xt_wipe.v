@@ -395,8 +395,11 @@ module xt_wipe (
   wire [1:0] vsel_kmask = ({1'b0, 1'b1} << vcfg_log2k_reg) - 2'd1;
   wire [1:0] vsel_phase0 = vsel_sample0[1:0] & vsel_kmask;
   wire [1:0] vsel_phase1 = vsel_sample1[1:0] & vsel_kmask;
-  wire [1:0] vsel_byte0 = vsel_sample0[vcfg_log2k_reg+:2];
-  wire [1:0] vsel_byte1 = vsel_sample1[vcfg_log2k_reg+:2];
+  // Pick the byte lane, treating an illegal log2k of 3 as 2
+  wire [1:0] vsel_byte0 = (vcfg_log2k_reg == 2'd0) ? vsel_sample0[1:0] :
+      (vcfg_log2k_reg == 2'd1) ? vsel_sample0[2:1] : vsel_sample0[3:2];
+  wire [1:0] vsel_byte1 = (vcfg_log2k_reg == 2'd0) ? vsel_sample1[1:0] :
+      (vcfg_log2k_reg == 2'd1) ? vsel_sample1[2:1] : vsel_sample1[3:2];
   wire [WORD_W-1:0] vsel_word0 = vbuf_reg[{vsel_half_reg, vsel_phase0}];
   wire [WORD_W-1:0] vsel_word1 = vbuf_reg[{vsel_half_reg, vsel_phase1}];
 
