@@ -82,7 +82,7 @@ module xt_codegen_gen (
   // First chip of the code, used at the wrap
   wire init_first = load ? init_next[0] : init_reg[0];
 
-  // Compare the phase with the two ends past the next advance
+  // Compare the phase with L-3 and L-4 for the end flags after the advance
   wire at_m3 = (phase_reg == length_m3_reg);
   wire at_m4 = (phase_reg == length_m4_reg);
 
@@ -128,7 +128,7 @@ module xt_codegen_gen (
     end
   end
 
-  // Register state and configuration
+  // Register the state, and sample the configuration at load
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg     <= {W{1'b0}};

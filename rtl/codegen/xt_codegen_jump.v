@@ -46,7 +46,7 @@ module xt_codegen_jump (
     end
   endfunction
 
-  // Index of the highest set bit
+  // Find the highest set bit
   function [4:0] highest_bit;
     input [W-1:0] value;
     integer n;
@@ -56,9 +56,7 @@ module xt_codegen_jump (
     end
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Arbitration, fixed priority by client index
-  // ---------------------------------------------------------------------------
+  // Grant by fixed priority, lowest client first
   reg  [  1:0] a_state_reg;
   reg  [  1:0] b_state_reg;
   wire         b_free = (b_state_reg == B_IDLE) || (b_state_reg == B_COMBINE);
@@ -89,9 +87,7 @@ module xt_codegen_jump (
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Front station: reduce the phase and build the tables
-  // ---------------------------------------------------------------------------
+  // Front station reduces the phase and builds the tables
   reg  [        C-1:0] req_client_reg;
   reg  [        W-1:0] req_taps_reg;
   reg  [`XT_DEG_W-1:0] req_degree_reg;
@@ -145,11 +141,11 @@ module xt_codegen_jump (
   wire       setup_hit = tag_valid_reg && (tag_taps_reg == req_taps_reg) &&
       (tag_degree_reg == req_degree_reg) && (tag_init_reg == req_init_reg);
 
-  // One restoring step per cycle
+  // Subtract once per cycle
   wire [W:0] div_diff = {1'b0, a_rem_reg} - {1'b0, a_div_reg};
   wire div_active = (a_div_count_reg != 6'd0);
 
-  // Two squaring rows and two sequence chips per cycle
+  // Build two squaring rows and two sequence chips per cycle
   wire [W-1:0] cur_x1 = times_x(a_cur_reg, a_mask_reg, a_top_reg, a_low_reg);
   wire [W-1:0] cur_x2 = times_x(cur_x1, a_mask_reg, a_top_reg, a_low_reg);
   wire [W-1:0] cur_x3 = times_x(cur_x2, a_mask_reg, a_top_reg, a_low_reg);
@@ -228,7 +224,7 @@ module xt_codegen_jump (
     end
   end
 
-  // Rows of x^(2i) modulo the characteristic polynomial
+  // Store the rows of x^(2i) modulo the characteristic polynomial
   always @(posedge clk) begin
     if (a_state_reg == A_RUN && a_building_reg) begin
       for (i = 0; i < W; i = i + 1) begin
@@ -237,9 +233,7 @@ module xt_codegen_jump (
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Back station: square and multiply, then combine the first windows
-  // ---------------------------------------------------------------------------
+  // Back station squares and multiplies, then combines the first windows
   reg [    C-1:0] b_client_reg;
   reg [    W-1:0] b_rows_reg     [0:W-1];
   reg [SEQ_W-1:0] b_seq_reg;
@@ -254,7 +248,7 @@ module xt_codegen_jump (
   reg [    W-1:0] resp_state_reg;
   reg [    W-1:0] resp_phase_reg;
 
-  // Two exponent bits per cycle, most significant first
+  // Take two exponent bits per cycle, most significant first
   reg [    W-1:0] square1;
   reg [    W-1:0] power1;
   reg [    W-1:0] square2;

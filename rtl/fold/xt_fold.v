@@ -45,9 +45,7 @@ module xt_fold (
 
   integer                   i;
 
-  // ---------------------------------------------------------------------------
-  // Held frame
-  // ---------------------------------------------------------------------------
+  // Held frame and its jump requests
   reg                       hold_valid_reg;
   reg        [  DESC_W-1:0] hold_desc_reg;
   reg        [   CFG_W-1:0] hold_cfg_reg;
@@ -93,7 +91,7 @@ module xt_fold (
   wire start = go && frame_ready;
   wire load = launch_reg && (lead_reg == 4'd0);
 
-  // Next segment phase, reduced by one length at most
+  // Advance the segment phase by N, less L once at most
   wire [W-1:0] phase_sum = segment_phase_reg + hold_n_reg;
   wire signed [W+1:0] phase_over = $signed({2'b00, segment_phase_reg}) - hold_excess_reg;
   wire [W-1:0] phase_following = phase_over[W+1] ? phase_sum : phase_over[W-1:0];
@@ -196,7 +194,7 @@ module xt_fold (
     end
   end
 
-  // Segment start states
+  // Store the segment start states
   always @(posedge clk) begin
     if (answer_take) begin
       bank_state_reg[answer_count_reg[SEG_W-1:0]] <= s_jresp_state;
@@ -210,9 +208,7 @@ module xt_fold (
   assign m_jreq_cfg   = hold_cfg_reg;
   assign m_jreq_phase = segment_phase_reg;
 
-  // ---------------------------------------------------------------------------
   // One generator per segment
-  // ---------------------------------------------------------------------------
   wire [SEGMENTS-1:0] chips;
 
   genvar g;
@@ -235,9 +231,7 @@ module xt_fold (
     end
   endgenerate
 
-  // ---------------------------------------------------------------------------
-  // Sum the segments: count the ones, then r = F - 2 * ones
-  // ---------------------------------------------------------------------------
+  // Sum the segments as r = F - 2 * ones, counting the ones in groups of eight
   reg                            valid1_reg;
   reg                            first1_reg;
   reg                            last1_reg;
