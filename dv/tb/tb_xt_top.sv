@@ -297,10 +297,12 @@ module tb_xt_top;
           $display("round %0d: reset during traffic", r);
           vif.rst_n <= 1'b0;
           stop = 1;
-          env.wait_cycles($urandom_range(12, 1));
           env.samples.stop = 1;
           env.samples.beats.delete();
+          // Hold reset until the drivers have left their loops, so no beat is pending at release
+          env.wait_cycles($urandom_range(12, 3));
           env.axil.idle();
+          env.samples.idle();
           vif.rst_n <= 1'b1;
           env.regs.reset();
           env.sample_mon.requant = 0;
