@@ -163,6 +163,10 @@ Resources
 
 The design holds two tables of 128 block maxima (33-bit power, 7-bit offset
 in the block and a valid bit), 10,496 flip-flops in all, because each table
-is read and written in the same cycle by both lanes. It uses two 16x16
-multipliers per lane, pipelined over two stages, and a 16x48 product for the
-threshold, formed by shift and add over 16 cycles once per frame.
+is read and written in the same cycle by both lanes. Each table is kept as
+two arrays of 64 entries, one per frame parity, so that no array exceeds
+4,096 bits. It uses two 16x16 multipliers per lane, pipelined over two
+stages, and a 16x48 product for the threshold, formed by shift and add over
+32 cycles once per frame (each step adds the low 24 bits in one cycle and the
+high 24 bits with the carry in the next). The product runs during the block
+scan, so it does not add to the result latency.

@@ -37,6 +37,7 @@ module xt_peak (
   localparam SCAN_W = 7;
   localparam [SCAN_W-1:0] SCAN_LAST = 7'd127;
   localparam EXCL_W = 14;
+  localparam HALF_W = SUM_W / 2;
 
   // Finish sequence
   localparam [2:0] FIN_IDLE = 3'd0;
@@ -129,9 +130,13 @@ module xt_peak (
   reg [POS_W-1:0] s3_pair_pos_reg;
   reg [VAL_W:0] s3_pair_sum_reg;
 
-  // Block tables, one per lane, two halves used in turn
-  reg [ENTRY_W-1:0] table0_reg[0:127];
-  reg [ENTRY_W-1:0] table1_reg[0:127];
+  // Block tables, one per lane and frame parity, used in turn
+  // Each half is an array of its own, so every one stays under the size
+  // that synthesis builds from flops.
+  reg [ENTRY_W-1:0] table0_even_reg[0:63];
+  reg [ENTRY_W-1:0] table0_odd_reg[0:63];
+  reg [ENTRY_W-1:0] table1_even_reg[0:63];
+  reg [ENTRY_W-1:0] table1_odd_reg[0:63];
   reg [127:0] valid0_reg;
   reg [127:0] valid1_reg;
   reg [ENTRY_W-1:0] last0_reg;
@@ -178,6 +183,8 @@ module xt_peak (
   reg [POS_W-1:0] best_pos_reg;
   reg [PROD_W-1:0] prod_reg;
   reg [4:0] mul_count_reg;
+  reg mul_high_reg;
+  reg [HALF_W:0] mul_low_reg;
   reg cmp_hi_gt0_reg;
   reg cmp_hi_eq0_reg;
   reg cmp_lo_ge0_reg;
@@ -358,8 +365,8 @@ module xt_peak (
     s3_blk_reg <= s2_blk;
     s3_par_reg <= s2_par_reg;
     s3_off_reg <= s2_off_wide[OFF_W-1:0];
-    s3_old0_reg <= table0_reg[s2_addr];
-    s3_old1_reg <= table1_reg[s2_addr];
+    s3_old0_reg <= s2_par_reg ? table0_odd_reg[s2_blk] : table0_even_reg[s2_blk];
+    s3_old1_reg <= s2_par_reg ? table1_odd_reg[s2_blk] : table1_even_reg[s2_blk];
     s3_oldv0_reg <= valid0_reg[s2_addr] && !s2_first_reg;
     s3_oldv1_reg <= valid1_reg[s2_addr] && !s2_first_reg;
     s3_pair_val_reg <= s2_pick0 ? s2_pw0_reg : s2_pw1_reg;
@@ -385,8 +392,13 @@ module xt_peak (
 
   always @(posedge clk) begin
     if (s3_valid_reg) begin
-      table0_reg[s3_addr] <= new0;
-      table1_reg[s3_addr] <= new1;
+      if (s3_par_reg) begin
+        table0_odd_reg[s3_blk_reg] <= new0;
+        table1_odd_reg[s3_blk_reg] <= new1;
+      end else begin
+        table0_even_reg[s3_blk_reg] <= new0;
+        table1_even_reg[s3_blk_reg] <= new1;
+      end
       last0_reg <= new0;
       last1_reg <= new1;
       if (run_take) begin
@@ -450,7 +462,10 @@ module xt_peak (
   // Block scan
   wire scan_lane = scan_reg[6];
   wire [6:0] scan_addr = {fin_parity_reg, scan_reg[5:0]};
-  wire [ENTRY_W-1:0] scan_read = scan_lane ? table1_reg[scan_addr] : table0_reg[scan_addr];
+  wire [BLK_W-1:0] scan_blk = scan_reg[5:0];
+  wire [ENTRY_W-1:0] scan_read0 = fin_parity_reg ? table0_odd_reg[scan_blk] : table0_even_reg[scan_blk];
+  wire [ENTRY_W-1:0] scan_read1 = fin_parity_reg ? table1_odd_reg[scan_blk] : table1_even_reg[scan_blk];
+  wire [ENTRY_W-1:0] scan_read = scan_lane ? scan_read1 : scan_read0;
   wire scan_read_valid = scan_lane ? valid1_reg[scan_addr] : valid0_reg[scan_addr];
   wire [6:0] scan_dist = scan_reg - win_lo_reg;
   wire scan_excl = win_all_reg || ({9'd0, scan_dist} <= win_span_reg);
@@ -462,8 +477,14 @@ module xt_peak (
        ((scan_val == best_val_reg) && (scan_pos < best_pos_reg)));
 
   // Threshold product by shift and add
-  wire [SUM_W:0] mul_upper = {1'b0, prod_reg[PROD_W-1:THR_W]} +
-      (fin_thr_reg[0] ? {1'b0, fin_sum_reg} : {(SUM_W + 1) {1'b0}});
+  // Each step adds the low half in one cycle and the high half with its
+  // carry in the next, to keep a 49-bit carry chain out of one cycle.
+  wire [SUM_W-1:0] mul_addend = fin_thr_reg[0] ? fin_sum_reg : {SUM_W{1'b0}};
+  wire [HALF_W:0] mul_low_sum = {1'b0, prod_reg[THR_W+HALF_W-1:THR_W]} +
+      {1'b0, mul_addend[HALF_W-1:0]};
+  wire [HALF_W:0] mul_high_sum = {1'b0, prod_reg[PROD_W-1:THR_W+HALF_W]} +
+      {1'b0, mul_addend[SUM_W-1:HALF_W]} + {{HALF_W{1'b0}}, mul_low_reg[HALF_W]};
+  wire [SUM_W:0] mul_upper = {mul_high_sum, mul_low_reg[HALF_W-1:0]};
   wire [PROD_W-1:0] mul_shifted = {mul_upper, prod_reg[THR_W-1:1]};
 
   // Peak sides of the threshold test
@@ -510,6 +531,7 @@ module xt_peak (
       fin_sum_reg <= run_sum_reg;
       prod_reg <= {PROD_W{1'b0}};
       mul_count_reg <= 5'd16;
+      mul_high_reg <= 1'b0;
       best_has_reg <= 1'b0;
       best_val_reg <= {VAL_W{1'b0}};
       best_pos_reg <= {POS_W{1'b0}};
@@ -531,9 +553,14 @@ module xt_peak (
       best_pos_reg <= scan_pos;
     end
     if (fin_state_reg != FIN_IDLE && mul_count_reg != 5'd0) begin
-      prod_reg <= mul_shifted;
-      fin_thr_reg <= fin_thr_reg >> 1;
-      mul_count_reg <= mul_count_reg - 5'd1;
+      mul_high_reg <= !mul_high_reg;
+      if (!mul_high_reg) begin
+        mul_low_reg <= mul_low_sum;
+      end else begin
+        prod_reg <= mul_shifted;
+        fin_thr_reg <= fin_thr_reg >> 1;
+        mul_count_reg <= mul_count_reg - 5'd1;
+      end
     end
     if (fin_state_reg == FIN_CMP) begin
       cmp_hi_gt0_reg <= lhs0[63:32] > prod_reg[63:32];
