@@ -27,6 +27,7 @@ module xt_seq_sva (
     input logic [           `XT_JOB_W-1:0] job_reg
 );
 
+  localparam logic [3:0] S_CAPTURE = 4'd3;
   localparam logic [3:0] S_SEARCH = 4'd6;
   localparam logic [3:0] S_STOP = 4'd7;
 
@@ -41,7 +42,7 @@ module xt_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (m_go & ~s_prep_done) == 3'b000);
   a_go_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_go != 3'b000 |-> (state_reg == S_SEARCH || state_reg == S_STOP));
+                   m_go != 3'b000 |-> (state_reg >= S_CAPTURE && state_reg <= S_STOP));
 
   // Frames at least N cycles apart
   int since_go;

@@ -86,6 +86,7 @@ module xt_seq (
   localparam OUT_NOT_FOUND = 3'd4;
   localparam OUT_ABORTED = 3'd5;
   localparam OUT_ERROR = 3'd6;
+  localparam OUT_DROP = 3'd7;
 
   localparam USE_NONE = 2'd0;
   localparam USE_INGRESS = 2'd1;
@@ -107,6 +108,8 @@ module xt_seq (
   reg abort_queued_reg;
   reg [`XT_LINK_W-1:0] abort_link_reg;
   reg [`XT_RES_W-1:0] detect_reg;
+  reg cursor_set_reg;
+  reg prefill_reg;
 
   // Job fields
   wire [`XT_LINK_W-1:0] link = job_reg[`XT_JOB_LINK];
@@ -244,6 +247,8 @@ module xt_seq (
 
   // Frame walker and issue
   reg sched_restart;
+  reg sched_prefill;
+  reg sched_search;
   reg sched_stop;
   wire x_go_valid;
   wire [`XT_KIND_W-1:0] x_go_kind;
@@ -268,6 +273,8 @@ module xt_seq (
       .clk(clk),
       .rst_n(rst_n),
       .restart(sched_restart),
+      .prefill(sched_prefill),
+      .search(sched_search),
       .stop(sched_stop),
       .flush(flush_reg),
       .start_cell(cursor_cell),
@@ -350,7 +357,9 @@ module xt_seq (
   wire error_here = busy_job && (|mem_err_pulse[4:1]);
   wire [2:0] stop_outcome = error_here ? OUT_ERROR : OUT_ABORTED;
   wire last_cell = cursor_last_step && cursor_last_bin;
-  wire overridable = (outcome_reg == OUT_VERIFY) || (outcome_reg == OUT_PARK);
+  wire overridable = (outcome_reg == OUT_VERIFY) || (outcome_reg == OUT_PARK) ||
+      (outcome_reg == OUT_DROP);
+  wire cursor_settled = !cursor_busy && !cursor_init && !cursor_load && !cursor_advance;
   assign can_pick = (state_reg == S_IDLE) && pick_valid && drained && banks_free &&
       !abort_queued_reg && !job_abort;
 
@@ -382,7 +391,11 @@ module xt_seq (
       cursor_load <= 1'b0;
       cursor_advance <= 1'b0;
       sched_restart <= 1'b0;
+      sched_prefill <= 1'b0;
+      sched_search <= 1'b0;
       sched_stop <= 1'b0;
+      cursor_set_reg <= 1'b0;
+      prefill_reg <= 1'b0;
       set_state <= 1'b0;
       set_link <= {`XT_LINK_W{1'b0}};
       set_value <= `XT_JSTATE_IDLE;
@@ -400,11 +413,14 @@ module xt_seq (
       cursor_load <= 1'b0;
       cursor_advance <= 1'b0;
       sched_restart <= 1'b0;
+      sched_prefill <= 1'b0;
+      sched_search <= 1'b0;
       sched_stop <= 1'b0;
       set_state <= 1'b0;
       save <= 1'b0;
       res_valid <= 1'b0;
       flush_reg <= 1'b0;
+      if (quiet_reg != 6'd0) quiet_reg <= quiet_reg - 1'b1;
 
       // Abort of a queued job
       if (job_abort && !abort_here && abort_state == `XT_JSTATE_QUEUED &&
@@ -445,6 +461,8 @@ module xt_seq (
             state_reg   <= S_QUIESCE;
             quiet_reg   <= 6'd63;
           end else if (cap_start) begin
+            cursor_set_reg <= 1'b0;
+            prefill_reg <= 1'b0;
             started_reg <= 1'b1;
             time_reg <= cap_time;
             buffers_on_reg <= 1'b1;
@@ -458,28 +476,38 @@ module xt_seq (
           if (abort_here || error_here) begin
             cap_abort   <= 1'b1;
             outcome_reg <= stop_outcome;
-            state_reg   <= S_QUIESCE;
+            sched_stop  <= 1'b1;
+            state_reg   <= S_STOP;
             quiet_reg   <= 6'd63;
           end else if (cap_drop) begin
-            capture_use_reg <= USE_NONE;
-            buffers_on_reg <= 1'b0;
-            set_state <= 1'b1;
-            set_link <= link;
-            set_value <= `XT_JSTATE_QUEUED;
-            state_reg <= S_IDLE;
+            outcome_reg <= OUT_DROP;
+            sched_stop  <= 1'b1;
+            state_reg   <= S_STOP;
           end else if (cap_done) begin
             capture_use_reg <= USE_WIPE;
             state_reg <= S_PREP;
+          end else if (setup_ready && !cursor_set_reg) begin
+            cursor_init <= !saved_reg;
+            cursor_load <= saved_reg;
+            cursor_set_reg <= 1'b1;
+          end else if (cursor_set_reg && cursor_settled && kept && !prefill_reg) begin
+            // Start the replica frames, the engine is idle during the capture
+            sched_prefill <= 1'b1;
+            prefill_reg   <= 1'b1;
           end
         end
         S_PREP: begin
           if (abort_here || error_here) begin
             outcome_reg <= stop_outcome;
-            state_reg   <= S_END;
+            sched_stop  <= 1'b1;
+            state_reg   <= S_STOP;
+          end else if (cursor_set_reg) begin
+            state_reg <= S_PREP_WAIT;
           end else if (setup_ready) begin
             cursor_init <= !saved_reg;
             cursor_load <= saved_reg;
-            state_reg   <= S_PREP_WAIT;
+            cursor_set_reg <= 1'b1;
+            state_reg <= S_PREP_WAIT;
           end
         end
         S_PREP_WAIT: begin
@@ -487,8 +515,10 @@ module xt_seq (
             outcome_reg <= stop_outcome;
             sched_stop  <= 1'b1;
             state_reg   <= S_STOP;
-          end else if (!cursor_busy && !cursor_init && !cursor_load && !cursor_advance) begin
-            sched_restart <= 1'b1;
+          end else if (cursor_settled) begin
+            sched_restart <= !prefill_reg;
+            sched_search <= prefill_reg;
+            prefill_reg <= 1'b0;
             state_reg <= S_SEARCH;
           end
         end
@@ -527,7 +557,7 @@ module xt_seq (
         S_DRAIN: begin
           if ((abort_here || error_here) && overridable) outcome_reg <= stop_outcome;
           if (drain_wait_reg != 2'd0) drain_wait_reg <= drain_wait_reg - 1'b1;
-          else if (drained) begin
+          else if (drained && quiet_reg == 6'd0) begin
             if (outcome_reg == OUT_VERIFY && !abort_here && !error_here) begin
               verify_grant <= 1'b1;
               state_reg <= S_VERIFY;
@@ -569,8 +599,7 @@ module xt_seq (
           end
         end
         S_QUIESCE: begin
-          if (quiet_reg != 6'd0) quiet_reg <= quiet_reg - 1'b1;
-          else state_reg <= S_END;
+          if (quiet_reg == 6'd0) state_reg <= S_END;
         end
         S_END: begin
           if (!cursor_busy && !cursor_advance) begin
@@ -581,6 +610,8 @@ module xt_seq (
             state_reg <= S_IDLE;
             if (outcome_reg == OUT_PARK) begin
               save <= 1'b1;
+              set_value <= `XT_JSTATE_QUEUED;
+            end else if (outcome_reg == OUT_DROP) begin
               set_value <= `XT_JSTATE_QUEUED;
             end else begin
               set_value <= outcome_reg;

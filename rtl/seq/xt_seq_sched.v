@@ -7,6 +7,8 @@ module xt_seq_sched #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    restart,
+    input  wire                    prefill,
+    input  wire                    search,
     input  wire                    stop,
     input  wire                    flush,
     input  wire [      CELL_W-1:0] start_cell,
@@ -78,6 +80,9 @@ module xt_seq_sched #(
   localparam W_Y1 = 4'd10;
   localparam W_ADVANCE = 4'd11;
   localparam W_DONE = 4'd12;
+  localparam W_PRE_LOAD = 4'd13;
+  localparam W_PRE_WRAP = 4'd14;
+  localparam W_PRE_H = 4'd15;
 
   reg [3:0] walk_reg;
   reg x_chan_reg;
@@ -87,6 +92,9 @@ module xt_seq_sched #(
   reg [CW-1:0] next_base_reg;
   reg [7:0] hold_ok_reg;
   reg [15:0] hold_tag_reg[0:7];
+  reg [2:0] pre_step_reg;
+  reg [CW:0] pre_reach_reg;
+  reg pre_end_reg;
 
   // Walker cell
   wire advance;
@@ -106,7 +114,7 @@ module xt_seq_sched #(
       .clk(clk),
       .rst_n(rst_n),
       .init(1'b0),
-      .load(restart),
+      .load(restart || prefill),
       .load_cell(start_cell),
       .advance(advance),
       .step(step),
@@ -154,6 +162,7 @@ module xt_seq_sched #(
   wire [15:0] slot_base_next = 16'hE000 - ({13'd0, slot_next + 3'd1} << (wide ? 4'd13 : 4'd12));
   wire need_now = !(hold_ok_reg[slot_now] && hold_tag_reg[slot_now] == step_tag);
   wire need_next = !cell_last_step && !(hold_ok_reg[slot_next] && hold_tag_reg[slot_next] == next_tag);
+  wire [15:0] slot_base_pre = 16'hE000 - ({13'd0, pre_step_reg + 3'd1} << (wide ? 4'd13 : 4'd12));
 
   // Build one descriptor
   function automatic [DW-1:0] make_desc(
@@ -212,6 +221,23 @@ module xt_seq_sched #(
       cell_fcw,
       link
   );
+  wire [DW-1:0] pre_desc = make_desc(
+      `XT_KIND_H,
+      1'b0,
+      2'd0,
+      log2n,
+      log2k,
+      1'b0,
+      {
+        13'd0, pre_step_reg
+      },
+      cell_bin,
+      slot_base_pre,
+      16'd0,
+      base_reg,
+      cell_fcw,
+      link
+  );
   wire [DW-1:0] y_desc = make_desc(
       `XT_KIND_Y,
       walk_reg == W_Y1,
@@ -254,6 +280,12 @@ module xt_seq_sched #(
         push_desc = y_desc;
         push_src = SRC_XMUL;
       end
+      // Keep at most one replica queued ahead of the capture end
+      W_PRE_H: begin
+        push = (q_count_reg == 3'd0) && !pre_end_reg && !search;
+        push_desc = pre_desc;
+        push_src = SRC_FOLD;
+      end
       default: ;
     endcase
   end
@@ -276,14 +308,42 @@ module xt_seq_sched #(
       next_base_reg <= {CW{1'b0}};
       hold_ok_reg <= 8'd0;
       for (h = 0; h < 8; h = h + 1) hold_tag_reg[h] <= 16'd0;
+      pre_step_reg  <= 3'd0;
+      pre_reach_reg <= {(CW + 1) {1'b0}};
+      pre_end_reg   <= 1'b0;
     end else if (stop) begin
       walk_reg <= W_IDLE;
-    end else if (restart) begin
-      walk_reg <= W_LOAD;
+    end else if (restart || prefill) begin
+      walk_reg <= restart ? W_LOAD : W_PRE_LOAD;
       hold_ok_reg <= slot_ready_pad;
       for (h = 0; h < 8; h = h + 1) hold_tag_reg[h] <= slot_tag_pad[h*16+:16];
+      pre_step_reg  <= 3'd0;
+      pre_reach_reg <= {1'b0, step};
+      pre_end_reg   <= 1'b0;
+    end else if (search) begin
+      walk_reg <= W_LOAD;
     end else begin
       case (walk_reg)
+        // Replicas of every step while the capture fills
+        W_PRE_LOAD: begin
+          sum_reg <= {1'b0, window_start} + {1'b0, base_offset};
+          if (!cell_busy) walk_reg <= W_PRE_WRAP;
+        end
+        W_PRE_WRAP: begin
+          base_reg <= wrapped;
+          walk_reg <= W_PRE_H;
+        end
+        W_PRE_H: begin
+          if (push) begin
+            hold_ok_reg[pre_step_reg] <= 1'b1;
+            hold_tag_reg[pre_step_reg] <= {13'd0, pre_step_reg};
+            pre_step_reg <= pre_step_reg + 3'd1;
+            pre_reach_reg <= pre_reach_reg + {1'b0, step};
+            sum_reg <= {1'b0, base_reg} + {1'b0, step_mod};
+            if (pre_reach_reg >= {1'b0, span}) pre_end_reg <= 1'b1;
+            else walk_reg <= W_PRE_WRAP;
+          end
+        end
         W_LOAD: begin
           x_chan_reg  <= 1'b0;
           x_phase_reg <= 2'd0;

@@ -25,6 +25,7 @@ module tb_xt_seq;
   int ver_delay = 3000;
   int prep_delay[3] = '{20, 40, 20};
   int slot_len = 40000;
+  longint cap_cycles = 0;
   int slot_gap = 200;
   int slot_links[$];
   longint watchdog = 4000000;
@@ -294,9 +295,15 @@ module tb_xt_seq;
     return d;
   endfunction
 
-  task automatic build_expected();
+  // Replicas issued during the capture, all of them when the capture is long enough
+  function automatic logic [127:0] prefill_frame(int s);
+    return frame(1, 0, 0, s, 0, slot_base(slot_of(s)), 0, code_base(s), j_center, 0);
+  endfunction
+
+  task automatic build_expected(int prefilled);
     bit have[int];
     expect_q.delete();
+    for (int t = 0; t < prefilled; t++) have[t] = 1;
     for (int k = 0; k < j_bins; k++) begin
       int bin = bin_value(k);
       longint fcw = j_center + longint'(bin) * j_stepfcw;
@@ -330,6 +337,7 @@ module tb_xt_seq;
   int drops = 0;
   longint last_cap_time = 0;
   int arm_other_link = 0;
+  longint cap_done_time = 0;
 
   always @(posedge clk) begin
     cap_start <= 0;
@@ -342,7 +350,8 @@ module tb_xt_seq;
         if (cap_arm && !capturing && cap_link == slot_links[slot_index%slot_links.size()]) begin
           capturing <= 1;
           cap_begin <= now;
-          cap_length <= 4 * (longint'(1) << cap_log2n) * (longint'(1) << cap_log2k);
+          cap_length <= (cap_cycles > 0) ? cap_cycles :
+              4 * (longint'(1) << cap_log2n) * (longint'(1) << cap_log2k);
           cap_start <= 1;
           cap_time <= now[47:0] + 48'h1000;
           last_cap_time <= now + 'h1000;
@@ -362,7 +371,8 @@ module tb_xt_seq;
         if (cap_abort) capturing <= 0;
         else if (now >= cap_begin + cap_length) begin
           capturing <= 0;
-          cap_done  <= 1;
+          cap_done <= 1;
+          cap_done_time <= now + 1;
         end else if (now > cap_begin + 1) begin
           checks++;
           if (!owner_is(0, (int'(cap_length) / 8), `XT_PORT_INGRESS))
@@ -384,6 +394,9 @@ module tb_xt_seq;
   int go_count = 0;
   longint ready_time = 0;
   bit skip_spacing = 1;
+  bit pre_open = 0;
+  int pre_count = 0;
+  longint visit_time[$];
 
   // Product inputs, as the writer left them
   bit x_pending[8];
@@ -488,6 +501,7 @@ module tb_xt_seq;
     int phase = d[4:3];
     int step = d[27:12];
     int slot;
+    bit prefilled_go = 0;
     go_count++;
     checks++;
     if (last_go >= 0 && now - last_go < j_n)
@@ -498,11 +512,36 @@ module tb_xt_seq;
       if (now > earliest + 6)
         fail($sformatf("go %0d cycles late (kind %0d step %0d)", now - earliest, kind, step));
     end
+    // Replicas ahead of the first spectrum of the activation
+    if (pre_open && kind == 1) begin
+      checks++;
+      if (!j_kept) fail("replica issued during the capture of a job that does not keep it");
+      if (compare_frames && d != prefill_frame(pre_count))
+        fail(
+            $sformatf(
+            "replica %0d of the capture: expected %h got %h", pre_count, prefill_frame(pre_count), d
+            ));
+      if (pre_count == 0 && now > last_cap_start + 300)
+        fail($sformatf("first replica %0d cycles after the capture start", now - last_cap_start));
+      pre_count++;
+      prefilled_go = 1;
+    end
+    if (pre_open && kind == 0) begin
+      int floor_count = int'((cap_length - 300) / j_n);
+      pre_open = 0;
+      checks++;
+      if (j_kept && pre_count < ((floor_count < j_s) ? floor_count : j_s))
+        fail($sformatf("%0d replicas during a capture of %0d cycles", pre_count, cap_length));
+      checks++;
+      if (now > cap_done_time + 60 && now > last_go + j_n + 6)
+        fail($sformatf("first spectrum %0d cycles after the capture end", now - cap_done_time));
+      if (compare_frames) build_expected(pre_count);
+    end
     skip_spacing = 0;
     last_go = now;
     last_go_desc = d;
     if (kind == 0 && chan == 0 && phase == 0) bin_go.push_back(now);
-    if (compare_frames) begin
+    if (compare_frames && !prefilled_go) begin
       checks++;
       if (expect_q.size() == 0) fail("more frames than expected");
       else begin
@@ -845,8 +884,10 @@ module tb_xt_seq;
     if (rst_n && cap_start) begin
       for (int b = 0; b < 7; b++) h_written[b] = 0;
       skip_spacing = 1;
+      pre_open = 1;
+      pre_count = 0;
     end
-    if (dut.sched_restart) skip_spacing = 1;
+    if (dut.sched_restart || dut.sched_search) skip_spacing = 1;
   end
 
   // Standard job for the scheduling tests
@@ -880,7 +921,7 @@ module tb_xt_seq;
     @(negedge clk);
     @(negedge clk);
     if (compare) begin
-      build_expected();
+      expect_q.delete();
       compare_frames = 1;
     end
     wait_result(link, expect_state);
@@ -890,8 +931,9 @@ module tb_xt_seq;
       if (expect_q.size() != 0)
         fail($sformatf("%0d expected frames never started", expect_q.size()));
     end
-    $display("job on link %0d: %0d frames, %0d cells visited, S = %0d, kept %0d", link, go_count,
-             ledger.size(), j_s, j_kept);
+    $display(
+        "job on link %0d: %0d frames, %0d cells visited, S = %0d, kept %0d, %0d replicas during the last capture",
+        link, go_count, ledger.size(), j_s, j_kept, pre_count);
   endtask
 
   // Test bodies
