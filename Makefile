@@ -5,8 +5,9 @@ PYTHON ?= python3
 FILTER ?=
 JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
+MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq
 
-.PHONY: all ci lint test elab clean
+.PHONY: all ci lint test elab mutants loss sweep clean
 
 all: ci
 
@@ -24,6 +25,16 @@ elab:
 
 test:
 	$(PYTHON) dv/run_tests.py --sim $(SIMS) --jobs $(JOBS) --filter '$(FILTER)'
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)'
+
+# Studies on the models, outside CI
+loss:
+	$(PYTHON) dv/model/loss_study.py loss --trials 1000 --low -19 --high -13 --step 0.5
+
+sweep:
+	$(PYTHON) dv/model/loss_study.py sweep --cases 200
 
 clean:
 	rm -rf build

@@ -5,6 +5,8 @@ Every row of mutants.tsv is a deliberate test bug. The product is never
 changed: the copy lives under build/mutants.
 """
 import argparse
+import concurrent.futures
+import os
 import shutil
 import subprocess
 import sys
@@ -40,6 +42,7 @@ def apply(copy, row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated RTL folders whose rows run; empty runs all")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     units = set(filter(None, args.units.split(",")))
     waived = {row["id"]: row["reason"] for row in load(WAIVED)}
@@ -48,38 +51,40 @@ def main():
         print("no mutant rows selected")
         print("0 passed, 1 failed")
         return 1
-    killed = survived = 0
-    for row in rows:
+    def attempt(row):
         copy = ROOT / "build" / "mutants" / row["id"]
         if copy.exists():
             shutil.rmtree(copy)
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply(copy, row):
-            print("SURVIVED %s: line %s of %s no longer holds the old text" % (row["id"], row["line"], row["file"]))
-            survived += 1
-            continue
-        result = subprocess.run([sys.executable, "dv/run_tests.py", "--sim", "verilator", "--filter", row["test"]],
-                                cwd=copy, capture_output=True, text=True)
+        try:
+            if not apply(copy, row):
+                return False, "SURVIVED %s: the old text of line %s of %s is gone" % (row["id"], row["line"], row["file"])
+            result = subprocess.run([sys.executable, "dv/run_tests.py", "--sim", "verilator", "--jobs", "2",
+                                     "--filter", row["test"]], cwd=copy, capture_output=True, text=True)
+        finally:
+            shutil.rmtree(copy)
         output = result.stdout
         last = output.strip().splitlines()[-1] if output.strip() else ""
         counts = last.replace(",", "").split()
         failed = int(counts[2]) if len(counts) == 4 and counts[3] == "failed" else -1
         if failed < 0 or (failed == 0 and counts[0] == "0"):
-            print("SURVIVED %s: the test run gave no count (%s)" % (row["id"], last))
-            survived += 1
-        elif "BUILD FAILED" in output:
-            print("SURVIVED %s: the mutant does not build, which is no kill" % row["id"])
-            survived += 1
-        elif failed > 0:
-            print("KILLED %s by %s" % (row["id"], row["test"]))
-            killed += 1
-        elif row["id"] in waived:
-            print("WAIVED %s: %s" % (row["id"], waived[row["id"]]))
-            killed += 1
-        else:
-            print("SURVIVED %s (%s:%s %s -> %s)" % (row["id"], row["file"], row["line"], row["old"], row["new"]))
-            survived += 1
-        shutil.rmtree(copy)
+            return False, "SURVIVED %s: the test run gave no count (%s)" % (row["id"], last)
+        if "BUILD FAILED" in output:
+            return False, "SURVIVED %s: the mutant does not build, which is no kill" % row["id"]
+        if failed > 0:
+            return True, "KILLED %s by %s" % (row["id"], row["test"])
+        if row["id"] in waived:
+            return True, "WAIVED %s: %s" % (row["id"], waived[row["id"]])
+        return False, "SURVIVED %s (%s:%s %s -> %s)" % (row["id"], row["file"], row["line"], row["old"], row["new"])
+
+    killed = survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ok, message in pool.map(attempt, rows):
+            print(message, flush=True)
+            if ok:
+                killed += 1
+            else:
+                survived += 1
     print("%d passed, %d failed" % (killed, survived))
     return 0 if survived == 0 else 1
 

@@ -477,10 +477,12 @@ module xt_top (
       .m_eng_max(eng_max)
   );
 
+  // Frames already in the engine are written out whole, because the
+  // sequencer waits for their write before it grants the verifier
   xt_specwr u_specwr (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(flush[0]),
+      .flush(1'b0),
       .s_eng_valid(eng_valid),
       .s_eng_first(eng_first),
       .s_eng_last(eng_last),
@@ -496,10 +498,11 @@ module xt_top (
       .m_done_desc(wr_done_desc)
   );
 
+  // Peak results of frames in flight are ignored downstream
   xt_peak u_peak (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(flush[0]),
+      .flush(1'b0),
       .job(job_active),
       .s_eng_valid(eng_valid),
       .s_eng_first(eng_first),
