@@ -18,3 +18,4 @@ xt user guide
    units/xt_csr
    verification
    design_review
+   tracking
