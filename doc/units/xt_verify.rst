@@ -185,27 +185,35 @@ cycles of the completing result, with the step and bin of the cell.
 The four peaks of a cell are numbered 0 to 3: channel 0 first peak, channel
 0 second peak, channel 1 first peak, channel 1 second peak. Only peaks whose
 pass bit is set are kept. The strength of a peak is its true power
-``val * 4^exp``, compared exactly across channels. Two kept peaks at
-positions ``a`` and ``b`` agree when their circular distance modulo ``N`` is
-below ``K``::
+``val * 4^exp``, compared exactly across channels. Of two peaks of equal
+strength the one with the lower peak number counts as stronger, so the
+strength order is total. Two kept peaks at positions ``a`` and ``b`` agree
+when their circular distance modulo ``N`` is at most ``K`` samples (one
+chip)::
 
     t = (a - b) mod N
-    agree = min(t, N - t) <= K - 1
+    agree = min(t, N - t) <= K
 
-At ``K = 1`` this means equal positions or positions ``N`` apart. For each
-kept peak ``i`` its group is the set of kept peaks that agree with it
-(``i`` included). Identical sets count once, so there are at most four
-distinct groups. At ``K = 1`` the groups are the classes of equal
-``position mod N``. Of a group you take:
+At ``K = 1`` this takes in a correlation peak that a code delay near half a
+chip has split over two adjacent positions. A kept peak agrees with itself.
 
-* ``Ns``, the number of members;
-* the leader, its strongest member (the lowest peak number among equals);
+Groups are formed around each kept peak. The group of kept peak ``i`` is the
+set of kept peaks that agree with ``i`` (``i`` included), and ``i`` is its
+defining peak. Agreement is not transitive (positions 5 and 7 both agree
+with 6 but not with each other), so groups may overlap, and one peak can be
+a member of several groups. Groups with identical member sets count once,
+and the lowest defining peak number among them defines that group, so a cell
+has at most four distinct groups. The result does not depend on the order
+in which the peaks are examined. Of a group you take:
+
+* ``Ns``, the number of its members (1 to 4);
+* the leader, its strongest member;
 * ``d`` = leader position mod ``N``;
 * the segment range, below.
 
-A group is verified when ``Ns >= Nth``. The cell is a candidate when at least
-one such group has a non-empty segment range. ``Ns`` of the cell is the
-largest group size.
+A group is verified when ``Ns >= Nth`` and its segment range is not empty.
+The cell is a candidate when at least one group is verified. ``Ns`` of the
+cell is the largest ``Ns`` of its distinct groups, verified or not.
 
 Full and partial peaks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -238,21 +246,41 @@ bound the segment ``j``:
    * - channel 1, position ``N`` or more
      - ``-3 .. F-2``
 
-The group's segment range is the intersection of its members' ranges and of
-``-1 .. F``. The candidates of the group are the phases
-``(p + j*N - d) mod L`` for ``j`` in that range, in increasing ``j``, where
-``p`` is ``code_base`` of the channel 0 descriptor. The time-domain
-correlator then settles between them. With four agreeing peaks at
-``F = 10`` the range is ``0 .. 7`` (8 candidates); a single channel 0 peak
-at ``N`` or above gives the full ``-1 .. F`` (``F + 2`` candidates).
+A member at position ``x`` reads the code phase as ``p + j*N - e`` with
+``e = x mod N``, and the table bounds ``j`` for that reading. Members of a
+group can lie on either side of the wrap of ``x mod N`` (positions ``N - 1``
+and ``N``, or ``2N - 1`` and 0), and there the same code phase has a segment
+index one apart. Each member's range is therefore shifted into the leader's
+reading by ``s`` before it is used::
+
+    s = +1   when d - e >  N/2
+    s = -1   when d - e < -N/2
+    s =  0   otherwise
+
+where ``d`` and ``e`` are plain integers from 0 to ``N - 1``. The member
+bounds ``j`` to ``lo + s .. hi + s``, with ``lo .. hi`` its row of the
+table. The leader has ``s = 0``. The group's segment range ``jlo .. jhi``
+is the intersection of the shifted ranges of its members and of
+``-1 .. F``, and is empty when ``jlo > jhi``. The candidates of the group
+are the phases ``(p + j*N - d) mod L`` for ``j`` from ``jlo`` to ``jhi``,
+in increasing ``j``, where ``p`` is ``code_base`` of the channel 0
+descriptor. The time-domain correlator then settles between them. With four
+agreeing peaks at ``F = 10`` and no wrap the range is ``0 .. 7`` (8
+candidates); a single channel 0 peak at ``N`` or above gives the full
+``-1 .. F`` (``F + 2`` candidates). As an example at ``F = 10``, a channel 0
+first peak at ``N - 1`` (the leader, ``d = N - 1``) and a channel 0 second
+peak at ``N`` (``e = 0``, ``s = +1``, row ``-1 .. 10`` shifted to
+``0 .. 11``) give the range ``0 .. 9``.
 
 Group order
 ~~~~~~~~~~~
 
-Groups are verified one at a time, in order of larger ``Ns`` first, then
-stronger leader, then lower leader peak number, then lower number of the
-peak that defines the group. The cell ends when a group
-is confirmed or every group has failed.
+Verified groups are taken one at a time, in order of larger ``Ns`` first,
+then stronger leader (which already separates leaders by peak number, so a
+different leader always decides), then lower defining peak number. Two
+distinct groups can share ``d`` and segment range, and each is then
+verified in its turn. The cell ends when a group is confirmed or every
+verified group has failed.
 
 Verification passes
 -------------------
@@ -267,20 +295,28 @@ and 1 counts ``-1``.
 
 Each correlator sums over sub-blocks of ``N*K`` consecutive samples
 (sub-block ``b`` holds samples ``b*N*K`` to ``(b+1)*N*K - 1``, four per
-capture, two per channel)::
+capture, two per channel) and estimates the magnitude of each sub-block sum
+by shifts and adds::
 
-    AI(b) = sum over s in b of I(s) * c(s)
-    AQ(b) = sum over s in b of Q(s) * c(s)
-    metric = sum over b = 0..3 of ( |AI(b)| + |AQ(b)| )
+    AI(b)  = sum over s in b of I(s) * c(s)
+    AQ(b)  = sum over s in b of Q(s) * c(s)
+    hi     = max(|AI(b)|, |AQ(b)|)
+    lo     = min(|AI(b)|, |AQ(b)|)
+    mag(b) = max(hi, hi - floor(hi/8) + floor(lo/2))
+    metric = mag(0) + mag(1) + mag(2) + mag(3)
 
 ``I(s)`` and ``Q(s)`` are the 16-bit two's complement components that xt_wipe
 delivers, so the metric is in units of the wipe output's least significant
-bit. It is an unsigned 32-bit value that saturates at ``2^32 - 1``. A data
+bit. ``mag(b)`` lies between 0.970 and 1.008 times the true magnitude
+``sqrt(AI(b)^2 + AQ(b)^2)`` (before the floors) at every carrier phase. The
+metric is an unsigned 32-bit value that saturates at ``2^32 - 1``. The same
+metric is used for segment resolution and for refinement. A data
 transition inside a sub-block can only reduce that sub-block's term. For a
-clean signal of amplitude ``A`` LSB per component and phase error below a
-sample, the true candidate's metric is about ``4*N*K*(|A_I| + |A_Q|)``, and a
-wrong phase gives a metric of the order of ``8*sqrt(N*K)`` times the sample
-rms. Set ``JOB_CONF_THR`` in the same units.
+clean signal of complex amplitude ``r`` LSB per sample (``r`` =
+``sqrt(A_I^2 + A_Q^2)``) and phase error below a sample, the true
+candidate's metric is about ``4*N*K*r``, whatever the carrier phase. A wrong
+phase gives a metric of about ``5*sqrt(N*K)*sigma``, with ``sigma`` the rms
+of one component of a sample. Set ``JOB_CONF_THR`` in the same units.
 
 Segment resolution
 ~~~~~~~~~~~~~~~~~~
@@ -393,6 +429,6 @@ order of ``1/sqrt(N*K)`` chip.
 Parameters of later builds
 --------------------------
 
-The rules above hold for ``K`` of 2 and 4 (agreement within ``K - 1``
+The rules above hold for ``K`` of 2 and 4 (agreement within ``K``
 positions, offsets in samples, the second fraction formula), and the logic
 takes ``K`` from the job. Only ``K = 1`` is exercised by the unit tests.
