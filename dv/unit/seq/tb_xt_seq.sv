@@ -375,7 +375,7 @@ module tb_xt_seq;
           cap_done_time <= now + 1;
         end else if (now > cap_begin + 1) begin
           checks++;
-          if (!owner_is(0, (int'(cap_length) / 8), `XT_PORT_INGRESS))
+          if (!owner_is(0, (4 << (cap_log2n + cap_log2k)) / 8, `XT_PORT_INGRESS))
             fail("capture banks not owned by the ingress port");
         end
       end
@@ -700,6 +700,7 @@ module tb_xt_seq;
           c.bin  = $signed(cell_bin);
           c.step = cell_step;
           ledger.push_back(c);
+          visit_time.push_back(now);
           activation_cells++;
         end
       end else ignored++;
@@ -730,6 +731,7 @@ module tb_xt_seq;
           c.bin  = $signed(cell_bin_hold);
           c.step = cand_step;
           ledger.push_back(c);
+          visit_time.push_back(now);
           activation_cells++;
           false_alarms++;
         end
@@ -741,6 +743,17 @@ module tb_xt_seq;
   logic [`XT_RES_W-1:0] last_res;
   int results = 0;
   longint last_cap_start = 0;
+  longint res_time = 0;
+  longint act_start[$];
+  longint act_done[$];
+  longint act_end[$];
+  logic [3:0] prev_state = 0;
+  always @(posedge clk) begin
+    prev_state <= dut.state_reg;
+    if (rst_n && cap_start) act_start.push_back(now);
+    if (rst_n && cap_done) act_done.push_back(now + 1);
+    if (rst_n && prev_state == 4'd11 && dut.state_reg == 4'd0) act_end.push_back(now);
+  end
   always @(posedge clk) begin
     if (rst_n && cap_start) begin
       last_cap_start <= now;
@@ -752,6 +765,7 @@ module tb_xt_seq;
     if (rst_n && res_valid) begin
       last_res <= res;
       results  <= results + 1;
+      res_time <= now;
       checks++;
       if (res[`XT_RES_STATE] != `XT_JSTATE_ABORTED || res[`XT_RES_CYCLES] != 0) begin
         if (res[`XT_RES_TIME] != last_cap_time[47:0]) fail("result time is not the capture time");
@@ -1065,23 +1079,100 @@ module tb_xt_seq;
     end
   endtask
 
+  // Rate settings: engine latency of xt_fft, captures at 40 MS/s on a 533 MHz clock
+  localparam longint RATE_TARGET = 64000;
+  task automatic rate_setup();
+    set_code(3, 131071, 17);
+    if (eng_lat < 0) eng_lat = 4096 + 6 * 13 - 3;
+    cap_cycles = (4 * 4096 * 533 + 39) / 40;
+    slot_links = '{3};
+    slot_len   = int'(cap_cycles) + 4000;
+    watchdog   = 8000000;
+  endtask
+
+  task automatic check_rate(string what, longint cycles);
+    checks++;
+    $display("RATE %s: %0d cycles per bin (target %0d)", what, cycles, RATE_TARGET);
+    if (cycles > RATE_TARGET)
+      fail($sformatf("%s %0d cycles per bin above the target", what, cycles));
+  endtask
+
   task automatic test_rate(int nth);
     longint step = (nth == 4) ? 24576 : 32768;
     longint first_bin, steady, total;
-    set_code(3, 131071, 17);
+    rate_setup();
     run_search(3, 12, 10, 0, nth, step, 131071, 5, 1, `XT_JSTATE_NOT_FOUND);
     check_ledger(j_s * j_bins);
-    first_bin = bin_go[1] - bin_go[0];
+    first_bin = bin_go[1] - cap_done_time;
     steady = bin_go[2] - bin_go[1];
     total = 0;
     for (int k = 1; k < bin_go.size(); k++) total += bin_go[k] - bin_go[k-1];
     $display(
-        "RATE N=4096 F=10 K=1 L=131071 Nth=%0d S=%0d: first bin %0d cycles, steady bin %0d cycles, mean over %0d nbins %0d cycles (engine latency %0d)",
-        nth, j_s, first_bin, steady, bin_go.size() - 1, total / (bin_go.size() - 1), eng_lat);
+        "RATE N=4096 F=10 K=1 L=131071 Nth=%0d S=%0d engine latency %0d, capture %0d cycles, %0d replicas during the capture",
+        nth, j_s, eng_lat, cap_cycles, pre_count);
+    check_rate($sformatf("Nth=%0d first bin (capture end to second bin)", nth), first_bin);
+    check_rate($sformatf("Nth=%0d steady bin", nth), steady);
+    $display("RATE Nth=%0d mean over %0d bins from the capture end: %0d cycles", nth,
+             bin_go.size() - 1, (bin_go[bin_go.size()-1] - cap_done_time) / (bin_go.size() - 1));
+    checks++;
+    if (pre_count != j_s) fail("replicas not all computed during the capture");
     for (int k = 3; k < bin_go.size(); k++) begin
       checks++;
-      if (bin_go[k] - bin_go[k-1] != steady) fail("steady nbins differ");
+      if (bin_go[k] - bin_go[k-1] != steady) fail("steady bins differ");
     end
+    // A one-bin job, capture end to its result
+    run_search(3, 12, 10, 0, nth, step, 131071, 1, 1, `XT_JSTATE_NOT_FOUND);
+    check_ledger(j_s);
+    check_rate($sformatf("Nth=%0d one-bin job (capture end to result)", nth),
+               res_time - cap_done_time);
+  endtask
+
+  // A pass split into activations of two bins each
+  task automatic test_rate_split(int nth);
+    longint step = (nth == 4) ? 24576 : 32768;
+    longint two_bins, budget, sum_visit, sum_end;
+    int acts, first_act;
+    rate_setup();
+    // Time a two-bin job to place the budget between the last two visits
+    run_search(3, 12, 10, 0, nth, step, 131071, 2, 1, `XT_JSTATE_NOT_FOUND);
+    check_ledger(j_s * j_bins);
+    two_bins = visit_time[visit_time.size()-1] - cap_done_time;
+    budget   = (cap_done_time - last_cap_start) + two_bins - j_n;
+    $display("two-bin job: last visit %0d cycles after the capture end, budget %0d", two_bins,
+             budget);
+    first_act = act_start.size();
+    visit_time.delete();
+    run_search(3, 12, 10, 0, nth, step, 131071, 6, 0, `XT_JSTATE_NOT_FOUND, budget);
+    check_ledger(j_s * j_bins);
+    acts = act_start.size() - first_act;
+    checks++;
+    if (acts != 3) fail($sformatf("%0d activations, expected 3", acts));
+    sum_visit = 0;
+    sum_end   = 0;
+    for (int a = 0; a < acts && a < 3; a++) begin
+      longint done_at = act_done[first_act+a];
+      longint last_visit = 0;
+      int count = 0;
+      foreach (visit_time[v]) begin
+        if (visit_time[v] > done_at && (a == acts - 1 || visit_time[v] < act_start[first_act+a+1]))
+        begin
+          last_visit = visit_time[v];
+          count++;
+        end
+      end
+      checks++;
+      if (count != 2 * j_s) fail($sformatf("activation %0d visited %0d cells", a, count));
+      $display("activation %0d: last visit %0d, banks released %0d cycles after the capture end",
+               a, last_visit - done_at, act_end[first_act+a] - done_at);
+      sum_visit += last_visit - done_at;
+      sum_end += act_end[first_act+a] - done_at;
+    end
+    check_rate($sformatf(
+               "Nth=%0d split pass of two-bin activations (capture end to last visit)", nth),
+               sum_visit / j_bins);
+    check_rate($sformatf(
+               "Nth=%0d split pass of two-bin activations (capture end to bank release)", nth),
+               sum_end / j_bins);
   endtask
 
   initial begin
@@ -1277,6 +1368,8 @@ module tb_xt_seq;
       end
       "rate_nth2": test_rate(2);
       "rate_nth4": test_rate(4);
+      "rate_split_nth2": test_rate_split(2);
+      "rate_split_nth4": test_rate_split(4);
       default: fail({"unknown test ", test_name});
     endcase
 
