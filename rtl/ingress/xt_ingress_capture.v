@@ -154,7 +154,9 @@ module xt_ingress_capture (
   wire [POS_W-3:0] lane_row = s2_pos_reg[POS_W-1:2] & row_mask;
   wire [OFFSET_W-1:0] block_base = {{(OFFSET_W - 3) {1'b0}}, block} << (log2n_reg - 4'd2);
   wire [OFFSET_W-1:0] word_offset = block_base | {{(OFFSET_W - POS_W + 2) {1'b0}}, lane_row};
-  wire lane = s2_pos_reg[log2n_reg];
+  // Pad the position to the reach of a 4-bit log2n
+  wire [(1 << `XT_LOG2N_W)-1:0] lane_pos = {{((1 << `XT_LOG2N_W) - POS_W) {1'b0}}, s2_pos_reg};
+  wire lane = lane_pos[log2n_reg];
 
   // Address stage
   reg s3_capture_reg;
