@@ -438,9 +438,12 @@ frame is in flight and every bank owner is none, xt_seq picks the next
 queued link after the last one it armed (round robin), copies its job to
 ``job_active`` and ``code_cfg_active``, gives the capture banks to the
 ingress port, and raises ``cap_arm`` with that link. The job becomes active
-at ``cap_start``, and ``cap_arm`` falls. If ``cap_drop`` follows, the capture
-banks are released, the job stays queued, and the next queued link is armed.
-At ``cap_done`` the capture banks pass to the wipe port and the search starts.
+at ``cap_start``, and ``cap_arm`` falls. When the job keeps its replicas,
+xt_seq computes them while the capture fills (see Frames). If ``cap_drop``
+follows, xt_seq stops issuing frames, waits until the engine has drained,
+releases every bank, and the job stays queued with its cursor unchanged. The
+next queued link is then armed. At ``cap_done`` the capture banks pass to the
+wipe port and the search starts.
 
 At ``cap_start`` the window start is moved to the capture:
 
@@ -482,9 +485,22 @@ cycles, in this order::
 
 Before ``Y0(s)`` it issues ``H(s)`` and then ``H(s+1)`` (when ``s+1`` is
 below ``S``) if that replica is neither held valid in its slot nor already
-issued. With the replica kept, the H frames therefore appear in the first bin
-of an activation, and again for any replica that a candidate stopped before
-it was written. Otherwise every bin computes every H.
+issued. When the replica is not kept, every bin therefore computes every H.
+
+When the replica is kept, the H frames do not depend on the capture, so
+xt_seq issues ``H(0)``, ``H(1)`` and so on up to ``H(S-1)`` from
+``cap_start`` on, once ``W'`` is known (about 60 cycles), while the engine
+would otherwise be idle. These frames carry the bin and carrier word of the
+activation's first cell. During the capture at most one H descriptor waits
+in the queue, so when ``cap_done`` arrives the X frames follow the frame
+being issued within one frame time. The walk then starts at ``X(0,0)`` of
+the first bin, and any H frame not yet issued comes in its place in the
+order above. A capture of 16,384 samples at 40 MS/s lasts about 218,000
+cycles, which covers every kept replica. A shorter capture (as in
+simulation) leaves the later H frames to the first bin. With the replica
+kept, H frames thus appear during the capture, in the first bin only for
+those the capture did not cover, and again for any replica that a candidate
+stopped before it was written.
 
 .. list-table:: Descriptor fields
    :header-rows: 1
@@ -608,7 +624,8 @@ last cell of the last bin is visited, the job ends as not found.
 ``job_abort`` for a queued job ends it at once. For the armed or active job
 it pulses ``cap_abort`` (armed or capturing) or ``verify_abort``
 (verifying) and then waits 64 cycles, or it stops the search and waits until
-the engine has drained, and ends the job as aborted. A ``mem_err_pulse`` bit of the ingress, wipe, engine
+the engine has drained, and ends the job as aborted. During the capture it
+does both, because H frames may be in flight. A ``mem_err_pulse`` bit of the ingress, wipe, engine
 output or product port while a job is armed or active ends that job the same
 way with the error state.
 
@@ -637,39 +654,58 @@ an outcome does not produce are zero.
 Search rate
 ~~~~~~~~~~~
 
-A bin costs ``(2K + 2S) * N`` cycles, plus ``N`` cycles for each H frame,
-plus one stall before ``Y0(0)``, which waits until the last spectrum of
-channel 0 has been written. The stall is the engine latency (first input to
-first output) minus ``(2K - 1) * N``, plus the writer delay and about 25
-cycles of pipeline. The unit testbench measures it with an engine whose first
-output comes ``2N + 100`` cycles after its first input and a writer that
-reports 12 cycles after the last output beat, at N = 4,096, F = 10, K = 1 and
-L = 131,071 over five bins:
+A bin costs ``(2K + 2S) * N`` cycles with the replica kept, and
+``(2K + 3S) * N`` cycles otherwise, plus one stall at the start of the bin.
+The last X frame of the bin is followed by ``Y0(0)`` and ``Y1(0)``, so the
+products wait until their spectra have been written. For every K the stall
+adds up to the time from ``go`` of an X frame to its done pulse, less
+``2N``. That time is the engine latency
+(``M/2 + 6 log2(M) - 3`` cycles, see the xt_fft page), plus ``N`` output
+beats, the 17 cycles from ``go`` to the engine input, the writer delay and
+about 6 cycles of pipeline. Note that moving the next bin's X frames ahead
+of ``Y1(S-1)`` does not shorten this stall, because the spectrum written last
+is then read by ``Y1(0)`` one frame after ``Y0(0)``. Only a product order that
+separates ``Y0(0)`` and ``Y1(0)`` by more frames, or a second set of spectrum
+buffers, would hide it.
+
+The unit testbench measures the rate with an engine of the xt_fft latency
+(4,171 cycles at 8,192 points), a writer that reports 12 cycles after the
+last output beat, and captures that last as long as 16,384 samples at
+40 MS/s (218,317 cycles), at N = 4,096, F = 10, K = 1 and L = 131,071. The
+first bin runs from ``cap_done`` to ``go`` of the second bin's first frame.
+A one-bin job runs from ``cap_done`` to ``res_valid``. A split pass is six
+bins with a budget that allows two bins per activation, measured from each
+``cap_done`` to the last visited cell of the activation and to the release
+of its banks, and divided by the six bins. Every figure is in cycles per bin.
 
 .. list-table::
    :header-rows: 1
 
-   * - Nth
-     - Step
-     - S
-     - First bin
-     - Later bins
-     - Mean of the first four bins
-   * - 2
-     - 32,768
-     - 4
-     - 61,712
-     - 45,192
-     - 49,322
-   * - 4
-     - 24,576
-     - 6
-     - 86,288
-     - 61,576
-     - 67,754
+   * - Figure
+     - Nth = 2 (S = 4)
+     - Nth = 4 (S = 6)
+   * - First bin
+     - 41,099
+     - 57,483
+   * - Later bins
+     - 41,071
+     - 57,455
+   * - One-bin job
+     - 45,326
+     - 61,710
+   * - Split pass, to the last visit
+     - 43,194
+     - 59,578
+   * - Split pass, to the bank release
+     - 45,921
+     - 62,305
 
-At Nth = 4 the mean over a pass of ``B`` bins is ``61,576 + 24,712 / B``
-cycles, so it stays under 64,000 cycles from 11 bins on.
+Every figure is below 64,000 cycles per bin. A one-bin job and a split pass
+also pay the latency of their last product frame, because the result of a
+cell arrives only after the engine has transformed it. With a slower engine
+of ``2N + 100`` cycles (8,292 at 8,192 points) the first and later bins at
+Nth = 4 take 61,604 and 61,576 cycles, but a one-bin job takes 69,952 and
+the split pass 65,760 to the last visit, which is above the target.
 
 xt_frame_mux
 ------------
