@@ -229,21 +229,24 @@ exist. Channel 1 starts ``2N`` chips later and shows segment ``j + 2`` at
 stacked partial peaks or one partial peak. From the position alone you
 cannot tell which segment matched, and when ``Nth`` is 1 or 2 or the
 agreeing peaks are at relative position 0 you also cannot tell whether a
-peak is full or partial. The verifier resolves this by letting each member
-bound the segment ``j``:
+peak is full or partial. A partial peak near position ``2N`` can also be
+split by a fractional delay across the wrap of the frame, so that part of it
+shows at position 0 .. ``K - 1``. A position below ``K`` is therefore
+treated like a position of ``N`` or more. The verifier resolves all this by
+letting each member bound the segment ``j``:
 
 .. list-table::
    :header-rows: 1
 
    * - Member
      - Segment range
-   * - channel 0, position below ``N``
+   * - channel 0, position ``K`` to ``N - 1``
      - ``0 .. F-1``
-   * - channel 0, position ``N`` or more
+   * - channel 0, position below ``K`` or ``N`` or more
      - ``-1 .. F``
-   * - channel 1, position below ``N``
+   * - channel 1, position ``K`` to ``N - 1``
      - ``-2 .. F-3``
-   * - channel 1, position ``N`` or more
+   * - channel 1, position below ``K`` or ``N`` or more
      - ``-3 .. F-2``
 
 A member at position ``x`` reads the code phase as ``p + j*N - e`` with
@@ -270,7 +273,9 @@ candidates); a single channel 0 peak at ``N`` or above gives the full
 ``-1 .. F`` (``F + 2`` candidates). As an example at ``F = 10``, a channel 0
 first peak at ``N - 1`` (the leader, ``d = N - 1``) and a channel 0 second
 peak at ``N`` (``e = 0``, ``s = +1``, row ``-1 .. 10`` shifted to
-``0 .. 11``) give the range ``0 .. 9``.
+``0 .. 11``) give the range ``0 .. 9``. With ``K = 1``, the same leader and
+a channel 0 second peak at position 0 instead (``e = 0``, ``s = +1``, row
+``-1 .. 10`` because 0 is below ``K``) give the same range.
 
 Group order
 ~~~~~~~~~~~
