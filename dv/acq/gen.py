@@ -7,11 +7,15 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from xt_code import CodeConfig, code_signs  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 import xt_float  # noqa: E402
-from xt_model import Acquisition, bin_order, check_job, correlate, coverage, wipe_stream  # noqa: E402
+from xt_model import Acquisition, bin_order, check_job, coverage, wipe_stream  # noqa: E402
+from acq_model import correlate, install  # noqa: E402
+
+install()
 
 IDLE = 400
 TAIL = 64
@@ -113,11 +117,10 @@ def false_alarm(seed):
 
 def noise_nth1(seed, args):
     job = make_job(10, 6, 1)
-    job["peak_thr"] = int(args.get("peak_thr", "3500"))
+    job["peak_thr"] = int(args.get("peak_thr", "2400"))
     job["span"] = 2 * job["step"]
     job["bins"] = 3
-    job["conf_thr"] = 60000
-    return [JobCase(job, CodeConfig(), 70000, [], 10.0, seed, conf="fixed")]
+    return [JobCase(job, CodeConfig(), 70000, [], 10.0, seed, conf="noise")]
 
 
 def search_rate(nth, seed, args):
@@ -131,7 +134,7 @@ def search_rate(nth, seed, args):
     return out
 
 
-def random_job(seed):
+def random_job(seed, force_bins=0):
     rng = np.random.default_rng(seed)
     log2n = int(rng.integers(10, 12))
     nth = int(rng.integers(1, 5))
@@ -146,6 +149,8 @@ def random_job(seed):
     job["step"] = int(rng.integers(max(1, c // 2), c + 1))
     job["span"] = min(code.length, job["step"] * int(rng.integers(1, 3)))
     job["bins"] = int(rng.integers(1, 3))
+    if force_bins:
+        job["bins"] = force_bins
     job["excl"] = int(rng.integers(0, n // 16))
     if nth == 1:
         job["peak_thr"] = 3000
@@ -155,6 +160,24 @@ def random_job(seed):
     bin_value = int(rng.choice(bin_order(job["bins"])))
     snr = float(rng.choice([-3.0, 0.0, 3.0]))
     return JobCase(job, code, window, [Signal(phase, bin_value)], snr, seed)
+
+
+def custom_job(seed, args):
+    """A job from plusargs, for reproducing a case in isolation."""
+    value = lambda key, default: int(args.get(key, default), 0)
+    code = CodeConfig(value("taps", "0x10004"), value("degree", "17"), value("init", "0x1FFFF"),
+                      value("length", "131071"))
+    job = make_job(value("log2n", "10"), value("folds", "6"), value("nth", "2"), value("link", "0"))
+    for key in ("step", "span", "bins", "excl", "peak_thr", "conf_thr"):
+        if key in args:
+            job[key] = value(key, "0")
+    window = value("window", "20000")
+    snr = float(args["snr"]) if "snr" in args else None
+    signals = []
+    if "offset" in args:
+        signals.append(Signal((window + float(args["offset"])) % code.length, value("bin", "0")))
+    return JobCase(job, code, window, signals, snr if signals else (snr or 10.0), seed,
+                   conf="fixed" if "conf_thr" in args else ("auto" if signals else "noise"))
 
 
 def build(name, seed, args):
@@ -182,8 +205,10 @@ def build(name, seed, args):
         return noise_nth1(seed, args)
     if name.startswith("search_rate_nth"):
         return search_rate(int(name[-1]), seed, args)
+    if name == "custom":
+        return [custom_job(seed, args)]
     if name == "random":
-        return [random_job(seed * 7919 + draw) for draw in range(int(args.get("jobs", "2")))]
+        return [random_job(seed * 7919 + draw, int(args.get("bins", "0"))) for draw in range(int(args.get("jobs", "2")))]
     raise SystemExit("unknown case " + name)
 
 
@@ -232,7 +257,9 @@ def set_conf(case, qi, qq):
         word = (sig.bin_value * job["step_fcw"]) & MASK32
         metrics.append(correlate(*wipe_stream(qi, qq, word, n, 1), case.code,
                                  int(np.floor(sig.phase)) % case.code.length, 0, n, 1))
-    if case.conf == "between":
+    if case.conf == "noise":
+        job["conf_thr"] = int(4 * noise)
+    elif case.conf == "between":
         job["conf_thr"] = int((metrics[0] + metrics[1]) / 2)
     else:
         job["conf_thr"] = int(max(2.5 * noise, 0.4 * metrics[0]))
@@ -244,7 +271,7 @@ def float_detect(case, x_float, cap_bins):
     n = 1 << job["log2n"]
     fjob = {"n": n, "folds": job["folds"], "k": 1, "nth": job["nth"], "window_start": case.window,
             "span": job["span"], "step": job["step"], "excl": job["excl"], "threshold": job["peak_thr"],
-            "conf": job["conf_thr"]}
+            "conf": job["conf_thr"] / float(1 << (11 - REQUANT))}
     found = xt_float.search(x_float, case.code, fjob, cap_bins)
     return found
 

@@ -51,6 +51,8 @@ module tb_xt_acq;
   int seed;
   int rate_check;
   longint max_cycles;
+  longint job_limit;
+  int accepted_jobs;
   longint job_cycles[$];
   longint job_bins[$];
   longint job_nth[$];
@@ -58,7 +60,8 @@ module tb_xt_acq;
 
   // Stop a test that runs too long
   initial begin
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    if (!$value$plusargs("job_cycles=%d", job_limit)) job_limit = 400000;
     repeat (max_cycles) @(posedge clk);
     $display("TEST FAILED: watchdog after %0d cycles", max_cycles);
     $finish;
@@ -133,19 +136,21 @@ module tb_xt_acq;
   endtask
 
   // Wait for the next record while the stream runs
-  task automatic wait_record(int count, longint limit, output bit ok);
+  task automatic wait_record(int count, int link, longint limit, output bit ok);
     longint waited = 0;
+    bit [31:0] status, state, bank_error;
     ok = 0;
     while (env.records.records.size() < count && waited < limit) begin
       @(posedge clk);
       waited++;
-      if (waited % 50000 == 0)
+      if (waited % 25000 == 0) begin
+        env.read(REG_STATUS, status);
+        env.read(12'(32'h400 + 32 * link), state);
+        env.read(REG_BANK_ERROR, bank_error);
         $display(
-            "[cycle %0d] waiting for the result: %0d cycles, %0d beats left to drive",
-            vif.cycle,
-            waited,
-            env.samples.beats.size()
-        );
+            "[cycle %0d] waiting for the result: %0d cycles, STATUS 0x%0h, RES_STATE 0x%0h, BANK_ERROR 0x%0h, %0d beats left",
+            vif.cycle, waited, status, state, bank_error, env.samples.beats.size());
+      end
     end
     ok = env.records.records.size() >= count;
     env.sb.check(ok, $sformatf("acquisition record within %0d cycles", limit));
@@ -173,6 +178,9 @@ module tb_xt_acq;
     env.sb.check_eq(rec[0][55:53], field(exp, "link"), {tag, " record link"});
     env.sb.check_eq(rec[0][50:48], state, {tag, " record state"});
     env.sb.check_eq(rec[0][47:0], field(exp, "cap_time"), {tag, " record capture timestamp"});
+    if (exp.exists("float_state"))
+      env.sb.check_eq(rec[0][50:48], exp["float_state"], {
+                      tag, " record state against the float model"});
     env.sb.check_eq({rec[0][52:51], rec[1][23:19], rec[2][63:33]}, 0, {tag, " unnamed record bits"
                     });
     if (state == 3) begin
@@ -260,6 +268,7 @@ module tb_xt_acq;
              field(exp, "link"), field(exp, "state"), field(exp, "cells"));
     submit_job(index, exp, accepted);
     if (!accepted) return;
+    accepted_jobs++;
     env.sb.check(vif.irq === 1'b0, "irq low while the job is queued");
     beats = load_stream($sformatf("%s/stream_%0d.hex", cases, index));
     $display("[cycle %0d] job %0d accepted, driving %0d beats", vif.cycle, index, beats);
@@ -267,7 +276,7 @@ module tb_xt_acq;
     fork
       env.samples.run();
     join_none
-    wait_record(index + 1, max_cycles, ok);
+    wait_record(index + 1, int'(field(exp, "link")), job_limit, ok);
     if (!ok) return;
     $display("[cycle %0d] job %0d record after %0d cycles", vif.cycle, index,
              vif.cycle - start_cycle);
@@ -321,7 +330,7 @@ module tb_xt_acq;
       jobs = int'(field(case_fields, "jobs"));
       env.write(REG_IRQ_ENABLE, IRQ_MASK);
       for (int j = 0; j < jobs; j++) run_job(j);
-      env.sb.check_eq(env.records.records.size(), jobs, "one record per job");
+      env.sb.check_eq(env.records.records.size(), accepted_jobs, "one record per accepted job");
       if (rate_check != 0) check_rate();
     end
     $display("[cycle %0d] done", vif.cycle);
