@@ -152,25 +152,65 @@ module xt_verify_corr (
   end
 
   // Sub-block magnitude
-  reg mag_valid_reg;
+  reg abs_valid_reg;
   reg [ACC_W-1:0] abs_i_reg;
   reg [ACC_W-1:0] abs_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) abs_valid_reg <= 1'b0;
+    else abs_valid_reg <= dump_reg;
+    abs_i_reg <= acc_i_reg[ACC_W-1] ? $unsigned(-acc_i_reg) : $unsigned(acc_i_reg);
+    abs_q_reg <= acc_q_reg[ACC_W-1] ? $unsigned(-acc_q_reg) : $unsigned(acc_q_reg);
+  end
+
+  // Sort into larger and smaller component
+  reg sort_valid_reg;
+  reg [ACC_W-1:0] hi_reg;
+  reg [ACC_W-1:0] lo_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) sort_valid_reg <= 1'b0;
+    else sort_valid_reg <= abs_valid_reg;
+    hi_reg <= (abs_i_reg >= abs_q_reg) ? abs_i_reg : abs_q_reg;
+    lo_reg <= (abs_i_reg >= abs_q_reg) ? abs_q_reg : abs_i_reg;
+  end
+
+  // Form 7/8 of the larger and 1/2 of the smaller
+  reg scale_valid_reg;
+  reg [ACC_W-1:0] scale_hi_reg;
+  reg [ACC_W-1:0] scale_lo_reg;
+  reg [ACC_W-1:0] keep_hi_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) scale_valid_reg <= 1'b0;
+    else scale_valid_reg <= sort_valid_reg;
+    scale_hi_reg <= hi_reg - (hi_reg >> 3);
+    scale_lo_reg <= lo_reg >> 1;
+    keep_hi_reg  <= hi_reg;
+  end
+
+  // Add the two parts
+  reg blend_valid_reg;
+  reg [ACC_W:0] blend_reg;
+  reg [ACC_W:0] blend_hi_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) blend_valid_reg <= 1'b0;
+    else blend_valid_reg <= scale_valid_reg;
+    blend_reg    <= {1'b0, scale_hi_reg} + {1'b0, scale_lo_reg};
+    blend_hi_reg <= {1'b0, keep_hi_reg};
+  end
+
+  // Keep the larger of the blend and the larger component
   reg add_valid_reg;
   reg [ACC_W:0] mag_reg;
   reg [ACC_W-1:0] metric_reg;
   wire [ACC_W:0] metric_sum = {1'b0, metric_reg} + mag_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      mag_valid_reg <= 1'b0;
-      add_valid_reg <= 1'b0;
-    end else begin
-      mag_valid_reg <= dump_reg;
-      add_valid_reg <= mag_valid_reg;
-    end
-    abs_i_reg <= acc_i_reg[ACC_W-1] ? $unsigned(-acc_i_reg) : $unsigned(acc_i_reg);
-    abs_q_reg <= acc_q_reg[ACC_W-1] ? $unsigned(-acc_q_reg) : $unsigned(acc_q_reg);
-    mag_reg   <= {1'b0, abs_i_reg} + {1'b0, abs_q_reg};
+    if (!rst_n) add_valid_reg <= 1'b0;
+    else add_valid_reg <= blend_valid_reg;
+    mag_reg <= (blend_reg >= blend_hi_reg) ? blend_reg : blend_hi_reg;
   end
 
   // Sum the sub-block magnitudes, saturating

@@ -40,14 +40,15 @@ module xt_verify_decide (
   localparam J_W = 8;
 
   // Sequence states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_KEY = 3'd1;
-  localparam [2:0] ST_DIST = 3'd2;
-  localparam [2:0] ST_GROUP = 3'd3;
-  localparam [2:0] ST_RANGE = 3'd4;
-  localparam [2:0] ST_ORDER = 3'd5;
-  localparam [2:0] ST_OUT = 3'd6;
-  localparam [2:0] ST_HOLD = 3'd7;
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_KEY = 4'd1;
+  localparam [3:0] ST_DIST = 4'd2;
+  localparam [3:0] ST_GROUP = 4'd3;
+  localparam [3:0] ST_SHIFT = 4'd4;
+  localparam [3:0] ST_RANGE = 4'd5;
+  localparam [3:0] ST_ORDER = 4'd6;
+  localparam [3:0] ST_OUT = 4'd7;
+  localparam [3:0] ST_HOLD = 4'd8;
 
   integer i;
   integer j;
@@ -60,11 +61,12 @@ module xt_verify_decide (
   wire [`XT_JOB_W-1:0] unused_job = job;
   wire [POS_W-1:0] n_pos = 14'd1 << log2n;
   wire [POS_W-1:0] n_mask = n_pos - 14'd1;
-  wire [POS_W-1:0] k_m1 = (14'd1 << log2k) - 14'd1;
+  wire [POS_W-1:0] k_pos = 14'd1 << log2k;
+  wire signed [POS_W:0] half_pos = $signed({2'b00, n_pos[POS_W-1:1]});
   wire signed [J_W-1:0] f_s = $signed({2'b00, job_f});
 
-  reg [2:0] state_reg;
-  reg [2:0] state_next;
+  reg [3:0] state_reg;
+  reg [3:0] state_next;
 
   // Stored channel 0 result
   reg held_reg;
@@ -90,6 +92,8 @@ module xt_verify_decide (
   reg [PEAKS-1:0] distinct_reg;
   reg [2:0] size_reg[0:PEAKS-1];
   reg [1:0] leader_reg[0:PEAKS-1];
+  reg signed [J_W-1:0] mlo_reg[0:PEAKS-1][0:PEAKS-1];
+  reg signed [J_W-1:0] mhi_reg[0:PEAKS-1][0:PEAKS-1];
   reg signed [J_W-1:0] jlo_reg[0:PEAKS-1];
   reg signed [J_W-1:0] jhi_reg[0:PEAKS-1];
   reg [PEAKS-1:0] qual_reg;
@@ -124,7 +128,8 @@ module xt_verify_decide (
       ST_IDLE:  if (pair_done) state_next = ST_KEY;
       ST_KEY:   state_next = ST_DIST;
       ST_DIST:  state_next = ST_GROUP;
-      ST_GROUP: state_next = ST_RANGE;
+      ST_GROUP: state_next = ST_SHIFT;
+      ST_SHIFT: state_next = ST_RANGE;
       ST_RANGE: state_next = ST_ORDER;
       ST_ORDER: state_next = ST_OUT;
       ST_OUT:   state_next = (qual_reg != 4'd0) ? ST_HOLD : ST_IDLE;
@@ -227,6 +232,9 @@ module xt_verify_decide (
   reg signed [J_W-1:0] high;
   reg signed [J_W-1:0] member_low;
   reg signed [J_W-1:0] member_high;
+  reg signed [J_W-1:0] member_shift;
+  reg upper;
+  reg signed [POS_W:0] lead_gap;
   reg [2:0] rank;
   reg [2:0] best_ns;
   reg [PEAKS-1:0] beats;
@@ -239,6 +247,8 @@ module xt_verify_decide (
   reg [2:0] size_next[0:PEAKS-1];
   reg [1:0] leader_next[0:PEAKS-1];
   reg [PEAKS-1:0] distinct_next;
+  reg signed [J_W-1:0] mlo_next[0:PEAKS-1][0:PEAKS-1];
+  reg signed [J_W-1:0] mhi_next[0:PEAKS-1][0:PEAKS-1];
   reg signed [J_W-1:0] jlo_next[0:PEAKS-1];
   reg signed [J_W-1:0] jhi_next[0:PEAKS-1];
   reg [PEAKS-1:0] qual_next;
@@ -263,7 +273,7 @@ module xt_verify_decide (
     for (i = 0; i < PEAKS; i = i + 1) begin
       for (j = 0; j < PEAKS; j = j + 1) begin
         agree[j] = kept_reg[i] && kept_reg[j] &&
-            ((dist_reg[i][j] <= k_m1) || (((n_pos - dist_reg[i][j]) & n_mask) <= k_m1));
+            ((dist_reg[i][j] <= k_pos) || (((n_pos - dist_reg[i][j]) & n_mask) <= k_pos));
         str_next[i][j] = stronger(key_exp_reg[i], key_mant_reg[i], key_exp_reg[j], key_mant_reg[j]);
       end
       mask_next[i] = agree;
@@ -289,6 +299,29 @@ module xt_verify_decide (
     end
   end
 
+  // Range of each member in the reading of its group leader
+  always @(*) begin
+    for (i = 0; i < PEAKS; i = i + 1) begin
+      for (j = 0; j < PEAKS; j = j + 1) begin
+        upper = (pos_reg[j] >= n_pos) || (pos_reg[j] < k_pos);
+        if (j < 2) begin
+          member_low  = upper ? -8'sd1 : 8'sd0;
+          member_high = upper ? f_s : f_s - 8'sd1;
+        end else begin
+          member_low  = upper ? -8'sd3 : -8'sd2;
+          member_high = upper ? f_s - 8'sd2 : f_s - 8'sd3;
+        end
+        lead_gap = $signed({1'b0, pos_reg[leader_reg[i]] & n_mask}) -
+            $signed({1'b0, pos_reg[j] & n_mask});
+        if (lead_gap > half_pos) member_shift = 8'sd1;
+        else if (lead_gap < -half_pos) member_shift = -8'sd1;
+        else member_shift = 8'sd0;
+        mlo_next[i][j] = member_low + member_shift;
+        mhi_next[i][j] = member_high + member_shift;
+      end
+    end
+  end
+
   // Segment range of each group
   always @(*) begin
     best_ns = 3'd0;
@@ -296,15 +329,8 @@ module xt_verify_decide (
       low  = -8'sd1;
       high = f_s;
       for (j = 0; j < PEAKS; j = j + 1) begin
-        if (j < 2) begin
-          member_low  = (pos_reg[j] >= n_pos) ? -8'sd1 : 8'sd0;
-          member_high = (pos_reg[j] >= n_pos) ? f_s : f_s - 8'sd1;
-        end else begin
-          member_low  = (pos_reg[j] >= n_pos) ? -8'sd3 : -8'sd2;
-          member_high = (pos_reg[j] >= n_pos) ? f_s - 8'sd2 : f_s - 8'sd3;
-        end
-        if (mask_reg[i][j] && member_low > low) low = member_low;
-        if (mask_reg[i][j] && member_high < high) high = member_high;
+        if (mask_reg[i][j] && mlo_reg[i][j] > low) low = mlo_reg[i][j];
+        if (mask_reg[i][j] && mhi_reg[i][j] < high) high = mhi_reg[i][j];
       end
       jlo_next[i]  = low;
       jhi_next[i]  = high;
@@ -355,6 +381,14 @@ module xt_verify_decide (
         leader_reg[i] <= leader_next[i];
       end
       distinct_reg <= distinct_next;
+    end
+    if (state_reg == ST_SHIFT) begin
+      for (i = 0; i < PEAKS; i = i + 1) begin
+        for (j = 0; j < PEAKS; j = j + 1) begin
+          mlo_reg[i][j] <= mlo_next[i][j];
+          mhi_reg[i][j] <= mhi_next[i][j];
+        end
+      end
     end
     if (state_reg == ST_RANGE) begin
       for (i = 0; i < PEAKS; i = i + 1) begin

@@ -18,6 +18,7 @@ SAT = (1 << 32) - 1
 
 class Job:
     def __init__(self, log2n, f, nth, conf, log2k=0):
+        self.step_fcw = STEP_FCW
         self.log2n = log2n
         self.n = 1 << log2n
         self.log2k = log2k
@@ -48,7 +49,7 @@ def decide(job, peaks):
 
     def agree(a, b):
         t = (peaks[a][0] - peaks[b][0]) % n
-        return min(t, (n - t) % n) <= k - 1
+        return min(t, (n - t) % n) <= k
 
     key = [(p[1], p[3]) for p in peaks]
     groups = []
@@ -68,14 +69,18 @@ def decide(job, peaks):
         for j in members[1:]:
             if stronger(key[j], key[lead]):
                 lead = j
+        d = peaks[lead][0] % n
         lo, hi = -1, job.f
         for j in members:
-            upper = peaks[j][0] >= n
+            upper = peaks[j][0] >= n or peaks[j][0] < k
             if j < 2:
                 rng = (-1, job.f) if upper else (0, job.f - 1)
             else:
                 rng = (-3, job.f - 2) if upper else (-2, job.f - 3)
-            lo, hi = max(lo, rng[0]), min(hi, rng[1])
+            # Shift into the leader's reading across the wrap of position mod N
+            e = peaks[j][0] % n
+            shift = 1 if 2 * (d - e) > n else (-1 if 2 * (d - e) < -n else 0)
+            lo, hi = max(lo, rng[0] + shift), min(hi, rng[1] + shift)
         cell_ns = max(cell_ns, len(members))
         if len(members) >= job.nth and lo <= hi:
             groups.append(dict(index=i, ns=len(members), lead=lead, d=peaks[lead][0] % n, lo=lo, hi=hi))
@@ -101,7 +106,18 @@ def decide(job, peaks):
 
 # Correlator model
 
-def correlate(job, stream, start, offset):
+def magnitude(a, b):
+    """Sub-block magnitude max(hi, hi - hi/8 + lo/2) with floors."""
+    hi, lo = max(abs(a), abs(b)), min(abs(a), abs(b))
+    return max(hi, hi - (hi >> 3) + (lo >> 1))
+
+
+def magnitude_sum(a, b):
+    """The former sub-block term |AI| + |AQ|, for comparison only."""
+    return abs(a) + abs(b)
+
+
+def correlate(job, stream, start, offset, term=magnitude):
     """Metric of a correlator with start phase (including floor(o/K)) and sub-chip o mod K."""
     nk = job.n * job.k
     s = np.arange(4 * nk)
@@ -112,19 +128,20 @@ def correlate(job, stream, start, offset):
     q = stream[:, 1].astype(np.int64) * signs
     metric = 0
     for b in range(4):
-        metric += abs(int(i[b * nk:(b + 1) * nk].sum())) + abs(int(q[b * nk:(b + 1) * nk].sum()))
+        metric += term(int(i[b * nk:(b + 1) * nk].sum()), int(q[b * nk:(b + 1) * nk].sum()))
     return min(metric, SAT)
 
 
-def verify(job, cell_ns, groups, base, fcw, binidx, streams):
+def verify(job, cell_ns, groups, base, fcw, binidx, streams, term=magnitude):
     n, k = job.n, job.k
+    step = job.step_fcw
     result = None
     best = None
     for g in groups:
         best = None
         for j in range(g["lo"], g["hi"] + 1):
             phase = (base + j * n - g["d"]) % L
-            m = correlate(job, streams[fcw], phase, 0)
+            m = correlate(job, streams[fcw], phase, 0, term)
             if best is None or m > best[0]:
                 best = (m, j, phase, g["ns"])
         if best[0] >= job.conf:
@@ -135,11 +152,11 @@ def verify(job, cell_ns, groups, base, fcw, binidx, streams):
                     fcw=fcw, metric=best[0])
     metric, seg, qw, ns = result
     rows = []
-    for rb, delta in enumerate((0, -STEP_FCW, STEP_FCW)):
+    for rb, delta in enumerate((0, -step, step)):
         bf = (fcw + delta) & 0xFFFFFFFF
         row = {}
         for o in range(-(k + 1), k + 2):
-            row[o] = correlate(job, streams[bf], (qw + (o // k)) % L, o)
+            row[o] = correlate(job, streams[bf], (qw + (o // k)) % L, o, term)
         rows.append(row)
     rbest = None
     for rb in range(3):
@@ -158,7 +175,7 @@ def verify(job, cell_ns, groups, base, fcw, binidx, streams):
     chips = (qw + (toff >> 8)) % L
     frac = toff & 0xFF
     bins = (binidx + (0, -1, 1)[rb]) & 0xFF
-    rfcw = (fcw + (0, -STEP_FCW, STEP_FCW)[rb]) & 0xFFFFFFFF
+    rfcw = (fcw + (0, -step, step)[rb]) & 0xFFFFFFFF
     return dict(confirmed=1, chips=chips, frac=frac, segment=seg & 0xFF, ns=ns, bin=bins, fcw=rfcw, metric=metric)
 
 
@@ -180,14 +197,15 @@ def make_streams(job, rng, fcw, sig):
         wave = (1 - fpart) * c0 + fpart * c1
         if flip is not None:
             wave[flip:] *= -1
-        phase = 2 * np.pi * bin_err * STEP_FCW / 2.0**32 * s
+        carrier = sig[6] if len(sig) > 6 else 0.0
+        phase = 2 * np.pi * bin_err * job.step_fcw / 2.0**32 * s + np.radians(carrier)
         base[:, 0] = amp * wave * np.cos(phase)
         base[:, 1] = amp * wave * np.sin(phase)
     noise = sig[5] if sig is not None and len(sig) > 5 else 300
     base += np.array([[rng.gauss(0, noise), rng.gauss(0, noise)] for _ in range(4 * nk)])
     streams = {}
-    for delta, shift in ((0, 0), (-STEP_FCW, -1), (STEP_FCW, 1)):
-        phase = -2 * np.pi * shift * STEP_FCW / 2.0**32 * s
+    for delta, shift in ((0, 0), (-job.step_fcw, -1), (job.step_fcw, 1)):
+        phase = -2 * np.pi * shift * job.step_fcw / 2.0**32 * s
         rot_i = base[:, 0] * np.cos(phase) - base[:, 1] * np.sin(phase)
         rot_q = base[:, 0] * np.sin(phase) + base[:, 1] * np.cos(phase)
         data = np.stack([np.round(rot_i), np.round(rot_q)], axis=1).clip(-32768, 32767).astype(np.int64)
@@ -214,7 +232,45 @@ def build_cells(mode, rng, count):
         d = rng.randrange(n)
         j = rng.randrange(0, max(1, job.f - 2))
         big = (rng.randrange(1 << 30, 1 << 32), rng.randrange(-3, 3))
-        if mode == "decide":
+        if mode == "edge":
+            # Kept positions exactly at N - 1, N, 2N - 1 and 0, where the segment rows change
+            job.nth = 1
+            far = [n // 2 + rng.randrange(-100, 100), n + n // 2 + rng.randrange(-100, 100)]
+            sets = [([n, far[0], far[1], far[0]], [1, 0, 0, 0]),
+                    ([n - 1, n, far[1], far[0]], [1, 1, 0, 0]),
+                    ([far[0], far[1], n, far[1]], [0, 0, 1, 0]),
+                    ([n - 1, far[1], n, far[0]], [1, 0, 1, 0]),
+                    ([2 * n - 1, 0, n - 1, n], [1, 1, 1, 1]),
+                    ([0, n, n - 1, 2 * n - 1], [1, 1, 1, 1])]
+            poss, keep = sets[c % len(sets)]
+            peaks = [peak(p, rng.randrange(1 << 32, 1 << 33), bool(k), 0) for p, k in zip(poss, keep)]
+        elif mode == "halfchip":
+            # K = 1, Nth = 4: a half-chip delay splits every peak over two adjacent positions
+            job.nth = 4
+            job.f = rng.choice([6, 8, 10])
+            job.conf = 2000000
+            j = rng.randrange(0, job.f - 2)
+            d = [n - 1, rng.randrange(n - 1), n // 2 - 1, rng.randrange(n - 1)][c % 4]
+            phi = (base + j * n - d - 1) % L
+            sig = (phi, 2000, None, 0.5, 0, 300)
+            poss = []
+            for ch in range(2):
+                poss += [(d + rng.randrange(2)) % (2 * n), (d + n + rng.randrange(2)) % (2 * n)]
+            peaks = [peak(p, rng.randrange(1 << 31, 1 << 32), True, big[1]) for p in poss]
+        elif mode == "phase":
+            # Noise-free signal at carrier phases 0, 22.5 and 45 degrees, neighbour bins close in metric
+            job.nth = 2
+            job.f = max(job.f, 6)
+            job.conf = 2000000
+            job.step_fcw = 0x00100000
+            j = rng.randrange(1, job.f - 3)
+            phi = (base + j * n - d) % L
+            carrier = (0.0, 22.5, 45.0)[c % 3]
+            frac = (0.0, 0.25)[(c // 3) % 2]
+            sig = (phi, 2000, None, frac, 0, 0.0, carrier)
+            poss = [d, d + n, d, d + n]
+            peaks = [peak(p, big[0] - i, True, big[1]) for i, p in enumerate(poss)]
+        elif mode == "decide":
             # Random positions, some agreeing, with the given threshold count
             pick = rng.random()
             if mode == "cycles" or pick < 0.3:
@@ -227,8 +283,10 @@ def build_cells(mode, rng, count):
                 poss = [d, rng.randrange(2 * n), d, rng.randrange(2 * n)]
             elif pick < 0.85:
                 poss = [rng.choice([1, n, n + 1, 0]), rng.randrange(2 * n), rng.choice([1, n, 0]), d]
-            else:
+            elif pick < 0.92:
                 poss = [d, (d + 7) % (2 * n), (d + 7 + n) % (2 * n), d + n]
+            else:
+                poss = [d, (d + 1 + n) % (2 * n), (d + 1) % (2 * n), (d + 2 + n) % (2 * n)]
             if mode == "cycles":
                 job.nth = 1
             peaks = [peak(p, rng.randrange(1 << 33), rng.random() < 0.85, rng.randrange(-2, 3)) for p in poss]
@@ -281,6 +339,19 @@ def build_cells(mode, rng, count):
         cell_ns, groups = decide(job, job_peaks)
         streams = make_streams(job, rng, fcw, sig)
         res = verify(job, cell_ns, groups, base, fcw, binidx, streams) if groups else None
+        if mode == "halfchip":
+            # The split peak must be found and refined to within 1/8 chip
+            truth = int(round((sig[0] + sig[3]) * 256))
+            got = res["chips"] * 256 + res["frac"] if res else None
+            err = None if got is None else (got - truth + L * 128) % (L * 256) - L * 128
+            if res is None or not res["confirmed"] or abs(err) > 32:
+                raise SystemExit("half-chip cell %d not refined: %s, error %s" % (c, res, err))
+        if mode == "phase":
+            former = verify(job, cell_ns, groups, base, fcw, binidx, streams, magnitude_sum)
+            print("cell %d: carrier %.1f deg, bin with |AI| + |AQ| %d, with the magnitude %d, true %d"
+                  % (c, sig[6], former["bin"], res["bin"], binidx & 0xFF))
+            if not res["confirmed"] or res["bin"] != binidx & 0xFF:
+                raise SystemExit("phase cell %d refined to the wrong bin" % c)
         cells.append(dict(job=job, peaks=job_peaks, base=base, fcw=fcw, bin=binidx & 0xFF, step=c * 3 + 1,
                           groups=groups, cell_ns=cell_ns, streams=streams, res=res, sig=sig))
     return cells
@@ -306,7 +377,7 @@ def main():
         res = cell["res"]
         desc_common = ((job.log2n << 5) | (cell["step"] << 12) | (cell["bin"] << 28) | (cell["base"] << 68)
                        | (cell["fcw"] << 93) | 2)
-        head = "C %x %x %x %x %x %x %x %x %x" % (job.log2n, job.log2k, job.f, job.nth, job.conf, STEP_FCW,
+        head = "C %x %x %x %x %x %x %x %x %x" % (job.log2n, job.log2k, job.f, job.nth, job.conf, job.step_fcw,
                                                  cell["step"], cell["bin"], int(res is not None))
         lines.append(head)
         for ch in range(2):
@@ -315,6 +386,14 @@ def main():
             desc = desc_common | (ch << 2)
             lines.append("P %032x %x %x %x %x %x %x %x" % (desc, p0[0], p0[1], int(p0[2]), p1[0], p1[1], int(p1[2]),
                                                           p0[3] & 0xFF))
+        slots = []
+        for g in range(4):
+            if g < len(cell["groups"]):
+                grp = cell["groups"][g]
+                slots.append("1 %x %x %x %x" % (grp["ns"], grp["d"], grp["lo"] & 0xFF, grp["hi"] & 0xFF))
+            else:
+                slots.append("0 0 0 0 0")
+        lines.append("G %x %s" % (cell["cell_ns"], " ".join(slots)))
         if res is not None:
             lines.append("R %x %x %x %x %x %x %x %x" % (res["confirmed"], res["chips"], res["frac"], res["segment"],
                                                        res["ns"], res["bin"], res["fcw"], res["metric"]))

@@ -180,6 +180,24 @@ module tb_xt_verify;
     s_pk_valid = 1'b0;
   endtask
 
+  // Ordered groups of the cell against the model
+  task automatic check_groups(input int c, input int valid[4], input int ns[4], input int d[4],
+                              input int lo[4], input int hi[4]);
+    for (int g = 0; g < 4; g++) begin
+      checks++;
+      if (dut.group_valid[g] !== valid[g][0] ||
+          (valid[g] != 0 && (dut.group_ns[3*g+:3] !== 3'(ns[g]) || dut.group_d[13*g+:13] !== 13'(d[g]) ||
+                             dut.group_jlo[8*g+:8] !== 8'(lo[g]) || dut.group_jhi[8*g+:8] !== 8'(hi[g])))) begin
+        errors++;
+        $display(
+            "cell %0d group %0d: got valid %0d ns %0d d %0d j %0d..%0d, want %0d %0d %0d %0d..%0d",
+            c, g, dut.group_valid[g], dut.group_ns[3*g+:3], dut.group_d[13*g+:13],
+            $signed(dut.group_jlo[8*g+:8]), $signed(dut.group_jhi[8*g+:8]), valid[g], ns[g], d[g],
+            $signed(8'(lo[g])), $signed(8'(hi[g])));
+      end
+    end
+  endtask
+
   initial begin
     int fd;
     int code;
@@ -195,11 +213,14 @@ module tb_xt_verify;
     int r_conf, r_chips, r_frac, r_seg, r_ns, r_bin;
     longint r_fcw, r_metric;
     int nstreams;
+    int g_cell_ns;
+    int g_valid[4], g_ns[4], g_d[4], g_lo[4], g_hi[4];
     longint start;
     int got_cell;
-    int max_cycles = 0;
+    int max_cycles;
     int limit;
 
+    max_cycles = 0;
     if (!$value$plusargs("cases=%s", cases)) begin
       $display("TEST FAILED: no +cases directory");
       $finish;
@@ -245,6 +266,14 @@ module tb_xt_verify;
             s1[ch],
             e[ch]
         );
+      end
+      code = $fscanf(fd, "%s %h", tag, g_cell_ns);
+      for (int g = 0; g < 4; g++) begin
+        code = $fscanf(fd, "%h %h %h %h %h", g_valid[g], g_ns[g], g_d[g], g_lo[g], g_hi[g]);
+      end
+      if (tag != "G") begin
+        $display("TEST FAILED: cell %0d has no group line", c);
+        $finish;
       end
       log2n_now = log2n;
       log2k_now = log2k;
@@ -295,6 +324,7 @@ module tb_xt_verify;
         if (m_cell_valid) begin
           got_cell++;
           checks++;
+          check_groups(c, g_valid, g_ns, g_d, g_lo, g_hi);
           if (m_cell_step !== 16'(step) || m_cell_bin !== 8'(bin) || m_cell_candidate !== has[0]) begin
             errors++;
             $display("cell %0d: got step %0d bin %0d candidate %0d, want %0d %0d %0d", c,
