@@ -56,6 +56,7 @@ module xt_fold (
   reg        [     F_W-1:0] request_count_reg;
   reg        [     F_W-1:0] answer_count_reg;
   reg        [       W-1:0] segment_phase_reg;
+  reg        [       W-1:0] segment_next_reg;
   reg                       request_valid_reg;
   reg                       request_wait_reg;
   reg                       request_drop_reg;
@@ -137,7 +138,7 @@ module xt_fold (
         request_wait_reg  <= 1'b1;
         if (!request_drop_reg) begin
           request_count_reg <= request_count_reg + 1'b1;
-          segment_phase_reg <= phase_following;
+          segment_phase_reg <= segment_next_reg;
         end
       end else if (!request_valid_reg && !request_wait_reg && request_more && !prep_take) begin
         request_valid_reg <= 1'b1;
@@ -193,6 +194,9 @@ module xt_fold (
       end
     end
   end
+
+  // Precompute the next segment phase, so the grant only selects it
+  always @(posedge clk) segment_next_reg <= phase_following;
 
   // Store the segment start states
   always @(posedge clk) begin
