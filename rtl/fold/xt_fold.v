@@ -57,6 +57,9 @@ module xt_fold (
   reg        [     F_W-1:0] answer_count_reg;
   reg        [       W-1:0] segment_phase_reg;
   reg        [       W-1:0] segment_next_reg;
+  reg        [       W-1:0] phase_sum_reg;
+  reg signed [       W+1:0] phase_over_reg;
+  reg                       prep_fresh_reg;
   reg                       request_valid_reg;
   reg                       request_wait_reg;
   reg                       request_drop_reg;
@@ -95,7 +98,7 @@ module xt_fold (
   // Advance the segment phase by N, less L once at most
   wire [W-1:0] phase_sum = segment_phase_reg + hold_n_reg;
   wire signed [W+1:0] phase_over = $signed({2'b00, segment_phase_reg}) - hold_excess_reg;
-  wire [W-1:0] phase_following = phase_over[W+1] ? phase_sum : phase_over[W-1:0];
+  wire [W-1:0] phase_following = phase_over_reg[W+1] ? phase_sum_reg : phase_over_reg[W-1:0];
 
   wire request_more = hold_valid_reg && !bank_busy_reg && (request_count_reg != hold_f_reg);
   wire request_accept = request_valid_reg && m_jreq_ready;
@@ -104,6 +107,7 @@ module xt_fold (
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_valid_reg    <= 1'b0;
+      prep_fresh_reg    <= 1'b0;
       hold_f_reg        <= {F_W{1'b0}};
       request_count_reg <= {F_W{1'b0}};
       answer_count_reg  <= {F_W{1'b0}};
@@ -120,6 +124,7 @@ module xt_fold (
       active_mask_reg   <= {SEGMENTS{1'b0}};
     end else begin
       // Take a descriptor
+      prep_fresh_reg <= prep_take;
       if (prep_take) begin
         hold_valid_reg    <= 1'b1;
         hold_desc_reg     <= s_prep_desc;
@@ -140,7 +145,8 @@ module xt_fold (
           request_count_reg <= request_count_reg + 1'b1;
           segment_phase_reg <= segment_next_reg;
         end
-      end else if (!request_valid_reg && !request_wait_reg && request_more && !prep_take) begin
+      end else if (!request_valid_reg && !request_wait_reg && request_more && !prep_take &&
+                   !prep_fresh_reg) begin
         request_valid_reg <= 1'b1;
       end
       if (s_jresp_valid && request_wait_reg) begin
@@ -195,8 +201,12 @@ module xt_fold (
     end
   end
 
-  // Precompute the next segment phase, so the grant only selects it
-  always @(posedge clk) segment_next_reg <= phase_following;
+  // Precompute the next segment phase over two cycles, so the grant only selects it
+  always @(posedge clk) begin
+    phase_sum_reg    <= phase_sum;
+    phase_over_reg   <= phase_over;
+    segment_next_reg <= phase_following;
+  end
 
   // Store the segment start states
   always @(posedge clk) begin
