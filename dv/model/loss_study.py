@@ -20,8 +20,8 @@ CODES = {10: [3, 10], 11: [2, 11], 15: [1, 15], 17: [3, 17], 18: [7, 18], 20: [3
 
 def noise_metric(di, dq, n, k):
     """Expected time-domain metric at a wrong phase."""
-    rms = float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2)))
-    return 8.0 * np.sqrt(n * k) * rms / np.sqrt(2.0)
+    sigma = float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2) / 2.0))
+    return 5.0 * np.sqrt(n * k) * sigma
 
 
 def float_cell_detect(x, code, base, n, folds, k, excl, nth, true_phase):
@@ -148,7 +148,7 @@ def sweep_case(seed):
     qi, _ = requantize(i8, REQUANT)
     qq, _ = requantize(q8, REQUANT)
     di, dq = xm.wipe_stream(qi, qq, 0, n, k)
-    job["conf_thr"] = int(4 * noise_metric(di, dq, n, k))
+    job["conf_thr"] = int(5 * noise_metric(di, dq, n, k))
     result = xm.Acquisition(job, code, qi, qq).run()
     measured = None
     ok = False

@@ -206,24 +206,22 @@ def peak_search_float(power, excl):
 
 # Verification decision
 
-def segment_range(chan, pos, n, folds):
-    if chan == 0 and pos < n:
-        return 0, folds - 1
+def segment_range(chan, pos, n, k, folds):
+    """Segment bounds of one member; a position below K reads like one of N or more."""
+    full = k <= pos < n
     if chan == 0:
-        return -1, folds
-    if pos < n:
-        return -2, folds - 3
-    return -3, folds - 2
+        return (0, folds - 1) if full else (-1, folds)
+    return (-2, folds - 3) if full else (-3, folds - 2)
 
 
 def cell_groups(peaks, exps, n, k, folds, nth, strength=None):
-    """Groups of a cell in verification order.
+    """Verified groups of a cell in verification order.
 
     peaks: four (chan, pos, val, pass) in peak-number order; exps: frame
-    exponent per channel. Returns (list of groups, Ns of the cell); a group is
-    a dict with ns, leader, d, lo, hi, members.
+    exponent per channel. Returns (list of verified groups, Ns of the cell); a
+    group is a dict with ns, leader, defining, d, lo, hi, members.
     """
-    kept = [(number, p) for number, p in enumerate(peaks) if p[3]]
+    kept = [number for number, p in enumerate(peaks) if p[3]]
     if not kept:
         return [], 0
     min_exp = min(exps)
@@ -236,27 +234,38 @@ def cell_groups(peaks, exps, n, k, folds, nth, strength=None):
 
     def agree(a, b):
         t = (a - b) % n
-        return min(t, n - t) <= k - 1
+        return min(t, n - t) <= k
 
-    sets = []
-    for number, p in kept:
-        members = tuple(m for m, q in kept if agree(p[1], q[1]))
-        if members not in sets:
-            sets.append(members)
+    # Distinct member sets, each defined by its lowest defining peak number
+    sets = {}
+    for number in kept:
+        members = tuple(m for m in kept if agree(peaks[number][1], peaks[m][1]))
+        sets.setdefault(members, number)
     groups = []
-    for members in sets:
-        ranked = sorted(members, key=lambda m: (-strength(peaks[m]), m))
-        leader = ranked[0]
+    for members, defining in sets.items():
+        leader = min(members, key=lambda m: (-strength(peaks[m]), m))
+        d = peaks[leader][1] % n
         lo, hi = -1, folds
         for m in members:
-            a, b = segment_range(peaks[m][0], peaks[m][1], n, folds)
-            lo, hi = max(lo, a), min(hi, b)
-        groups.append({"ns": len(members), "leader": leader, "strength": strength(peaks[leader]),
-                       "d": peaks[leader][1] % n, "lo": lo, "hi": hi, "members": members})
+            e = peaks[m][1] % n
+            shift = 1 if d - e > n // 2 else (-1 if d - e < -(n // 2) else 0)
+            a, b = segment_range(peaks[m][0], peaks[m][1], n, k, folds)
+            lo, hi = max(lo, a + shift), min(hi, b + shift)
+        groups.append({"ns": len(members), "leader": leader, "defining": defining,
+                       "strength": strength(peaks[leader]), "d": d, "lo": lo, "hi": hi, "members": members})
     cell_ns = max(g["ns"] for g in groups)
     verified = [g for g in groups if g["ns"] >= nth and g["lo"] <= g["hi"]]
-    verified.sort(key=lambda g: (-g["ns"], -g["strength"], g["leader"]))
+    verified.sort(key=lambda g: (-g["ns"], -g["strength"], g["leader"], g["defining"]))
     return verified, cell_ns
+
+
+def magnitude(ai, aq):
+    """Shift-and-add estimate of |AI + jAQ| per sub-block."""
+    ai = np.abs(np.asarray(ai, dtype=np.int64))
+    aq = np.abs(np.asarray(aq, dtype=np.int64))
+    hi = np.maximum(ai, aq)
+    lo = np.minimum(ai, aq)
+    return np.maximum(hi, hi - (hi >> 3) + (lo >> 1))
 
 
 def correlate(di, dq, code, phase, offset, n, k):
@@ -266,7 +275,7 @@ def correlate(di, dq, code, phase, offset, n, k):
     sign = 1 - 2 * chips.astype(np.int64)
     ai = (di * sign).reshape(4, n * k).sum(axis=1)
     aq = (dq * sign).reshape(4, n * k).sum(axis=1)
-    return min(int(np.abs(ai).sum() + np.abs(aq).sum()), MASK32)
+    return min(int(magnitude(ai, aq).sum()), MASK32)
 
 
 def refine(qi, qq, code, job, winner_phase, fcw, n, k):
@@ -288,7 +297,7 @@ def refine(qi, qq, code, job, winner_phase, fcw, n, k):
     m0, mm, mp = metrics[o], metrics[o - 1], metrics[o + 1]
     lo, hi = min(mm, mp), max(mm, mp)
     den = (m0 + hi - 2 * lo) if k == 1 else 2 * (m0 - lo)
-    qd = 0 if den == 0 else (abs(mp - mm) * 256) // den
+    qd = 0 if den == 0 else min(255, (abs(mp - mm) * 256) // den)
     sign = 1 if mp >= mm else -1
     theta = winner_phase * 256 + (o * 256 + sign * qd) // k
     return (theta // 256) % code.length, theta % 256, delta, word
