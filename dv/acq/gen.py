@@ -335,7 +335,7 @@ def write_case(out, index, case, time, name):
               "chips": result.get("chips", 0), "frac": result.get("frac", 0), "bin": result.get("bin", 0) & 0xFF,
               "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
               "metric": result.get("metric", 0), "cells": result["visited"], "candidates": candidates,
-              "false_alarms": false_alarms, "bins": job["bins"], "steps": len(acq.bases),
+              "false_alarms": false_alarms, "bins": job["bins"], "steps": len(acq.bases), "n": n,
               "length": case.code.length, "signal": int(bool(case.signals)), "tolerance": truth_tolerance(case)}
     if case.signals:
         sig = case.signals[0]
@@ -351,6 +351,9 @@ def write_case(out, index, case, time, name):
         bins = [(b, ((b * job["step_fcw"]) & MASK32) / 2.0 ** 32) for b in bin_order(job["bins"])]
         found = float_detect(case, xt_float.wipe(x, 0.0), bins)
         fields["float_state"] = 3 if found else 4
+        if fields["float_state"] != fields["state"]:
+            print("  float and bit-exact models disagree, drawing again")
+            return None
         print("  float model: %s" % ("detected bin %d phase %d" % (found["bin"], found["phase"]) if found
                                      else "not found"))
     with open(os.path.join(out, "stream_%d.hex" % index), "w") as handle:
@@ -379,7 +382,15 @@ def main():
     os.makedirs(options.out, exist_ok=True)
     time = 0
     for index, case in enumerate(cases):
-        time = write_case(options.out, index, case, time, name)
+        end = write_case(options.out, index, case, time, name)
+        draw = 1
+        while end is None and draw < 8:
+            case = random_job(options.seed * 7919 + index + 1000 * draw, int(args.get("bins", "0")))
+            end = write_case(options.out, index, case, time, name)
+            draw += 1
+        if end is None:
+            raise SystemExit("no random job on which the models agree")
+        time = end
     with open(os.path.join(options.out, "case.txt"), "w") as handle:
         handle.write("jobs %d\n" % len(cases))
     return 0

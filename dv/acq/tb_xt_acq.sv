@@ -50,13 +50,38 @@ module tb_xt_acq;
   string cases;
   int seed;
   int rate_check;
+  int sample_gap;
   longint max_cycles;
   longint job_limit;
   int accepted_jobs;
   longint job_cycles[$];
   longint job_bins[$];
   longint job_nth[$];
-  longint job_n[$];
+  longint job_capture[$];
+  longint capture_len;
+  longint capture_cycles;
+  longint slot_beats;
+  longint slot_start_cycle;
+  bit prev_active;
+  bit prev_last;
+  bit [2:0] prev_link;
+
+  // Time the capture at the sample port: slot start to its last captured beat
+  always @(posedge clk) begin
+    if (vif.rst_n && vif.sample_tvalid && vif.sample_tready) begin
+      if (vif.sample_tuser[3] && (!prev_active || prev_last || prev_link != vif.sample_tuser[2:0])) begin
+        slot_beats = 0;
+        slot_start_cycle = vif.cycle;
+      end
+      if (vif.sample_tuser[3]) begin
+        slot_beats++;
+        if (slot_beats == capture_len) capture_cycles = vif.cycle - slot_start_cycle + 1;
+      end
+      prev_active = vif.sample_tuser[3];
+      prev_last   = vif.sample_tlast;
+      prev_link   = vif.sample_tuser[2:0];
+    end
+  end
 
   // Stop a test that runs too long
   initial begin
@@ -270,6 +295,8 @@ module tb_xt_acq;
     if (!accepted) return;
     accepted_jobs++;
     env.sb.check(vif.irq === 1'b0, "irq low while the job is queued");
+    capture_len = 4 * field(exp, "n");
+    capture_cycles = 0;
     beats = load_stream($sformatf("%s/stream_%0d.hex", cases, index));
     $display("[cycle %0d] job %0d accepted, driving %0d beats", vif.cycle, index, beats);
     start_cycle = vif.cycle;
@@ -286,26 +313,29 @@ module tb_xt_acq;
     check_result(index, exp, rec);
     job_cycles.push_back(rec[3][63:32]);
     job_bins.push_back(field(exp, "bins"));
-    job_n.push_back(1 << 10);
+    job_capture.push_back(capture_cycles);
+    $display(
+        "%s capture of %0d samples took %0d cycles; %0d cycles from the capture end to the result",
+        $sformatf("job %0d", index), capture_len, capture_cycles,
+        longint'(rec[3][63:32]) - capture_cycles);
   endtask
 
   // Search rate from a one-bin job and a several-bin job
   task automatic check_rate();
     longint first, steady, mean11;
-    longint capture = 4 * 4096;
     if (job_cycles.size() != 2) begin
       env.sb.check(0, "two rate jobs completed");
       return;
     end
-    first  = job_cycles[0] - capture;
-    steady = (job_cycles[1] - job_cycles[0]) / (job_bins[1] - job_bins[0]);
+    first  = job_cycles[0] - job_capture[0];
+    steady = ((job_cycles[1] - job_capture[1]) - first) / (job_bins[1] - job_bins[0]);
     mean11 = (first + 10 * steady) / 11;
     $display(
-        "search rate: first bin %0d cycles (%0d with the %0d-cycle capture), steady state %0d cycles per bin, mean over 11 bins %0d, target %0d",
-        first, job_cycles[0], capture, steady, mean11, RATE_TARGET);
+        "search rate: one-bin job %0d cycles from the capture end (%0d with the %0d-cycle capture), steady state %0d cycles per bin, mean over 11 bins %0d, target %0d",
+        first, job_cycles[0], job_capture[0], steady, mean11, RATE_TARGET);
     env.sb.check(steady <= RATE_TARGET, "steady-state cycles per bin within the target");
-    if (rate_check == 2) env.sb.check(first <= RATE_TARGET, "first-bin cycles within the target");
-    else env.sb.check(mean11 <= RATE_TARGET, "mean cycles per bin over 11 bins within the target");
+    env.sb.check(first <= RATE_TARGET, "one-bin job cycles from the capture end within the target");
+    env.sb.check(mean11 <= RATE_TARGET, "mean cycles per bin over 11 bins within the target");
   endtask
 
   initial begin
@@ -318,10 +348,12 @@ module tb_xt_acq;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
     if (!$value$plusargs("rate=%d", rate_check)) rate_check = 0;
+    if (!$value$plusargs("sample_gap=%d", sample_gap)) sample_gap = 0;
     void'($urandom(seed));
     env = new(vif, {"acq_", test_name});
     env.start();
     env.records.ready_percent = 70;
+    env.samples.gap_percent   = sample_gap;
     $display("acquisition test %s, seed %0d, cases %s", test_name, seed, cases);
     repeat (10) @(posedge clk);
     vif.rst_n <= 1'b1;
