@@ -3,15 +3,22 @@ set_units -time ps
 create_clock -name clk -period 1876 [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Port budgets on a virtual clock
+# A unit's ports face registers of its neighbours, which see the same clock
+# tree, so the budgets count from the registers' clock edge rather than from
+# the clock port.
+create_clock -name clk_io -period 1876
+set_clock_uncertainty 50 [get_clocks clk_io]
+
 # Unit port delays, a fifth of the period for the neighbour's logic
 set unit_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max 375 -clock clk $unit_inputs
-set_input_delay -min 20 -clock clk $unit_inputs
-set_output_delay -max 375 -clock clk [all_outputs]
-set_output_delay -min 20 -clock clk [all_outputs]
+set_input_delay -max 375 -clock clk_io $unit_inputs
+set_input_delay -min 20 -clock clk_io $unit_inputs
+set_output_delay -max 375 -clock clk_io [all_outputs]
+set_output_delay -min 20 -clock clk_io [all_outputs]
 
 # Leave the reset net to placement
 # The synchronous reset fans out to every register and is buffered only in
 # layout, so before placement the data pins alone are timed.
-set_input_delay -max 375 -clock clk [get_ports rst_n]
+set_input_delay -max 375 -clock clk_io [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
