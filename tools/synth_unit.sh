@@ -5,7 +5,9 @@
 # Runs gatesyn on one unit with the RVT slow-corner NLDM cells and the
 # fakeram macros, under syn/unit.sdc, and prints cells, area, the worst
 # setup slack and the worst path. Output goes to build/synth/TOP/.
-# Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT.
+# With OpenSTA on PATH the netlist is also timed there, with ideal clocks
+# and no wires, as a check that does not rest on the synthesis estimate.
+# Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT, STA (0 skips).
 set -euo pipefail
 
 top=${1:?usage: tools/synth_unit.sh TOP [FILE_LIST]}
@@ -108,3 +110,21 @@ echo "synth_unit: latest paths of the estimate ($out/estimate.txt)"
 grep -E '^Path from' "$out/estimate.txt" || true
 echo "synth_unit: worst netlist path ($out/worst_path.txt)"
 cat "$out/worst_path.txt"
+
+# Time the netlist again in OpenSTA
+if [ "${STA:-1}" != 0 ] && command -v sta >/dev/null; then
+  sta_tcl=$out/sta.tcl
+  {
+    for lib in "${libs[@]}"; do
+      echo "read_liberty $lib"
+    done
+    echo "read_verilog $out/$top.v"
+    echo "link_design $top"
+    echo "read_sdc $sdc"
+    echo "puts \"sta worst slack [format %.1f [expr {[sta::worst_slack_cmd max] * 1e12}]] ps\""
+    echo "report_checks -path_delay max -digits 1 -fields {fanout cap slew}"
+  } >"$sta_tcl"
+  sta -no_init -exit "$sta_tcl" >"$out/sta.txt" 2>&1 || true
+  echo "synth_unit: OpenSTA, ideal clocks and no wires ($out/sta.txt)"
+  grep -E '^sta worst slack|^Startpoint|^Endpoint' "$out/sta.txt" || echo "synth_unit: OpenSTA gave no result"
+fi
