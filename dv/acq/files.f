@@ -24,6 +24,12 @@ dv/sva/xt_wipe_sva.sv
 dv/sva/xt_wipe_bind.sv
 dv/sva/xt_xmul_sva.sv
 dv/sva/xt_xmul_bind.sv
+dv/sva/xt_codegen_jump_sva.sv
+dv/sva/xt_codegen_jump_bind.sv
+dv/sva/xt_fold_sva.sv
+dv/sva/xt_fold_bind.sv
+dv/sva/xt_verify_modl_sva.sv
+dv/sva/xt_verify_modl_bind.sv
 dv/tb/xt_tb_if.sv
 dv/tb/xt_tb_pkg.sv
 dv/acq/tb_xt_acq.sv
