@@ -5,7 +5,7 @@ PYTHON ?= python3
 FILTER ?=
 JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
-MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq
+MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold
 
 .PHONY: all ci lint test elab mutants loss sweep clean
 
