@@ -157,16 +157,17 @@ def build_case(name, seed, args):
 
 
 def expected_conf(case, qi, qq):
-    """Confirmation threshold halfway between the noise level and the true metric."""
+    """Confirmation threshold well above the wrong-phase metric and below the true one."""
     job = case.job
     n, k = 1 << job["log2n"], 1 << job["log2k"]
     di, dq = wipe_stream(qi, qq, 0, n, k)
-    noise = 8.0 * np.sqrt(n * k) * float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2)))
+    sigma = float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2) / 2.0))
+    noise = 5.0 * np.sqrt(n * k) * sigma
     if not case.signal:
-        return int(job["conf_thr"] or 4 * noise)
+        return int(job["conf_thr"] or 9 * noise)
     true_metric = correlate(*wipe_stream(qi, qq, int(case.fcw * 2 ** 32) & 0xFFFFFFFF, n, k), case.code,
                             case.phase, 0, n, k)
-    return int(max(2 * noise, 0.4 * true_metric))
+    return int(max(4.5 * noise, 0.4 * true_metric))
 
 
 def main():
@@ -175,7 +176,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     options, rest = parser.parse_known_args()
     args = parse_plusargs(rest)
-    if args.get("test", "acq") != "acq":
+    if args.get("test", "acq") not in ("acq", "acq_reset"):
         return 0
     case = build_case(args.get("case", "worked"), options.seed, args)
     job = case.job
@@ -225,7 +226,8 @@ def main():
               "chips": result.get("chips", 0), "frac": result.get("frac", 0), "bin": result.get("bin", 0),
               "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
               "metric": result.get("metric", 0), "cells": result["visited"], "false_alarms": false_alarms,
-              "true_chips": int(np.floor(case.phase)) % case.code.length, "signal": int(case.signal)}
+              "true_chips": int(np.floor(case.phase)) % case.code.length, "signal": int(case.signal),
+              "n": n, "capture_end": cap_time + capture_len}
     if case.name.startswith("rate_") and (job["bins"] > 1 or job["nth"] <= 3):
         # The activation counter includes the capture of 4*N*K samples at one per cycle
         fields["cycle_limit"] = 64000 * job["bins"] + capture_len

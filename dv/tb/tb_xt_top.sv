@@ -587,23 +587,25 @@ module tb_xt_top;
     $fclose(fd);
   endfunction
 
-  // Acquisition from generated stimulus against the bit-exact model
-  task automatic test_acq();
-    longint expected[string];
+  // Write the job registers and queue the stimulus of the generated case
+  task automatic load_case(ref longint expected[string]);
     int fd;
-    bit [31:0] addr, data, result;
+    bit [31:0] addr, data;
     bit [15:0] tdata;
     bit [3:0] tuser;
     bit tlast;
-    bit [63:0] rec[4];
-    bit [31:0] res_base;
-    longint wait_cycles;
-    read_expected({cases, "/expected.txt"}, expected);
-    if (!expected.exists("state")) return;
     fd = $fopen({cases, "/job.txt"}, "r");
+    if (fd == 0) begin
+      env.sb.check(0, {"cannot open ", cases, "/job.txt"});
+      return;
+    end
     while ($fscanf(fd, "%h %h", addr, data) == 2) env.write(12'(addr), data);
     $fclose(fd);
     fd = $fopen({cases, "/stream.hex"}, "r");
+    if (fd == 0) begin
+      env.sb.check(0, {"cannot open ", cases, "/stream.hex"});
+      return;
+    end
     while ($fscanf(
         fd, "%h %h %h", tdata, tuser, tlast
     ) == 3) begin
@@ -616,6 +618,18 @@ module tb_xt_top;
     $fclose(fd);
     $display("%0d beats of stimulus, expected state %0d", env.samples.beats.size(),
              expected["state"]);
+  endtask
+
+  // Acquisition from generated stimulus against the bit-exact model
+  task automatic test_acq();
+    longint expected[string];
+    bit [31:0] data, result;
+    bit [63:0] rec[4];
+    bit [31:0] res_base;
+    longint wait_cycles;
+    read_expected({cases, "/expected.txt"}, expected);
+    if (!expected.exists("state")) return;
+    load_case(expected);
     env.write(REG_IRQ_ENABLE, 32'h47);
     submit(result);
     if (expected["reason"] != 0) begin
@@ -695,6 +709,67 @@ module tb_xt_top;
     env.sb.check_eq(data[7:0], 0, "no job queued or active after the result");
   endtask
 
+  // Reset alone during a search, a register access in the first cycle after it, then a new job
+  task automatic test_acq_reset();
+    longint expected[string];
+    bit [31:0] result, state, status, data;
+    bit [1:0] resp;
+    longint cycle, target;
+    read_expected({cases, "/expected.txt"}, expected);
+    if (!expected.exists("capture_end")) begin
+      env.sb.check(0, "case files give the capture end");
+      return;
+    end
+    load_case(expected);
+    submit(result);
+    env.sb.check_eq(result, 32'h101, "JOB_RESULT of the job to be interrupted");
+    env.samples.gap_percent = 0;
+    start_stream();
+
+    // Wait until the capture is stored and the search frames stream
+    while (env.sample_mon.accepted < expected["capture_end"]) @(posedge clk);
+    target = $urandom_range(3 * expected["n"], expected["n"]);
+    env.wait_cycles(int'(target));
+    env.read(REG_RES_BASE + 12'(expected["link"] * 32), state);
+    env.read(REG_STATUS, status);
+    env.sb.check_eq(state[2:0], 2, "link active before the reset");
+    env.sb.check(status[8] && status[expected["link"]], "job and engine busy before the reset");
+    env.sb.check(env.records.records.size() == 0, "no record before the reset");
+    $display("reset about %0d cycles after the capture end, STATUS 0x%0h", target, status);
+
+    // Assert reset alone with every driver idle
+    vif.rst_n <= 1'b0;
+    env.samples.stop = 1;
+    env.samples.beats.delete();
+    env.wait_cycles($urandom_range(8, 2));
+    env.samples.idle();
+    env.axil.idle();
+    env.axil.valid_delay_max = 0;
+    env.axil.ready_delay_max = 0;
+
+    // Read STATUS in the first cycle with rst_n high
+    vif.rst_n <= 1'b1;
+    env.regs.reset();
+    env.sample_mon.requant = 0;
+    fork
+      env.axil.read(REG_STATUS, data, resp, cycle);
+      begin
+        @(posedge clk);
+        env.sb.check(vif.arready, "arready in the first cycle after reset");
+      end
+    join
+    env.sb.check_eq(data, 0, "STATUS right after reset");
+    env.sb.check(resp == RESP_OKAY, "STATUS response right after reset");
+    env.read(REG_RES_BASE + 12'(expected["link"] * 32), state);
+    env.sb.check_eq(state, 0, "RES_STATE after reset");
+    env.sb.check(env.records.records.size() == 0, "no record from the interrupted job");
+    env.axil.valid_delay_max = 3;
+    env.axil.ready_delay_max = 3;
+
+    // Run the same job again to completion
+    test_acq();
+  endtask
+
   initial begin
     vif.rst_n = 1'b0;
     vif.time_strobe = 1'b0;
@@ -721,6 +796,7 @@ module tb_xt_top;
       "job_reject": test_job_reject();
       "meas_backpressure": test_meas_backpressure(30);
       "acq": test_acq();
+      "acq_reset": test_acq_reset();
       default: env.sb.check(0, {"unknown test ", test_name});
     endcase
     env.wait_cycles(10);
