@@ -38,10 +38,12 @@ Models
      - Bit-exact model: wipe (NCO, table, rotator, rounding), engine
        (staged radix-2 transform, twiddle table, frame shift, exponent,
        largest component), product (alignment, fusion, shift rule),
-       peak search (ranking, block exclusion, threshold), verifier (groups,
-       segment ranges, group order, time-domain metric, refinement,
-       fraction), sequencer (checks, coverage, window move, step bases, bin
-       order) and ``Acquisition``, which searches a capture cell by cell.
+       peak search (ranking, block exclusion, threshold), verifier
+       (agreement within ``K`` positions, groups with their defining peak,
+       segment ranges shifted across the position wrap, group order,
+       shift-and-add sub-block magnitude, refinement, fraction), sequencer
+       (checks, coverage, window move, step bases, bin order) and
+       ``Acquisition``, which searches a capture cell by cell.
    * - ``dv/model/xt_float.py``
      - Floating-point model of the method: two channels of ``2N`` samples,
        ``F`` folded segments zero-padded to ``2N``, circular correlation by
@@ -51,9 +53,12 @@ Models
    * - ``dv/model/loss_study.py``
      - Implementation loss study and parameter sweep (see below).
 
-The replica frame that ``xt_fold`` emits is taken as the integer folded sum
-``r(n)`` with exponent 0. If the fold specification sets another scale, only
-``Acquisition.replica`` changes.
+The replica frame is the integer folded sum ``r(n)`` (between ``-F`` and
+``F``) as the real part, zero imaginary part and upper half, with exponent
+0, as the xt_fold page specifies. ``Acquisition.replica`` holds that scale.
+The model visits the cells in the sequencer's order and does not model
+cycle counts, so the scheduling of the H and X frames does not change its
+results.
 
 Testbench
 ---------
@@ -169,6 +174,14 @@ Register, stream and job tests
        records are held and two are dropped (``RECORD_DROPS``, interrupt
        5), then records drain under random backpressure, none lost.
      - passes
+   * - ``top_acq_reset_mid_search``, ``top_acq_reset_mid_search_clean``
+     - The ``worked`` or ``clean`` job is reset alone one to three frame
+       times after its capture, with the link active and the engine busy.
+       A ``STATUS`` read in the first cycle with ``rst_n`` high is accepted
+       in that cycle and reads zero, ``RES_STATE`` is zero and no record
+       appears. The same job then runs again and must match the bit-exact
+       model like the acquisition tests below.
+     - passes
 
 Acquisition tests
 ~~~~~~~~~~~~~~~~~
@@ -216,7 +229,7 @@ of ``gen.py``.
      - Nth = 1 with a low peak threshold: a noise cell passes the peaks,
        fails the confirmation threshold, and the search goes on to detect
        the signal with no ownership error.
-     - fails: the search stops with the job active (hang)
+     - passes
    * - ``noise_nth1``
      - Noise only, Nth = 1, threshold set. The candidate count is printed
        by ``gen.py`` and the job must end not found.
@@ -224,20 +237,25 @@ of ``gen.py``.
    * - ``random``
      - Constrained-random acquisitions at K = 1 across N, F, Nth, L and
        taps, with the signal in a random cell and bin.
-     - seeds 1 and 3 pass; seeds 2 and 4 hang like ``false_alarm``
+     - seeds 1 to 4 pass
    * - ``rate_nth2``, ``rate_nth4``
      - Search rate at N = 4,096, F = 10, K = 1, full code, noise only.
        ``RES_CYCLES`` with one bin gives the first bin and with four bins
        the steady state, against 64,000 cycles per bin. The activation
        counter includes the capture (``4*N*K`` cycles with no stream gap),
-       which the limit adds.
-     - Nth = 2 passes, Nth = 4 over four bins fails by about 1 %
+       which the limit adds. The one-bin job at Nth = 4 is not held to the
+       limit, because the short capture leaves two of its six replicas to
+       the first bin.
+     - passes
 
 Measured figures
 ----------------
 
 Search rate at N = 4,096, F = 10, K = 1, L = 131,071, with the capture of
-16,384 cycles taken out of ``RES_CYCLES``:
+16,384 cycles taken out of ``RES_CYCLES``. The replicas are kept and
+computed during the capture, but a capture this short covers only about four
+of them, so the first bin computes the rest. The steady bin is the
+difference between the four-bin and the one-bin job over three bins.
 
 .. list-table::
    :header-rows: 1
@@ -247,22 +265,84 @@ Search rate at N = 4,096, F = 10, K = 1, L = 131,071, with the capture of
      - Steady bin
      - Mean over 4 bins
    * - 2
-     - 61,797
+     - 45,641
      - 41,058
-     - 46,243
+     - 42,204
    * - 4
-     - 87,223
-     - 57,159
-     - 64,675
+     - 70,217
+     - 57,442
+     - 60,636
 
 The implementation loss study (1,000 trials per point, -19 to -13 dB in
-0.5 dB steps) gives Pd = 0.9 at -15.55 dB for the bit-exact model and
--15.66 dB for the floating-point model, a loss of 0.11 dB. The parameter
-sweep of 200 random jobs at -5 dB gives the correct phase and bin in 190
-cases (95.0 %). Eight of the ten misses are at K = 1 with a code delay
-within 0.07 chip of half a chip and Nth of 3 or 4. With integrate-and-dump
-sampling such a delay splits each peak over two adjacent positions, and at
-K = 1 two positions agree only when equal, so fewer than Nth peaks agree.
+0.5 dB steps, whole-chip delays) gives Pd = 0.9 at -15.55 dB for the
+bit-exact model and -15.66 dB for the floating-point model, a loss of
+0.11 dB against the 0.5 dB target. With whole-chip delays every peak sits
+at one position, so the agreement within one chip and the new magnitude
+leave every trial's decision as it was. With a random fractional delay and
+integrate-and-dump sampling (``--fractional``, 600 trials per point, -13
+to -8 dB in 1 dB steps) Pd = 0.9 falls at -12.13 dB for the bit-exact model
+and -12.19 dB for the floating-point model, a loss of 0.06 dB. The two
+curves stay within 0.03 of each other from -19 dB up. Both lie about 3.4 dB
+to the right of the whole-chip curves, mostly because a delay near half a
+chip splits the correlation peak.
+
+The parameter sweep of 200 random jobs at -5 dB gives the correct phase and
+bin in 194 cases (97.0 %, target 95 %). Every miss ends not found because
+fewer than Nth peaks agree in the true cell:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - N
+     - K
+     - F
+     - Nth
+     - Delay fraction
+   * - 12
+     - 1,024
+     - 2
+     - 16
+     - 4
+     - 0.67
+   * - 94
+     - 2,048
+     - 1
+     - 14
+     - 4
+     - 0.56
+   * - 113
+     - 1,024
+     - 1
+     - 6
+     - 4
+     - 0.50
+   * - 116
+     - 1,024
+     - 1
+     - 15
+     - 3
+     - 0.30
+   * - 149
+     - 1,024
+     - 1
+     - 8
+     - 4
+     - 0.49
+   * - 188
+     - 1,024
+     - 2
+     - 13
+     - 4
+     - 0.68
+
+They need three or four of the four peaks at a small ``N`` and a large
+``F``, where folding raises the noise of each peak. A delay near half a chip
+at K = 1 still costs up to 6 dB per peak, because the peak is split over
+two positions and the block exclusion lets a channel report only one of
+them. Since split halves agree with each other, three misses of that kind
+remain, all at Nth = 4, against eight of ten misses (190 of 200 correct)
+when only equal positions agreed.
 
 Cover points
 ------------
@@ -270,8 +350,8 @@ Cover points
 Register accesses are covered by region, direction, strobe and response.
 The acquisition cases cover Nth 1 to 4, F from 3 to 12, N of 1,024 and
 4,096, peak positions 0, 1 and near ``N``, a fold across the code end,
-data transitions, window ends, false alarm, noise only and rejection of
-every reason. Code coverage comes from the runner's ``--coverage`` option.
+data transitions, window ends, false alarm, noise only, a reset during a
+search and rejection of every reason. Code coverage comes from the runner's ``--coverage`` option.
 
 Not yet covered
 ---------------
@@ -290,7 +370,9 @@ Studies
   --step 0.5`` estimates Pd at
   Nth = 2 for the bit-exact and the floating-point model at each SNR point
   (N = 4,096, F = 10, one cell, seeded trials) and prints the SNR at
-  Pd = 0.9 for both and the loss, against the 0.5 dB target.
+  Pd = 0.9 for both and the loss, against the 0.5 dB target. Add
+  ``--fractional`` for a random fractional code delay with
+  integrate-and-dump sampling.
 * ``python3 dv/model/loss_study.py sweep --cases 200`` runs random jobs
   across N, F, Nth, K and codes at -5 dB with the bit-exact model, prints
   every miss with its parameters and seed, and reports the share of

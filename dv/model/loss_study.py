@@ -63,7 +63,7 @@ def exact_cell_detect(qi, qq, code, job, base, true_phase):
 
 
 def loss_trial(arguments):
-    snr_db, seed, log2n, folds = arguments
+    snr_db, seed, log2n, folds, fractional = arguments
     rng = np.random.default_rng(seed)
     n = 1 << log2n
     code = CodeConfig()
@@ -72,8 +72,10 @@ def loss_trial(arguments):
            "center_fcw": 0, "bins": 1}
     base = int(rng.integers(0, code.length))
     true_phase = (base + int(rng.integers(0, folds - 2)) * n - int(rng.integers(0, n))) % code.length
+    if fractional:
+        true_phase += float(rng.uniform(0, 1))
     sig = SignalConfig(code, 1, snr_db, true_phase, 0.0, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed,
-                       integrate=False)
+                       integrate=fractional)
     x, i8, q8 = generate(sig, 4 * n)
     qi, _ = requantize(i8, REQUANT)
     qq, _ = requantize(q8, REQUANT)
@@ -92,9 +94,11 @@ def crossing(snrs, pd, target=0.9):
 
 def run_loss(options):
     snrs = [float(s) for s in np.arange(options.low, options.high + 1e-9, options.step)]
-    jobs = [(s, 1000 * i + t, options.log2n, options.folds) for i, s in enumerate(snrs) for t in range(options.trials)]
-    print("loss study: N %d F %d Nth 2, %d trials at each of %d SNR points, %d processes" % (
-        1 << options.log2n, options.folds, options.trials, len(snrs), options.processes), flush=True)
+    jobs = [(s, 1000 * i + t, options.log2n, options.folds, options.fractional)
+            for i, s in enumerate(snrs) for t in range(options.trials)]
+    print("loss study: N %d F %d Nth 2, %s chip delays, %d trials at each of %d SNR points, %d processes" % (
+        1 << options.log2n, options.folds, "fractional" if options.fractional else "whole", options.trials,
+        len(snrs), options.processes), flush=True)
     start = time.time()
     hits = {s: [0, 0] for s in snrs}
     with multiprocessing.Pool(options.processes) as pool:
@@ -194,6 +198,8 @@ def main():
     parser.add_argument("--folds", type=int, default=10)
     parser.add_argument("--cases", type=int, default=200)
     parser.add_argument("--first-seed", type=int, default=1)
+    parser.add_argument("--fractional", action="store_true",
+                        help="loss study with a random fractional chip delay and integrate-and-dump sampling")
     parser.add_argument("--processes", type=int, default=multiprocessing.cpu_count())
     options = parser.parse_args()
     return run_loss(options) if options.study == "loss" else run_sweep(options)
