@@ -20,6 +20,7 @@ module xt_verify_corr (
 );
 
   localparam ACC_W = 32;
+  localparam HALF_W = ACC_W / 2;
   localparam TERM_W = 17;
   localparam SUM_W = 18;
 
@@ -176,41 +177,54 @@ module xt_verify_corr (
   end
 
   // Form 7/8 of the larger and 1/2 of the smaller
+  // The blend beats the larger component exactly when lo/2 >= hi/8, so that
+  // choice is made here and the blend add can spread over the next two stages.
   reg scale_valid_reg;
   reg [ACC_W-1:0] scale_hi_reg;
   reg [ACC_W-1:0] scale_lo_reg;
   reg [ACC_W-1:0] keep_hi_reg;
+  reg scale_take_reg;
 
   always @(posedge clk) begin
     if (!rst_n) scale_valid_reg <= 1'b0;
     else scale_valid_reg <= sort_valid_reg;
-    scale_hi_reg <= hi_reg - (hi_reg >> 3);
-    scale_lo_reg <= lo_reg >> 1;
-    keep_hi_reg  <= hi_reg;
+    scale_hi_reg   <= hi_reg - (hi_reg >> 3);
+    scale_lo_reg   <= lo_reg >> 1;
+    keep_hi_reg    <= hi_reg;
+    scale_take_reg <= (lo_reg >> 1) >= (hi_reg >> 3);
   end
 
-  // Add the two parts
+  // Add the low halves of the two parts
   reg blend_valid_reg;
-  reg [ACC_W:0] blend_reg;
-  reg [ACC_W:0] blend_hi_reg;
+  reg [HALF_W:0] blend_lo_reg;
+  reg [ACC_W-HALF_W-1:0] blend_a_reg;
+  reg [ACC_W-HALF_W-1:0] blend_b_reg;
+  reg [ACC_W-1:0] blend_hi_reg;
+  reg blend_take_reg;
 
   always @(posedge clk) begin
     if (!rst_n) blend_valid_reg <= 1'b0;
     else blend_valid_reg <= scale_valid_reg;
-    blend_reg    <= {1'b0, scale_hi_reg} + {1'b0, scale_lo_reg};
-    blend_hi_reg <= {1'b0, keep_hi_reg};
+    blend_lo_reg   <= {1'b0, scale_hi_reg[HALF_W-1:0]} + {1'b0, scale_lo_reg[HALF_W-1:0]};
+    blend_a_reg    <= scale_hi_reg[ACC_W-1:HALF_W];
+    blend_b_reg    <= scale_lo_reg[ACC_W-1:HALF_W];
+    blend_hi_reg   <= keep_hi_reg;
+    blend_take_reg <= scale_take_reg;
   end
 
-  // Keep the larger of the blend and the larger component
+  // Add the high halves and keep the larger of the blend and the larger component
   reg add_valid_reg;
   reg [ACC_W:0] mag_reg;
   reg [ACC_W-1:0] metric_reg;
   wire [ACC_W:0] metric_sum = {1'b0, metric_reg} + mag_reg;
+  wire [ACC_W-HALF_W:0] blend_upper = {1'b0, blend_a_reg} + {1'b0, blend_b_reg} +
+      {{(ACC_W - HALF_W) {1'b0}}, blend_lo_reg[HALF_W]};
+  wire [ACC_W:0] blend = {blend_upper, blend_lo_reg[HALF_W-1:0]};
 
   always @(posedge clk) begin
     if (!rst_n) add_valid_reg <= 1'b0;
     else add_valid_reg <= blend_valid_reg;
-    mag_reg <= (blend_reg >= blend_hi_reg) ? blend_reg : blend_hi_reg;
+    mag_reg <= blend_take_reg ? blend : {1'b0, blend_hi_reg};
   end
 
   // Sum the sub-block magnitudes, saturating
