@@ -67,7 +67,7 @@ def main():
     rows = candidates(args.unit)
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
-    next_id = max(len(existing) - 1, 0)
+    next_id = max([int(line.split("\t")[0][1:]) + 1 for line in existing[1:]] or [0])
     added = []
     for kind, count in (("control", args.control), ("data", args.data)):
         pool = ["%s:%d" % (r[0], r[1]) for r in rows if r[2] == kind and (r[0], str(r[1])) not in taken]
