@@ -50,7 +50,7 @@ def build_verilator(folder, top, coverage):
            "-O2", "--x-assign", "unique", "--x-initial", "unique", "-j", "4",
            "-CFLAGS", "-O1", "--top-module", top, "-Mdir", str(obj), "-f", str(folder / "files.f")]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
     log = obj.parent / (tag + ".build.log")
     obj.parent.mkdir(parents=True, exist_ok=True)
     with open(log, "w") as handle:
@@ -73,6 +73,8 @@ def run_one(test, binary, sim, timeout, coverage):
     if sim == "verilator":
         cmd = [str(binary), "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2"] + plusargs
         if coverage:
+            # Drop the data of an earlier run so that a crash leaves none to merge
+            (work / "coverage.dat").unlink(missing_ok=True)
             cmd.append("+verilator+coverage+file+" + str(work / "coverage.dat"))
     else:
         cmd = shlex.split(os.environ["XT_ALT_SIM"]) + [str(test["dir"] / "files.f"), test["top"], test["seed"]] + plusargs
