@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+"""Run every formal proof under dv/formal and summarize the results."""
+
+import argparse
+import configparser
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+FORMAL = ROOT / "dv" / "formal"
+BUILD = ROOT / "build" / "formal"
+
+
+def read_sby(path):
+    """Return the mode, depth and engine line of a .sby file."""
+    sections = {}
+    name = None
+    for line in path.read_text().splitlines():
+        match = re.match(r"^\[(\w+)\]", line)
+        if match:
+            name = match.group(1)
+            sections[name] = []
+        elif name and line.strip():
+            sections[name].append(line.strip())
+    options = dict(line.split(None, 1) for line in sections.get("options", []))
+    engine = sections.get("engines", ["?"])[0]
+    return options.get("mode", "prove"), options.get("depth", "20"), engine
+
+
+def proof_kind(mode, depth, engine):
+    """Describe what a pass of this proof means."""
+    if mode == "bmc":
+        return f"bounded, depth {depth}"
+    if engine.startswith("abc pdr"):
+        return "unbounded (pdr)"
+    return f"unbounded (k-induction, depth {depth})"
+
+
+def run_one(sby, timeout):
+    """Run one proof and return its status and time."""
+    work = BUILD / sby.stem
+    start = time.monotonic()
+    command = ["sby", "-f", sby.name, "-d", str(work)]
+    try:
+        result = subprocess.run(command, cwd=sby.parent, capture_output=True, text=True,
+                                timeout=timeout)
+        output = result.stdout
+    except subprocess.TimeoutExpired:
+        subprocess.run(["rm", "-rf", str(work)], check=False)
+        return "TIMEOUT", time.monotonic() - start, ""
+    seconds = time.monotonic() - start
+    status = "ERROR"
+    for line in output.splitlines():
+        match = re.search(r"DONE \((\w+), rc=\d+\)", line)
+        if match:
+            status = match.group(1)
+    failed = [line.split("summary:", 1)[1].strip() for line in output.splitlines()
+              if "failed assertion" in line]
+    return status, seconds, "\n".join(failed)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--filter", default="", help="regular expression on proof names")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per proof")
+    args = parser.parse_args()
+
+    BUILD.mkdir(parents=True, exist_ok=True)
+    proofs = sorted(path for path in FORMAL.glob("*/*.sby") if re.search(args.filter, path.stem))
+    if not proofs:
+        print("no proof matched")
+        return 1
+
+    passed = 0
+    failed = 0
+    for sby in proofs:
+        mode, depth, engine = read_sby(sby)
+        kind = proof_kind(mode, depth, engine)
+        print(f"running {sby.stem}: {engine}, {kind}", flush=True)
+        status, seconds, detail = run_one(sby, args.timeout)
+        if status == "PASS":
+            passed += 1
+        else:
+            failed += 1
+        print(f"  {sby.stem}: {status} in {seconds:.0f} s ({kind})", flush=True)
+        if detail:
+            print("  " + detail.replace("\n", "\n  "), flush=True)
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
