@@ -53,6 +53,9 @@ module xt_codegen_gen (
   wire    [        W-1:0] init_in = cfg[`XT_CODE_INIT];
   wire    [         31:0] degree_wide = {{(32 - `XT_DEG_W) {1'b0}}, degree_in};
 
+  // Pad the taps to the reach of a 5-bit index
+  wire    [         31:0] taps_pad = {{(32 - W) {1'b0}}, taps_in};
+
   integer                 i;
 
   // Decode the configuration into register-aligned masks
@@ -64,7 +67,7 @@ module xt_codegen_gen (
     for (i = 0; i < W; i = i + 1) begin
       if (i < degree_wide) begin
         low_next[i]  = 1'b1;
-        mask_next[i] = taps_in[degree_wide-1-i];
+        mask_next[i] = taps_pad[degree_in-5'd1-i[`XT_DEG_W-1:0]];
         init_next[i] = init_in[i];
       end
       if (i == degree_wide - 1) top_next[i] = 1'b1;

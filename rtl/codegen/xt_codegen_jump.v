@@ -117,6 +117,7 @@ module xt_codegen_jump (
 
   // Decode the requested configuration
   wire [         31:0] req_degree_wide = {{(32 - `XT_DEG_W) {1'b0}}, req_degree_reg};
+  wire [         31:0] req_taps_pad = {{(32 - W) {1'b0}}, req_taps_reg};
   reg  [        W-1:0] setup_mask;
   reg  [        W-1:0] setup_top;
   reg  [        W-1:0] setup_low;
@@ -127,7 +128,7 @@ module xt_codegen_jump (
     for (i = 0; i < W; i = i + 1) begin
       if (i < req_degree_wide) begin
         setup_low[i]  = 1'b1;
-        setup_mask[i] = req_taps_reg[req_degree_wide-1-i];
+        setup_mask[i] = req_taps_pad[req_degree_reg-5'd1-i[`XT_DEG_W-1:0]];
       end
       if (i == req_degree_wide - 1) setup_top[i] = 1'b1;
     end
@@ -234,33 +235,37 @@ module xt_codegen_jump (
   end
 
   // Back station squares and multiplies, then combines the first windows
-  reg [    C-1:0] b_client_reg;
-  reg [    W-1:0] b_rows_reg     [0:W-1];
-  reg [SEQ_W-1:0] b_seq_reg;
-  reg [    W-1:0] b_mask_reg;
-  reg [    W-1:0] b_top_reg;
-  reg [    W-1:0] b_low_reg;
-  reg [      W:0] b_m_reg;
-  reg [      4:0] b_bit_reg;
-  reg [    W-1:0] b_power_reg;
+  reg  [    C-1:0] b_client_reg;
+  reg  [    W-1:0] b_rows_reg                             [0:W-1];
+  reg  [SEQ_W-1:0] b_seq_reg;
+  reg  [    W-1:0] b_mask_reg;
+  reg  [    W-1:0] b_top_reg;
+  reg  [    W-1:0] b_low_reg;
+  reg  [      W:0] b_m_reg;
+  reg  [      4:0] b_bit_reg;
+  reg  [    W-1:0] b_power_reg;
 
-  reg [    C-1:0] resp_valid_reg;
-  reg [    W-1:0] resp_state_reg;
-  reg [    W-1:0] resp_phase_reg;
+  reg  [    C-1:0] resp_valid_reg;
+  reg  [    W-1:0] resp_state_reg;
+  reg  [    W-1:0] resp_phase_reg;
 
   // Take two exponent bits per cycle, most significant first
-  reg [    W-1:0] square1;
-  reg [    W-1:0] power1;
-  reg [    W-1:0] square2;
-  reg [    W-1:0] power2;
-  reg [    W-1:0] combined;
+  reg  [    W-1:0] square1;
+  reg  [    W-1:0] power1;
+  reg  [    W-1:0] square2;
+  reg  [    W-1:0] power2;
+  reg  [    W-1:0] combined;
+
+  // Pad the exponent to the reach of the 5-bit bit pointer
+  wire [     31:0] b_m_pad = {{(31 - W) {1'b0}}, b_m_reg};
+
   always @(*) begin
     square1 = {W{1'b0}};
     for (i = 0; i < W; i = i + 1) square1 = square1 ^ (b_rows_reg[i] & {W{b_power_reg[i]}});
-    power1  = b_m_reg[b_bit_reg] ? times_x(square1, b_mask_reg, b_top_reg, b_low_reg) : square1;
+    power1  = b_m_pad[b_bit_reg] ? times_x(square1, b_mask_reg, b_top_reg, b_low_reg) : square1;
     square2 = {W{1'b0}};
     for (i = 0; i < W; i = i + 1) square2 = square2 ^ (b_rows_reg[i] & {W{power1[i]}});
-    power2 = b_m_reg[b_bit_reg-5'd1] ? times_x(square2, b_mask_reg, b_top_reg, b_low_reg) : square2;
+    power2 = b_m_pad[b_bit_reg-5'd1] ? times_x(square2, b_mask_reg, b_top_reg, b_low_reg) : square2;
     for (k = 0; k < W; k = k + 1) combined[k] = b_low_reg[k] & (^(b_power_reg & b_seq_reg[k+:W]));
   end
 
