@@ -12,10 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from xt_code import CodeConfig, code_signs  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 import xt_float  # noqa: E402
-from xt_model import Acquisition, bin_order, check_job, coverage, wipe_stream  # noqa: E402
-from acq_model import correlate, install  # noqa: E402
-
-install()
+from xt_model import Acquisition, bin_order, check_job, correlate, coverage, wipe_stream  # noqa: E402
 
 IDLE = 400
 TAIL = 64
