@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
 MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold
 
-.PHONY: all ci lint test elab mutants loss sweep clean
+.PHONY: all ci lint test elab mutants loss sweep synth-units clean
 
 all: ci
 
@@ -28,6 +28,13 @@ test:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)'
+
+# Unit synthesis at the slow corner, outside CI
+SYNTH_UNITS = xt_fft xt_wipe xt_xmul xt_specwr xt_peak xt_verify xt_csr xt_ingress xt_mem \
+	xt_codegen_gen xt_codegen_jump xt_fold xt_seq
+
+synth-units:
+	for unit in $(SYNTH_UNITS); do tools/synth_unit.sh $$unit || exit 1; done
 
 # Studies on the models, outside CI
 loss:
