@@ -82,7 +82,7 @@ module ingress_formal (
 `ifdef SMALL_CAPTURE
   localparam bit CHECK_WORDS = 1'b1;
   localparam [3:0] LOG2N_LOW = 4'd2;
-  localparam [3:0] LOG2N_HIGH = 4'd3;
+  localparam [3:0] LOG2N_HIGH = 4'd2;
 `else
   localparam bit CHECK_WORDS = 1'b0;
   localparam [3:0] LOG2N_LOW = 4'd10;

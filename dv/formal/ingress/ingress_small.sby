@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 40
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SMALL_CAPTURE xt_ingress_quant.v xt_ingress_capture.v xt_ingress.v xt_ingress_formal_sva.sv ingress_formal.sv --top ingress_formal
