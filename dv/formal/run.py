@@ -2,9 +2,11 @@
 """Run every formal proof under dv/formal and summarize the results."""
 
 import argparse
-import configparser
+import concurrent.futures
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -44,12 +46,14 @@ def run_one(sby, timeout):
     work = BUILD / sby.stem
     start = time.monotonic()
     command = ["sby", "-f", sby.name, "-d", str(work)]
+    # Run in its own process group so that a time-out also stops the solvers
+    process = subprocess.Popen(command, cwd=sby.parent, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=sby.parent, capture_output=True, text=True,
-                                timeout=timeout)
-        output = result.stdout
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        subprocess.run(["rm", "-rf", str(work)], check=False)
+        os.killpg(process.pid, signal.SIGTERM)
+        process.communicate()
         return "TIMEOUT", time.monotonic() - start, ""
     seconds = time.monotonic() - start
     status = "ERROR"
@@ -66,6 +70,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--filter", default="", help="regular expression on proof names")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per proof")
+    parser.add_argument("--jobs", type=int, default=1, help="proofs run at once")
     args = parser.parse_args()
 
     BUILD.mkdir(parents=True, exist_ok=True)
@@ -74,20 +79,27 @@ def main():
         print("no proof matched")
         return 1
 
-    passed = 0
-    failed = 0
+    kinds = {}
     for sby in proofs:
         mode, depth, engine = read_sby(sby)
-        kind = proof_kind(mode, depth, engine)
-        print(f"running {sby.stem}: {engine}, {kind}", flush=True)
-        status, seconds, detail = run_one(sby, args.timeout)
-        if status == "PASS":
-            passed += 1
-        else:
-            failed += 1
-        print(f"  {sby.stem}: {status} in {seconds:.0f} s ({kind})", flush=True)
-        if detail:
-            print("  " + detail.replace("\n", "\n  "), flush=True)
+        kinds[sby] = proof_kind(mode, depth, engine)
+        print(f"running {sby.stem}: {engine}, {kinds[sby]}", flush=True)
+
+    # Run the proofs and report each as it ends
+    passed = 0
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_one, sby, args.timeout): sby for sby in proofs}
+        for future in concurrent.futures.as_completed(futures):
+            sby = futures[future]
+            status, seconds, detail = future.result()
+            if status == "PASS":
+                passed += 1
+            else:
+                failed += 1
+            print(f"  {sby.stem}: {status} in {seconds:.0f} s ({kinds[sby]})", flush=True)
+            if detail:
+                print("  " + detail.replace("\n", "\n  "), flush=True)
 
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

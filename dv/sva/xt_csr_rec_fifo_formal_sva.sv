@@ -1,8 +1,8 @@
 // Record FIFO order and integrity checker
 module xt_csr_rec_fifo_formal_sva #(
     parameter int RECORDS = 8,
-    parameter int BEATS = 4,
-    parameter int BEAT_W = 64
+    parameter int BEATS   = 4,
+    parameter int BEAT_W  = 64
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -12,11 +12,8 @@ module xt_csr_rec_fifo_formal_sva #(
     input logic                    m_axis_tvalid,
     input logic                    m_axis_tready,
     input logic [      BEAT_W-1:0] m_axis_tdata,
-    input logic                    m_axis_tlast
-`ifdef FORMAL
-,
+    input logic                    m_axis_tlast,
     input logic                    pick_free
-`endif
 );
 
   localparam int COUNT_W = $clog2(RECORDS + 1);
@@ -123,5 +120,16 @@ bind xt_csr_rec_fifo xt_csr_rec_fifo_formal_sva #(
     .RECORDS(RECORDS),
     .BEATS  (BEATS),
     .BEAT_W (BEAT_W)
-) u_formal_sva (.*);
+) u_formal_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_rec_valid  (s_rec_valid),
+    .s_rec_ready  (s_rec_ready),
+    .s_rec_data   (s_rec_data),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tlast (m_axis_tlast),
+    .pick_free    (1'b0)
+);
 `endif

@@ -16,11 +16,8 @@ module xt_ingress_formal_sva #(
     input logic                   cap_drop,
     input logic                   m_mem_req,
     input logic                   m_mem_we,
-    input logic [ `XT_MEM_AW-1:0] m_mem_addr
-`ifdef FORMAL
-,
+    input logic [ `XT_MEM_AW-1:0] m_mem_addr,
     input logic [ `XT_MEM_AW-1:0] track_free
-`endif
 );
 
   localparam int AW = `XT_MEM_AW;
@@ -65,7 +62,7 @@ module xt_ingress_formal_sva #(
 `ifdef FORMAL
   assign track_addr = track_free;
 `else
-  logic [15:0] lfsr_reg;
+  logic [  15:0] lfsr_reg;
   logic [AW-1:0] track_reg;
   always_ff @(posedge clk) begin
     if (!rst_n) lfsr_reg <= 16'h1D2B;
@@ -121,5 +118,20 @@ module xt_ingress_formal_sva #(
 endmodule
 
 `ifndef FORMAL
-bind xt_ingress xt_ingress_formal_sva u_formal_sva (.*);
+bind xt_ingress xt_ingress_formal_sva u_formal_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axis_sample_tvalid(s_axis_sample_tvalid),
+    .s_axis_sample_tready(s_axis_sample_tready),
+    .cap_log2n           (cap_log2n),
+    .cap_log2k           (cap_log2k),
+    .cap_abort           (cap_abort),
+    .cap_start           (cap_start),
+    .cap_done            (cap_done),
+    .cap_drop            (cap_drop),
+    .m_mem_req           (m_mem_req),
+    .m_mem_we            (m_mem_we),
+    .m_mem_addr          (m_mem_addr),
+    .track_free          ({`XT_MEM_AW{1'b0}})
+);
 `endif

@@ -37,7 +37,7 @@ module xt_mem_formal_sva (
 
   // Decode the bank of every request
   logic [CH-1:0] has_bank;
-  logic [BW-1:0] bank_of[CH];
+  logic [BW-1:0] bank_of  [CH];
 
   always_comb begin
     for (int c = 0; c < CH; c++) begin
@@ -64,7 +64,9 @@ module xt_mem_formal_sva (
       want_data[b] = '0;
       for (int c = CH - 1; c >= 0; c--) begin
         if (rst_n && ch_req[c] && has_bank[c] && bank_of[c] == BW'(b) &&
-            bank_owner[b*PW+:PW] == port_of(c)) begin
+            bank_owner[b*PW+:PW] == port_of(
+                c
+            )) begin
           want_en[b]   = 1'b1;
           want_we[b]   = ch_we[c];
           want_row[b]  = ch_addr[c*AW+:RW];
@@ -73,7 +75,9 @@ module xt_mem_formal_sva (
       end
       for (int c = 0; c < CH; c++) begin
         if (rst_n && ch_req[c] && has_bank[c] && bank_of[c] == BW'(b) &&
-            bank_owner[b*PW+:PW] == port_of(c)) begin
+            bank_owner[b*PW+:PW] == port_of(
+                c
+            )) begin
           want_served[c] = 1'b1;
           break;
         end

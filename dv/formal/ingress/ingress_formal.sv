@@ -14,7 +14,7 @@ module ingress_formal (
     input logic [       `XT_LOG2N_W-1:0] cap_log2n,
     input logic [       `XT_LOG2K_W-1:0] cap_log2k,
     input logic                          cap_abort,
-    input logic [          `XT_MEM_AW-1:0] track_addr
+    input logic [        `XT_MEM_AW-1:0] track_addr
 );
 
   logic                  rst_n;
@@ -40,7 +40,7 @@ module ingress_formal (
   logic [`XT_WORD_W-1:0] m_mem_wdata;
 
   // Start in reset, then reset at will
-  logic init_reg = 1'b1;
+  logic                  init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
   assign rst_n = !init_reg && rst_in;
 

@@ -16,7 +16,7 @@ module mem_formal (
   logic [                            5:0] err_pulse;
 
   // Start in reset, then reset at will
-  logic init_reg = 1'b1;
+  logic                                   init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
   assign rst_n = !init_reg && rst_in;
 
