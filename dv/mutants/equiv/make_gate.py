@@ -1,0 +1,44 @@
+#!/usr/bin/env python3
+"""Writes the mutant of one mutant row as a module renamed with a _gate suffix."""
+import argparse
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("row")
+    parser.add_argument("out")
+    args = parser.parse_args()
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t")
+    rows = [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+    row = next((r for r in rows if r["id"] == args.row), None)
+    if row is None:
+        sys.exit("no row %s" % args.row)
+    text = (ROOT / row["file"]).read_text().splitlines()
+
+    # Take the matching line nearest the drawn one, as the mutant runner does
+    drawn = int(row["line"]) - 1
+    matches = [n for n, line in enumerate(text) if row["old"] in line]
+    if not matches:
+        sys.exit("the old text of %s is gone" % args.row)
+    number = min(matches, key=lambda n: abs(n - drawn))
+    text[number] = text[number].replace(row["old"], row["new"], 1)
+
+    # Rename the module
+    module = Path(row["file"]).stem
+    source = "\n".join(text) + "\n"
+    source, count = re.subn(r"^module\s+%s\b" % module, "module %s_gate" % module, source, flags=re.M)
+    if count != 1:
+        sys.exit("module %s not found in %s" % (module, row["file"]))
+    Path(args.out).write_text(source)
+    print("%s: %s line %d mutated into %s" % (args.row, row["file"], number + 1, args.out))
+
+
+if __name__ == "__main__":
+    main()
