@@ -156,7 +156,8 @@ xt_xmul ports
      - 8
      - Product exponent, every beat
 
-Every frame output is zero when ``m_fr_valid`` is low. xt_xmul does not use
+Every frame output is zero when ``m_fr_valid`` is low, and the address of a
+memory channel is zero while its request is low. xt_xmul does not use
 the job bus or the code configuration.
 
 Spectrum records

@@ -96,6 +96,8 @@ module tb_xt_xmul;
         if (ch < 8 && ch / 2 >= (1 << log2k))
           fail($sformatf("channel %0d of an unused phase", ch + 5));
       end
+      if (rst_n && !m_mem_req[ch] && a != 17'd0)
+        fail($sformatf("idle channel %0d drives address %h", ch + 5, a));
     end
     if (rst_n && m_mem_req != 0 && m_mem_req != {2'b11, 8'((1 << (2 << log2k)) - 1)})
       fail($sformatf("requests %b for K %0d", m_mem_req, 1 << log2k));
