@@ -145,7 +145,10 @@ def cover_points(points):
         if fields.get("t") in KINDS or fields.get("t") == "toggle":
             continue
         where = "%s:%s" % (fields.get("f", "?"), fields.get("l", "?"))
-        label = fields.get("o", "") or fields.get("page", "")
+        if fields.get("t") == "covergroup":
+            label = fields.get("h", "").replace("__vlAnonCG_", "")
+        else:
+            label = "cover property " + fields.get("o", "")
         key = (where, label)
         hits[key] = hits.get(key, 0) + count
     return hits
@@ -197,7 +200,7 @@ def main():
     dropped = check_build_config(rules)
     table, missed, skipped = summarise(code_points(points), rules)
     lines = ["Coverage of rtl/ over %d test runs (%d without data)" % (len(files), len(absent)),
-             "line = statement block points, branch = if/else arm points, "
+             "line = block, case item and else-if arm points, branch = if/else and ?: arm points, "
              "one point per source location over every instance",
              "", "%-34s %-22s %-22s" % ("unit", "line", "branch")]
     units = sorted(scope[1] for scope in table if scope[0] == "unit")
