@@ -11,7 +11,7 @@ MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint:
 	@echo "lint: Verilator -Wall on xt_top"
