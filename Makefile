@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
 MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold
 
-.PHONY: all ci lint test elab mutants loss sweep synth-units clean
+.PHONY: all ci lint test elab mutants coverage loss sweep synth-units clean
 
 all: ci
 
@@ -28,6 +28,10 @@ test:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)'
+
+coverage:
+	$(PYTHON) dv/run_tests.py --sim verilator --coverage --jobs $(JOBS) --filter '$(FILTER)'
+	$(PYTHON) dv/coverage/report.py --strict --filter '$(FILTER)'
 
 # Unit synthesis at the slow corner, outside CI
 SYNTH_UNITS = xt_fft xt_wipe xt_xmul xt_specwr xt_peak xt_verify xt_csr xt_ingress xt_mem \

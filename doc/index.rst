@@ -17,5 +17,6 @@ xt user guide
    units/xt_seq
    units/xt_csr
    verification
+   coverage
    design_review
    tracking
