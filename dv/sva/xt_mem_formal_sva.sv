@@ -27,6 +27,13 @@ module xt_mem_formal_sva (
   localparam int PW = `XT_PORT_W;
   localparam int BW = `XT_BANK_IDX_W;
 
+  // Select one group of assertions for a proof, or all of them
+`ifdef XT_MEM_FORMAL_GROUP
+  localparam int GROUP = `XT_MEM_FORMAL_GROUP;
+`else
+  localparam int GROUP = 0;
+`endif
+
   function automatic logic [PW-1:0] port_of(input int channel);
     if (channel == `XT_CH_INGRESS) return `XT_PORT_INGRESS;
     if (channel < `XT_CH_ENGINE0) return `XT_PORT_WIPE;
@@ -164,27 +171,33 @@ module xt_mem_formal_sva (
   genvar channel;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      // Access only for the owner's lowest channel, with its row and data
-      a_bank_access :
-      assert property (@(posedge clk) !rst_n || (bank_en[bank] == en_d2_reg[bank]));
-      a_bank_write :
-      assert property (@(posedge clk) !rst_n || !en_d2_reg[bank] || (bank_we[bank] == we_d2_reg[bank] &&
+      if (GROUP == 0 || GROUP == 1) begin : g_access
+        // Access only for the owner's lowest channel, with its row and data
+        a_bank_access :
+        assert property (@(posedge clk) !rst_n || (bank_en[bank] == en_d2_reg[bank]));
+        a_bank_write :
+        assert property (@(posedge clk) !rst_n || !en_d2_reg[bank] || (bank_we[bank] == we_d2_reg[bank] &&
                        bank_row[bank*RW+:RW] == row_d2_reg[bank]));
-      a_bank_data :
-      assert property (@(posedge clk) !rst_n || !en_d2_reg[bank] || !we_d2_reg[bank] ||
+        a_bank_data :
+        assert property (@(posedge clk) !rst_n || !en_d2_reg[bank] || !we_d2_reg[bank] ||
                        bank_wdata[bank*DW+:DW] == data_d2_reg[bank]);
+      end
     end
 
     for (channel = 0; channel < CH; channel = channel + 1) begin : g_channel
-      // Return bank data for a served read and zero otherwise
-      a_read_return :
-      assert property (@(posedge clk) !rst_n || ch_rdata[channel*DW+:DW] == want_rdata[channel]);
+      if (GROUP == 0 || GROUP == 2) begin : g_read
+        // Return bank data for a served read and zero otherwise
+        a_read_return :
+        assert property (@(posedge clk) !rst_n || ch_rdata[channel*DW+:DW] == want_rdata[channel]);
+      end
+    end
+
+    // Pulse the port of every blocked access
+    if (GROUP == 0 || GROUP == 2) begin : g_error
+      a_err_pulse :
+      assert property (@(posedge clk) !rst_n || err_pulse == err_d2_reg);
     end
   endgenerate
-
-  // Pulse the port of every blocked access
-  a_err_pulse :
-  assert property (@(posedge clk) !rst_n || err_pulse == err_d2_reg);
 
 endmodule
 

@@ -1,0 +1,189 @@
+Formal proofs
+=============
+
+A few properties are hard to reach in simulation because they depend on a
+rare alignment of requests, owners, resets or counters. They are proved with
+SymbiYosys on the RTL, at the full size where the proof closes and at a
+reduced size where it does not. Each property is written once, as a
+concurrent assertion of one clocked expression in a checker under
+``dv/sva/xt_*_formal_sva.sv``. The same checker is read by the proof and
+can be bound into a simulation, so a property that the proof relies on is
+also checked in every test that adds the checker to its file list.
+
+Running the proofs
+------------------
+
+Run every proof from the repository root with::
+
+    python3 dv/formal/run.py
+
+and a subset with ``--filter REGEX``. The runner calls ``sby`` in each
+folder under ``dv/formal``, writes its work to ``build/formal/<proof>``,
+prints the engine and the kind of each proof as it starts, then its
+result and run time, and ends with ``N passed, N failed``. A proof that
+fails, errors or exceeds ``--timeout`` (900 s by default) counts as
+failed. An undecided proof is a failure, never a pass.
+
+Each folder holds the harness (``<proof>_formal.sv``) and the ``.sby``
+file. The harness instantiates the unit and the checker, holds reset in
+the first cycle, lets every input, including ``rst_n`` afterwards, take any
+value, and states the assumptions that the unit's specification places on
+its environment.
+
+Reading the checkers in simulation
+----------------------------------
+
+A checker binds itself to its unit when ``FORMAL`` is not defined, so you
+add it to a test by listing the file after the unit's own checker. A
+checker that follows one chosen item (a record or a word) picks it with a
+free input in the proof and with an LFSR in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+   * - ``dv/sva/xt_mem_formal_sva.sv``
+     - ``xt_mem``
+   * - ``dv/sva/xt_csr_rec_fifo_formal_sva.sv``
+     - ``xt_csr_rec_fifo``
+   * - ``dv/sva/xt_codegen_jump_formal_sva.sv``
+     - ``xt_codegen_jump``
+   * - ``dv/sva/xt_ingress_formal_sva.sv``
+     - ``xt_ingress``
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Engine
+     - Result
+     - Run time
+   * - ``mem``
+     - ``xt_mem``, 16 channels, 28 banks, free bank read data, 4 data bits
+       and 2 row bits per request
+     - smtbmc yices
+     - MEM_RESULT
+     - MEM_TIME
+   * - ``rec_fifo``
+     - ``xt_csr_rec_fifo``, 8 records of 4 beats, 2-bit beats
+     - abc pdr
+     - unbounded
+     - 85 s
+   * - ``jump``
+     - ``xt_codegen_jump``, full size
+     - abc pdr
+     - unbounded
+     - JUMP_TIME
+   * - ``ingress``
+     - ``xt_ingress``, full size, ``log2 N`` 10 to 13
+     - abc pdr
+     - unbounded
+     - 10 to 100 s
+   * - ``ingress_small``
+     - ``xt_ingress`` with ``N`` = 4 (``log2 N`` = 2), ``K`` of 1, 2 or 4
+     - smtbmc yices
+     - bounded, depth SMALL_DEPTH
+     - SMALL_TIME
+
+Run times were measured on a shared machine with other jobs running, and
+vary by a factor of a few from run to run. The proofs at a reduced width
+rely on the RTL treating every data and row bit alike (each is the same
+AND-OR of the grant), so a wider word adds no behaviour. The bounded proof
+covers every trace of the given number of cycles from reset, and with it
+every complete capture at ``N`` = 4 that ends by then.
+
+Every checker was shown to catch a planted fault before it was trusted: a
+channel 0 that ignores the owner (``a_bank_access``), a FIFO that advances
+its read slot a beat early (``a_tracked_data``), a reversed grant priority
+(``a_priority``), a 64-cycle limit lowered to 8 (``a_response_in_time``),
+a capture address moved past the region (``a_write_region``) and a
+``cap_drop`` that also pulses with ``cap_done`` (``a_end_once``). Note that
+a clocked assertion is checked one cycle after the values it samples, so a
+bounded proof needs a depth one larger than the cycle of the event.
+
+Shared memory
+~~~~~~~~~~~~~
+
+The harness replaces ``xt_ram_sp`` with a model whose read data is free in
+every cycle (``dv/formal/mem/xt_ram_abstract.v``), so the crossbar is
+proved at its full size of 16 channels and 28 banks for any bank contents.
+The checker computes, from the ports in the request cycle, which channel
+each bank must serve (the lowest channel of the owner port that addresses
+it) and delays that by two cycles. It asserts that a bank is enabled
+exactly when that channel exists, with that channel's write enable, row
+and data, so a bank is never written by a channel whose port does not own
+it, and a bank receives at most one access per cycle (a merge of two
+channels would change the row or data). It asserts that ``ch_rdata`` of
+every channel, three cycles after its request, equals the data of the bank
+that served its read and is zero for a blocked read, a write or no
+request, and that ``err_pulse`` equals the set of ports with a blocked
+access two cycles after the request.
+
+Record FIFO
+~~~~~~~~~~~
+
+``xt_csr_rec_fifo`` is proved with its eight records of four beats and
+2-bit beats. The data width does not take part in any control decision.
+The checker counts held records and the beat within the head record. It
+asserts that ``s_rec_ready`` and ``tvalid`` follow that count, that
+``tvalid`` stays high within a record, that ``tlast`` marks exactly the
+fourth beat, and that ``tdata`` and ``tlast`` are zero without ``tvalid``.
+It follows one arbitrary accepted record, counts the records ahead of it,
+and asserts that it stays held until its turn and that each of its beats
+leaves with the data it was written with. Because the record is arbitrary,
+no record is lost, duplicated, reordered or sent in part.
+
+Jump engine
+~~~~~~~~~~~
+
+The harness constrains each client as the unit page states: a client holds
+``valid``, its configuration and its phase until ``ready`` and has one
+request outstanding. The configuration and the phase are otherwise free,
+including configurations outside the supported ranges. The checker asserts
+at most one grant and one response per cycle, a grant only to a valid
+request, the lowest index first, a response only to a client with a request
+outstanding, and the response no later than 64 cycles after the grant.
+Together these give exactly one response per grant.
+
+Sample ingress
+~~~~~~~~~~~~~~
+
+The harness keeps ``cap_log2n`` and ``cap_log2k`` legal in every cycle. The
+checker asserts that ``s_axis_sample_tready`` equals ``rst_n``, that a write
+request has ``m_mem_we`` set and lies inside an open capture (from
+``cap_start`` to its ``cap_done``, ``cap_drop`` or ``cap_abort``) and inside
+its region (lane word address below ``N*K/2`` for the ``N`` and ``K`` of the
+capture), that ``cap_done`` and ``cap_drop`` come only inside a capture and
+never together, and that no capture starts while one is open. At the reduced
+size it also follows one arbitrary word address and asserts that a capture
+writes it at most once, and exactly once by ``cap_done`` when it lies inside
+the region.
+
+What is not proved
+------------------
+
+- The RAM macros and ``xt_ram_sp`` themselves. The memory proof replaces
+  them by free read data, so it shows that the crossbar routes and blocks
+  correctly, not that a bank stores what was written.
+- The full data and row widths of ``xt_mem``, and the memory's behaviour
+  in the cycle in which ``rst_n`` falls between a request and its bank
+  access (the checker is off while ``rst_n`` is low).
+- Every capture size for the word-by-word layout of ``xt_ingress``. At the
+  full size only the region bound is proved, and the proof that each word
+  is written exactly once is bounded and made at ``N`` = 4, below the
+  supported range, where the same shift and mask logic computes the
+  address.
+- The values of the jump engine's response (state and reduced phase).
+  The unit tests compare them with the ``galois`` model.
+- The sequencer's ownership rules. A bank has one owner by construction,
+  because each bank has a single owner field, but that a frame never
+  reads a bank its port does not own depends on the sequencer, the frame
+  sources and the engine together, and no proof covers it yet.
+- The fairness of the jump engine. The tracker has fixed priority, so a
+  client of a higher index can wait for as long as lower clients keep
+  asking.
