@@ -63,12 +63,17 @@ Proofs
      - Engine
      - Result
      - Run time
-   * - ``mem``
+   * - ``mem_access``
      - ``xt_mem``, 16 channels, 28 banks, free bank read data, 4 data bits
-       and 2 row bits per request
+       and 2 row bits per request, one task per bank
      - smtbmc yices
-     - MEM_RESULT
-     - MEM_TIME
+     - MEM_ACCESS_RESULT
+     - MEM_ACCESS_TIME
+   * - ``mem_read``
+     - As ``mem_access``, one task per channel and one for ``err_pulse``
+     - smtbmc yices
+     - MEM_READ_RESULT
+     - MEM_READ_TIME
    * - ``rec_fifo``
      - ``xt_csr_rec_fifo``, 8 records of 4 beats, 2-bit beats
      - abc pdr
@@ -78,7 +83,7 @@ Proofs
      - ``xt_codegen_jump``, full size
      - abc pdr
      - unbounded
-     - JUMP_TIME
+     - 300 to 480 s
    * - ``ingress``
      - ``xt_ingress``, full size, ``log2 N`` 10 to 13
      - abc pdr
@@ -87,10 +92,14 @@ Proofs
    * - ``ingress_small``
      - ``xt_ingress`` with ``N`` = 4 (``log2 N`` = 2), ``K`` of 1, 2 or 4
      - smtbmc yices
-     - bounded, depth SMALL_DEPTH
-     - SMALL_TIME
+     - bounded, depth 40
+     - 80 s
 
-Run times were measured on a shared machine with other jobs running, and
+A task of a proof checks the assertions of one bank or one channel, and
+the runner counts the proof as passed only when every task passed. The
+memory proofs are split this way because one solver call over all 101
+assertions did not finish in 15 minutes, while one bank takes under a
+minute. Run times were measured on a shared machine with other jobs running, and
 vary by a factor of a few from run to run. The proofs at a reduced width
 rely on the RTL treating every data and row bit alike (each is the same
 AND-OR of the grant), so a wider word adds no behaviour. The bounded proof
@@ -111,7 +120,8 @@ Shared memory
 
 The harness replaces ``xt_ram_sp`` with a model whose read data is free in
 every cycle (``dv/formal/mem/xt_ram_abstract.v``), so the crossbar is
-proved at its full size of 16 channels and 28 banks for any bank contents.
+proved with its 16 channels and 28 banks for any bank contents. Requests
+carry 4 free data bits and 2 free row bits, and the other bits are zero.
 The checker computes, from the ports in the request cycle, which channel
 each bank must serve (the lowest channel of the owner port that addresses
 it) and delays that by two cycles. It asserts that a bank is enabled

@@ -17,7 +17,7 @@ BUILD = ROOT / "build" / "formal"
 
 
 def read_sby(path):
-    """Return the mode, depth and engine line of a .sby file."""
+    """Return the mode, depth, engine line and task count of a .sby file."""
     sections = {}
     name = None
     for line in path.read_text().splitlines():
@@ -29,7 +29,8 @@ def read_sby(path):
             sections[name].append(line.strip())
     options = dict(line.split(None, 1) for line in sections.get("options", []))
     engine = sections.get("engines", ["?"])[0]
-    return options.get("mode", "prove"), options.get("depth", "20"), engine
+    tasks = len(sections.get("tasks", []))
+    return options.get("mode", "prove"), options.get("depth", "20"), engine, tasks
 
 
 def proof_kind(mode, depth, engine):
@@ -41,11 +42,14 @@ def proof_kind(mode, depth, engine):
     return f"unbounded (k-induction, depth {depth})"
 
 
-def run_one(sby, timeout):
-    """Run one proof and return its status and time."""
+def run_one(sby, timeout, tasks, task_jobs):
+    """Run one proof, every task of it, and return its status and time."""
     work = BUILD / sby.stem
     start = time.monotonic()
-    command = ["sby", "-f", sby.name, "-d", str(work)]
+    if tasks:
+        command = ["sby", "-f", "-j", str(task_jobs), "--prefix", str(work), sby.name]
+    else:
+        command = ["sby", "-f", "-d", str(work), sby.name]
     # Run in its own process group so that a time-out also stops the solvers
     process = subprocess.Popen(command, cwd=sby.parent, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
@@ -56,11 +60,12 @@ def run_one(sby, timeout):
         process.communicate()
         return "TIMEOUT", time.monotonic() - start, ""
     seconds = time.monotonic() - start
+    # Pass only when every task passed
+    done = [match.group(1) for match in re.finditer(r"DONE \((\w+), rc=\d+\)", output)]
     status = "ERROR"
-    for line in output.splitlines():
-        match = re.search(r"DONE \((\w+), rc=\d+\)", line)
-        if match:
-            status = match.group(1)
+    if done and len(done) >= max(1, tasks):
+        failing = [value for value in done if value != "PASS"]
+        status = failing[0] if failing else "PASS"
     failed = [line.split("summary:", 1)[1].strip() for line in output.splitlines()
               if "failed assertion" in line]
     return status, seconds, "\n".join(failed)
@@ -80,16 +85,21 @@ def main():
         return 1
 
     kinds = {}
+    tasks = {}
     for sby in proofs:
-        mode, depth, engine = read_sby(sby)
+        mode, depth, engine, tasks[sby] = read_sby(sby)
         kinds[sby] = proof_kind(mode, depth, engine)
-        print(f"running {sby.stem}: {engine}, {kinds[sby]}", flush=True)
+        count = f", {tasks[sby]} tasks" if tasks[sby] else ""
+        print(f"running {sby.stem}: {engine}, {kinds[sby]}{count}", flush=True)
 
     # Run the proofs and report each as it ends
     passed = 0
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_one, sby, args.timeout): sby for sby in proofs}
+        futures = {
+            pool.submit(run_one, sby, args.timeout, tasks[sby], max(1, args.jobs)): sby
+            for sby in proofs
+        }
         for future in concurrent.futures.as_completed(futures):
             sby = futures[future]
             status, seconds, detail = future.result()

@@ -33,6 +33,16 @@ module xt_mem_formal_sva (
 `else
   localparam int GROUP = 0;
 `endif
+`ifdef XT_MEM_FORMAL_BANK
+  localparam int ONLY_BANK = `XT_MEM_FORMAL_BANK;
+`else
+  localparam int ONLY_BANK = -1;
+`endif
+`ifdef XT_MEM_FORMAL_CHANNEL
+  localparam int ONLY_CHANNEL = `XT_MEM_FORMAL_CHANNEL;
+`else
+  localparam int ONLY_CHANNEL = -1;
+`endif
 
   function automatic logic [PW-1:0] port_of(input int channel);
     if (channel == `XT_CH_INGRESS) return `XT_PORT_INGRESS;
@@ -171,7 +181,7 @@ module xt_mem_formal_sva (
   genvar channel;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      if (GROUP == 0 || GROUP == 1) begin : g_access
+      if ((GROUP == 0 || GROUP == 1) && (ONLY_BANK < 0 || ONLY_BANK == bank)) begin : g_access
         // Access only for the owner's lowest channel, with its row and data
         a_bank_access :
         assert property (@(posedge clk) !rst_n || (bank_en[bank] == en_d2_reg[bank]));
@@ -185,7 +195,7 @@ module xt_mem_formal_sva (
     end
 
     for (channel = 0; channel < CH; channel = channel + 1) begin : g_channel
-      if (GROUP == 0 || GROUP == 2) begin : g_read
+      if ((GROUP == 0 || GROUP == 2) && (ONLY_CHANNEL < 0 || ONLY_CHANNEL == channel)) begin : g_read
         // Return bank data for a served read and zero otherwise
         a_read_return :
         assert property (@(posedge clk) !rst_n || ch_rdata[channel*DW+:DW] == want_rdata[channel]);
@@ -193,7 +203,7 @@ module xt_mem_formal_sva (
     end
 
     // Pulse the port of every blocked access
-    if (GROUP == 0 || GROUP == 2) begin : g_error
+    if (GROUP == 0 || GROUP == 3) begin : g_error
       a_err_pulse :
       assert property (@(posedge clk) !rst_n || err_pulse == err_d2_reg);
     end
