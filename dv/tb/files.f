@@ -5,3 +5,4 @@ dv/sva/xt_verify_modl_bind.sv
 dv/tb/xt_tb_if.sv
 dv/tb/xt_tb_pkg.sv
 dv/tb/tb_xt_top.sv
+dv/tb/xt_clean_peaks_check.sv
