@@ -67,18 +67,18 @@ Proofs
      - ``xt_mem``, 16 channels, 28 banks, free bank read data, 4 data bits
        and 2 row bits per request, one task per bank
      - smtbmc yices
-     - MEM_ACCESS_RESULT
-     - MEM_ACCESS_TIME
+     - unbounded, k-induction depth 5
+     - 390 s (6 tasks at once)
    * - ``mem_read``
      - As ``mem_access``, one task per channel and one for ``err_pulse``
      - smtbmc yices
-     - MEM_READ_RESULT
-     - MEM_READ_TIME
+     - unbounded, k-induction depth 5
+     - 490 s (6 tasks at once)
    * - ``rec_fifo``
      - ``xt_csr_rec_fifo``, 8 records of 4 beats, 2-bit beats
      - abc pdr
      - unbounded
-     - 85 s
+     - 85 to 350 s
    * - ``jump``
      - ``xt_codegen_jump``, full size
      - abc pdr
@@ -95,16 +95,20 @@ Proofs
      - bounded, depth 40
      - 80 s
 
-A task of a proof checks the assertions of one bank or one channel, and
+A task of a proof checks the assertions of one bank or one channel (the
+macros ``XT_MEM_FORMAL_GROUP``, ``XT_MEM_FORMAL_BANK`` and
+``XT_MEM_FORMAL_CHANNEL`` select them, and without them the checker holds
+every assertion), and
 the runner counts the proof as passed only when every task passed. The
 memory proofs are split this way because one solver call over all 101
-assertions did not finish in 15 minutes, while one bank takes under a
+assertions did not finish in 10 minutes, while one bank takes under a
 minute. Run times were measured on a shared machine with other jobs running, and
 vary by a factor of a few from run to run. The proofs at a reduced width
 rely on the RTL treating every data and row bit alike (each is the same
 AND-OR of the grant), so a wider word adds no behaviour. The bounded proof
-covers every trace of the given number of cycles from reset, and with it
-every complete capture at ``N`` = 4 that ends by then.
+covers every trace of 40 cycles from reset. That includes every complete
+capture at ``N`` = 4 with ``K`` of 1 or 2 (16 or 32 beats), but a capture
+with ``K`` = 4 (64 beats) is only checked up to cycle 40.
 
 Every checker was shown to catch a planted fault before it was trusted: a
 channel 0 that ignores the owner (``a_bank_access``), a FIFO that advances
