@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
 MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold
 
-.PHONY: all ci lint test elab mutants coverage loss sweep synth-units clean
+.PHONY: all ci lint test elab mutants formal coverage loss sweep synth-units clean
 
 all: ci
 
@@ -28,6 +28,9 @@ test:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)'
+
+formal:
+	$(PYTHON) dv/formal/run.py --jobs $(JOBS)
 
 coverage:
 	$(PYTHON) dv/run_tests.py --sim verilator --coverage --jobs $(JOBS) --filter '$(FILTER)'

@@ -18,5 +18,6 @@ xt user guide
    units/xt_csr
    verification
    coverage
+   formal
    design_review
    tracking

@@ -198,7 +198,7 @@ module xt_mem_formal_sva (
       if ((GROUP == 0 || GROUP == 2) && (ONLY_CHANNEL < 0 || ONLY_CHANNEL == channel)) begin : g_read
         // Return bank data for a served read and zero otherwise
         a_read_return :
-        assert property (@(posedge clk) !rst_n || ch_rdata[channel*DW+:DW] == want_rdata[channel]);
+        assert property (@(posedge clk) !rst_n || ch_rdata[channel*DW+:DW] === want_rdata[channel]);
       end
     end
 

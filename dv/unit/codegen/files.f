@@ -3,3 +3,4 @@
 dv/sva/xt_codegen_jump_sva.sv
 dv/sva/xt_codegen_jump_bind.sv
 dv/unit/codegen/tb_xt_codegen.sv
+dv/sva/xt_codegen_jump_formal_sva.sv

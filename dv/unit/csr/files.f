@@ -3,3 +3,4 @@
 dv/sva/xt_csr_sva.sv
 dv/sva/xt_csr_bind.sv
 dv/unit/csr/tb_xt_csr.sv
+dv/sva/xt_csr_rec_fifo_formal_sva.sv
