@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Writes the mutant of one mutant row as a module renamed with a _gate suffix."""
+"""Writes the mutant of one mutant row as a module renamed with a _gate suffix.
+
+When the output file is named after an enclosing module instead, that module
+is written too, renamed with a _gate suffix and instantiating the mutant.
+"""
 import argparse
 import re
 import sys
@@ -36,6 +40,22 @@ def main():
     source, count = re.subn(r"^module\s+%s\b" % module, "module %s_gate" % module, source, flags=re.M)
     if count != 1:
         sys.exit("module %s not found in %s" % (module, row["file"]))
+
+    # Wrap the mutant in its enclosing module when the output names one
+    parent = Path(args.out).stem[:-len("_gate")]
+    if parent != module:
+        found = sorted((ROOT / "rtl").glob("*/%s.v" % parent))
+        if len(found) != 1:
+            sys.exit("module %s not found under rtl" % parent)
+        wrapper = found[0].read_text()
+        wrapper, count = re.subn(r"^module\s+%s\b" % parent, "module %s_gate" % parent, wrapper, flags=re.M)
+        if count != 1:
+            sys.exit("module %s not found in %s" % (parent, found[0]))
+        wrapper, count = re.subn(r"^(\s*)%s(\s*[#A-Za-z_])" % module, r"\g<1>%s_gate\g<2>" % module, wrapper,
+                                 flags=re.M)
+        if count == 0:
+            sys.exit("%s does not instantiate %s" % (parent, module))
+        source += wrapper
     Path(args.out).write_text(source)
     print("%s: %s line %d mutated into %s" % (args.row, row["file"], number + 1, args.out))
 
