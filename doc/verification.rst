@@ -361,6 +361,20 @@ during the capture (capture drop), two links searched in turn, aborts during
 a search or a verification, the time strobe and tracking. These need
 stimulus with several slots and are planned for the same generator.
 
+The following tests are planned with the tracker and polyphase input at the
+top level:
+
+* fractional code delays at zero code Doppler for K of 1, 2 and 4, each
+  measured to 1/256 chip by the tracker (the rule is in the tracking page);
+* a handoff of one link while another tracked link's slot is live at
+  40 MS/s, with no sample of the live link lost and the capture banks
+  released after one pass;
+* K of 2 and 4 with the chip boundary between polyphase samples at Nth = 4,
+  where the phase peaks fall one sample apart and must still agree;
+* two jobs on alternating links with the second queued while the first
+  hands off, and a search that overlaps a tracked slot of another link with
+  a different code.
+
 Studies
 -------
 
