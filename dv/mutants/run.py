@@ -15,6 +15,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
+PROOFS = ROOT / "dv" / "mutants" / "equiv" / "run.sh"
 
 
 def load(path):
@@ -46,6 +48,14 @@ def main():
     args = parser.parse_args()
     units = set(filter(None, args.units.split(",")))
     waived = {row["id"]: row["reason"] for row in load(WAIVED)}
+    equivalent = {row["id"]: row["method"] for row in load(EQUIVALENT)}
+    if equivalent:
+        print("rerunning the equivalence proofs", flush=True)
+        proofs = subprocess.run(["bash", str(PROOFS)], cwd=ROOT, capture_output=True, text=True)
+        if proofs.returncode != 0:
+            print(proofs.stdout[-2000:] + proofs.stderr[-2000:])
+            print("the equivalence proofs did not all pass, so their rows count as survivors")
+            equivalent = {}
     rows = [row for row in load(TABLE) if not units or row["file"].split("/")[1] in units]
     if not rows:
         print("no mutant rows selected")
@@ -75,6 +85,8 @@ def main():
             return True, "KILLED %s by %s" % (row["id"], row["test"])
         if row["id"] in waived:
             return True, "WAIVED %s: %s" % (row["id"], waived[row["id"]])
+        if row["id"] in equivalent:
+            return True, "EQUIVALENT %s: proved by %s" % (row["id"], equivalent[row["id"]])
         return False, "SURVIVED %s (%s:%s %s -> %s)" % (row["id"], row["file"], row["line"], row["old"], row["new"])
 
     killed = survived = 0
