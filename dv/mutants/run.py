@@ -83,6 +83,8 @@ def main():
             return False, "SURVIVED %s: the mutant does not build, which is no kill" % row["id"]
         failures = [line for line in output.splitlines() if line.startswith("FAIL ")]
         if failed > 0 and all("time-out" in line for line in failures):
+            if row["id"] in equivalent:
+                return True, "EQUIVALENT %s: proved by %s" % (row["id"], equivalent[row["id"]])
             return False, "SURVIVED %s: its tests only ran out of wall-clock time, which is no kill" % row["id"]
         if failed > 0:
             return True, "KILLED %s by %s" % (row["id"], row["test"])
