@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang --single-unit -I . segments.vh xt_codegen_gen.v xt_fold.v xt_fold_gate.v miter.sv --top miter
+read_slang -D FOLD_LAST2 --single-unit -I . segments.vh xt_codegen_gen.v xt_fold.v xt_fold_gate.v miter.sv --top miter
 prep -top miter
 setundef -zero
 
@@ -15,5 +15,5 @@ rtl/include/xt_defs.vh
 rtl/codegen/xt_codegen_gen.v
 rtl/fold/xt_fold.v
 build/equiv/M28/xt_fold_gate.v
-dv/mutants/equiv/M28/segments.vh
-dv/mutants/equiv/M28/miter.sv
+dv/mutants/equiv/fold/segments.vh
+dv/mutants/equiv/fold/miter.sv

@@ -15,5 +15,5 @@ rtl/include/xt_defs.vh
 rtl/codegen/xt_codegen_gen.v
 rtl/fold/xt_fold.v
 build/equiv/M29/xt_fold_gate.v
-dv/mutants/equiv/M29/segments.vh
-dv/mutants/equiv/M29/miter.sv
+dv/mutants/equiv/fold/segments.vh
+dv/mutants/equiv/fold/miter.sv

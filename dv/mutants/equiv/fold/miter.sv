@@ -1,4 +1,4 @@
-// Fold miter for the last2_reg reset value
+// Fold miter for the reset values of last2_reg (FOLD_LAST2) and active_f_reg
 `include "xt_defs.vh"
 
 module miter (
@@ -116,6 +116,16 @@ module miter (
       (gold.request_drop_reg == gate.request_drop_reg) &&
       (gold.answer_count_reg == gate.answer_count_reg);
 
+  // Register pairs outside the mutation, held equal after reset
+`ifdef FOLD_LAST2
+  wire same_ungated =
+      (gold.active_f_reg == gate.active_f_reg) &&
+      (gold.f1_reg == gate.f1_reg) &&
+      (gold.f2_reg == gate.f2_reg);
+`else
+  wire same_ungated = (gold.last2_reg == gate.last2_reg);
+`endif
+
   // Register pairs held equal after reset
   wire same_state =
       (gold.hold_valid_reg == gate.hold_valid_reg) &&
@@ -154,9 +164,7 @@ module miter (
       (gold.ones1_reg[2] == gate.ones1_reg[2]) &&
       (gold.ones1_reg[3] == gate.ones1_reg[3]) &&
       (gold.ones2_reg == gate.ones2_reg) &&
-      (gold.active_f_reg == gate.active_f_reg) &&
-      (gold.f1_reg == gate.f1_reg) &&
-      (gold.f2_reg == gate.f2_reg) &&
+      same_ungated &&
       (gold.valid1_reg == gate.valid1_reg) &&
       (gold.first1_reg == gate.first1_reg) &&
       (gold.last1_reg == gate.last1_reg) &&
@@ -220,19 +228,29 @@ module miter (
     end
   end
 
-  // Compare the outputs after reset, with the gated register as a lemma
+  // Compare the outputs after reset, with the gated registers as lemmas
   always @* begin
     if (started) begin
       assert (same_outputs);
       assert (same_state);
+`ifdef FOLD_LAST2
       assert (!gold.valid2_reg || (gold.last2_reg == gate.last2_reg));
+`else
+      assert (!gold.stream_reg || (gold.active_f_reg == gate.active_f_reg));
+      assert (!gold.valid1_reg || (gold.f1_reg == gate.f1_reg));
+      assert (!gold.valid2_reg || (gold.f2_reg == gate.f2_reg));
+`endif
     end
   end
 
   // Expect this to fail in the vacuity run, which shows the mutant is reached
 `ifdef VACUITY
   always @* begin
+`ifdef FOLD_LAST2
     if (started) assert (gold.last2_reg == gate.last2_reg);
+`else
+    if (started) assert (gold.active_f_reg == gate.active_f_reg);
+`endif
   end
 `endif
 
