@@ -10,33 +10,18 @@ import os
 import shutil
 import subprocess
 import sys
-from pathlib import Path
+from table import ROOT, TABLE, load, mutate
 
-ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "equiv" / "run.sh"
 
 
-def load(path):
-    if not path.exists():
-        return []
-    lines = path.read_text().splitlines()
-    header = lines[0].split("\t")
-    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
-
-
 def apply(copy, row):
     path = copy / row["file"]
     lines = path.read_text().splitlines()
-    drawn = int(row["line"]) - 1
-    # Follow the line if edits above it have moved it
-    matches = [n for n, text in enumerate(lines) if row["old"] in text]
-    if not matches:
+    if mutate(lines, row) is None:
         return False
-    number = min(matches, key=lambda n: abs(n - drawn))
-    lines[number] = lines[number].replace(row["old"], row["new"], 1)
     path.write_text("\n".join(lines) + "\n")
     return True
 
@@ -61,6 +46,7 @@ def main():
         print("no mutant rows selected")
         print("0 passed, 1 failed")
         return 1
+
     def attempt(row):
         copy = ROOT / "build" / "mutants" / row["id"]
         if copy.exists():
@@ -82,16 +68,15 @@ def main():
         if "BUILD FAILED" in output:
             return False, "SURVIVED %s: the mutant does not build, which is no kill" % row["id"]
         failures = [line for line in output.splitlines() if line.startswith("FAIL ")]
-        if failed > 0 and all("time-out" in line for line in failures):
-            if row["id"] in equivalent:
-                return True, "EQUIVALENT %s: proved by %s" % (row["id"], equivalent[row["id"]])
-            return False, "SURVIVED %s: its tests only ran out of wall-clock time, which is no kill" % row["id"]
-        if failed > 0:
+        timed_out = failed > 0 and all("time-out" in line for line in failures)
+        if failed > 0 and not timed_out:
             return True, "KILLED %s by %s" % (row["id"], row["test"])
-        if row["id"] in waived:
+        if row["id"] in waived and not timed_out:
             return True, "WAIVED %s: %s" % (row["id"], waived[row["id"]])
         if row["id"] in equivalent:
             return True, "EQUIVALENT %s: proved by %s" % (row["id"], equivalent[row["id"]])
+        if timed_out:
+            return False, "SURVIVED %s: its tests only ran out of wall-clock time, which is no kill" % row["id"]
         return False, "SURVIVED %s (%s:%s %s -> %s)" % (row["id"], row["file"], row["line"], row["old"], row["new"])
 
     killed = survived = 0

@@ -9,8 +9,8 @@ import re
 import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent.parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from table import ROOT, TABLE, load, mutate  # noqa: E402
 
 
 def main():
@@ -18,21 +18,15 @@ def main():
     parser.add_argument("row")
     parser.add_argument("out")
     args = parser.parse_args()
-    lines = TABLE.read_text().splitlines()
-    header = lines[0].split("\t")
-    rows = [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
-    row = next((r for r in rows if r["id"] == args.row), None)
+    row = next((r for r in load(TABLE) if r["id"] == args.row), None)
     if row is None:
         sys.exit("no row %s" % args.row)
     text = (ROOT / row["file"]).read_text().splitlines()
 
     # Take the matching line nearest the drawn one, as the mutant runner does
-    drawn = int(row["line"]) - 1
-    matches = [n for n, line in enumerate(text) if row["old"] in line]
-    if not matches:
+    number = mutate(text, row)
+    if number is None:
         sys.exit("the old text of %s is gone" % args.row)
-    number = min(matches, key=lambda n: abs(n - drawn))
-    text[number] = text[number].replace(row["old"], row["new"], 1)
 
     # Rename the module
     module = Path(row["file"]).stem
