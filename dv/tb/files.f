@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/xt.f
 -f dv/macros/macros.f
 dv/sva/xt_verify_modl_sva.sv
