@@ -11,7 +11,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build"
+BUILD = Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve()
 KNOWN = ROOT / "dv" / "tests" / "known_failing.txt"
 
 
