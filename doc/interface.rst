@@ -456,6 +456,28 @@ counter whose event arrives becomes 1.
      - RC
      - 0
      - Captures dropped because the slot ended first
+   * - 0x02C
+     - ``TRK_DROPS``
+     - RC
+     - 0
+     - Tracker samples dropped because the sample FIFO was full
+   * - 0x030
+     - ``TRK_OVERLAPS``
+     - RC
+     - 0
+     - Strobes not measured because the previous strobe's records were
+       still being formed
+   * - 0x034
+     - ``TRK_CMD``
+     - WO
+     - 
+     - ``[0]`` commit the tracking settings of link ``[6:4]``, ``[1]`` stop
+       tracking link ``[6:4]``
+   * - 0x038
+     - ``TRK_TRACKED``
+     - RO
+     - 0
+     - ``[7:0]`` one bit per link in tracking state 1, 2 or 3
 
 .. list-table:: Code configuration, link ``L`` at ``0x100 + 0x10*L``
    :header-rows: 1
@@ -557,7 +579,8 @@ before any later register access completes. The submission clears
      - Fields
    * - +0x00
      - ``RES_STATE``
-     - ``[2:0]`` job state, ``[10:8]`` Ns, ``[23:16]`` segment ``j``, signed
+     - ``[2:0]`` job state, ``[10:8]`` Ns, ``[23:16]`` segment ``j``, signed,
+       ``[31:28]`` reason of state 7
    * - +0x04
      - ``RES_CHIPS``
      - ``[24:0]`` code phase at the capture timestamp, whole chips
@@ -581,10 +604,69 @@ before any later register access completes. The submission clears
      - Cycles from activation to the result
 
 Job states are 0 idle, 1 queued, 2 active, 3 detected, 4 not found,
-5 aborted and 6 error. ``RES_STATE[2:0]`` shows the link's current state
+5 aborted, 6 error and 7 rejected at activation. A queued job whose link has become tracked by the time it would activate
+ends with state 7 and reason 14 in ``RES_STATE[31:28]``, an acquisition
+record and interrupt 3. ``RES_STATE[2:0]`` shows the link's current state
 while its job is queued or active, and otherwise the state of its last
 result. The other fields show the last result of the link, and every
 result, including an error, updates them.
+
+.. list-table:: Tracking settings, link ``L`` at ``0x600 + 0x20*L``
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``TRK_PERIODS``
+     - RW
+     - 0x00000A0A
+     - ``[3:0]`` ``t``, the integration period is ``2^t`` samples, ``[11:8]``
+       ``t_pull``, the pull-in period is ``2^t_pull`` samples (10 to 16;
+       smaller values act as 10, larger as 16)
+   * - +0x04
+     - ``TRK_GAINS``
+     - RW
+     - 0x01520202
+     - ``[3:0]`` ``kd``, ``[11:8]`` ``kp``, ``[19:16]`` ``ki``, ``[27:24]``
+       ``kf``, each a right shift (0 to 15)
+   * - +0x08
+     - ``TRK_AID``
+     - RW
+     - 0
+     - Aiding ratio, code chip rate over carrier frequency, times ``2^32``
+   * - +0x0C
+     - ``TRK_PLL_THR``
+     - RW
+     - 0x0800
+     - ``[15:0]`` carrier lock threshold of the filtered phase error,
+       cycles times ``2^16``
+   * - +0x10
+     - ``TRK_CN0_THR``
+     - RW
+     - 0xFF80
+     - ``[15:0]`` code lock threshold of the C/N0 estimate, signed
+   * - +0x14
+     - ``TRK_LOCK_COUNT``
+     - RW
+     - 8
+     - ``[7:0]`` dumps in a row that flip a lock bit (0 acts as 1)
+   * - +0x18
+     - ``TRK_STATUS``
+     - RO
+     - 0
+     - ``[2:0]`` tracking state, ``[4]`` code lock, ``[5]`` carrier lock,
+       ``[6]`` coarse, ``[31:16]`` C/N0 estimate
+
+The settings registers are staged. ``TRK_CMD[0]`` copies the staged values
+of one link into its committed settings, which the tracker uses: a period
+length when a period starts, and the gains, the aiding ratio and the
+thresholds when the loop processor takes a dump. The handoff check of
+rejection reason 15 and the handoff pass use the committed values. The
+reset values are committed at reset. The arithmetic is in
+``doc/units/xt_trk.rst``.
 
 Rejection reasons
 ~~~~~~~~~~~~~~~~~
@@ -620,6 +702,12 @@ Rejection reasons
      - code configuration of the link out of range (degree, length)
    * - 13
      - exclusion half-width of N or more
+   * - 14
+     - the link is tracked (tracking state 1, 2 or 3)
+   * - 15
+     - a handoff job whose Doppler step breaks the pull-in limit:
+       ``JOB_STEP_FCW * 2^t_pull`` above ``2^31`` (the step times the
+       committed pull-in period above half a cycle)
 
 Interrupts
 ~~~~~~~~~~
@@ -645,6 +733,8 @@ Interrupts
      - bank ownership error
    * - 7
      - capture dropped
+   * - 8
+     - tracker sample dropped
 
 A source sets its ``IRQ_STATUS`` bit whether or not it is enabled. A job
 that ends with the error state sets none of bits 0 to 2, and a bank
@@ -706,3 +796,60 @@ record, in the order of the results.
    * - 3
      - ``[31:0]``
      - time-domain metric of the winning candidate
+
+Every ``time_strobe`` produces one measurement record for each link in
+tracking state 2 or 3, in link order. Acquisition and measurement records
+share the FIFO in the order in which they are formed.
+
+.. list-table:: Measurement record (4 beats)
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - ``[63:56]``
+     - type, ``0x54``
+   * - 0
+     - ``[55:53]``
+     - link
+   * - 0
+     - ``[52:50]``
+     - tracking state
+   * - 0
+     - ``[49]``
+     - overlap: a strobe before this one was not measured
+   * - 0
+     - ``[48]``
+     - coarse: the state comes from the handoff pass alone
+   * - 0
+     - ``[47:0]``
+     - strobe time
+   * - 1
+     - ``[56:32]``
+     - code phase, whole chips
+   * - 1
+     - ``[31:0]``
+     - code phase fraction, chips times ``2^32``
+   * - 2
+     - ``[63:32]``
+     - carrier phase, cycles times ``2^32``
+   * - 2
+     - ``[31:0]``
+     - carrier frequency word, signed
+   * - 3
+     - ``[63:30]``
+     - code rate, chips per sample times ``2^32``
+   * - 3
+     - ``[17]``
+     - code lock
+   * - 3
+     - ``[16]``
+     - carrier lock
+   * - 3
+     - ``[15:0]``
+     - C/N0 estimate, signed
+
+The code phase of a measurement record is the phase of the received code
+at the strobe time, in the same sense as the code phase of an acquisition
+result at its capture timestamp.

@@ -267,6 +267,7 @@ module xt_csr (
   assign irq_set[`XT_IRQ_RECORD_DROP] = rec_drop;
   assign irq_set[`XT_IRQ_BANK_ERROR] = |mem_err_pulse[PORTS-1:1];
   assign irq_set[`XT_IRQ_CAPTURE_DROP] = cap_drop;
+  assign irq_set[`XT_IRQ_TRK_DROP] = 1'b0;
 
   // Global registers
   always @(*) begin

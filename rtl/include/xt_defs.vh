@@ -155,6 +155,8 @@
 `define XT_REASON_SPAN        4'd11
 `define XT_REASON_CODE        4'd12
 `define XT_REASON_EXCL        4'd13
+`define XT_REASON_TRACKED     4'd14
+`define XT_REASON_PULL_IN     4'd15
 
 // Job states
 `define XT_JSTATE_W           3
@@ -165,6 +167,7 @@
 `define XT_JSTATE_NOT_FOUND   3'd4
 `define XT_JSTATE_ABORTED     3'd5
 `define XT_JSTATE_ERROR       3'd6
+`define XT_JSTATE_REJECTED    3'd7
 
 // Acquisition result bus
 `define XT_RES_W          224
@@ -182,7 +185,7 @@
 `define XT_RES_RSVD       223:202
 
 // Interrupt sources
-`define XT_IRQ_W              8
+`define XT_IRQ_W              9
 `define XT_IRQ_ACQ_DONE       0
 `define XT_IRQ_NOT_FOUND      1
 `define XT_IRQ_ABORTED        2
@@ -191,10 +194,117 @@
 `define XT_IRQ_RECORD_DROP    5
 `define XT_IRQ_BANK_ERROR     6
 `define XT_IRQ_CAPTURE_DROP   7
+`define XT_IRQ_TRK_DROP       8
 
 // Records
 `define XT_REC_W          64
 `define XT_REC_ACQ        8'h41
 `define XT_REC_BEATS      4
 
+// Tracking
+`define XT_TRK_FIFO_DEPTH 64
+`define XT_TRK_DUMP_QUEUE 4
+`define XT_TRK_LOOP_LATENCY 512
+`define XT_TRK_PROP_LATENCY 96
+`define XT_TRK_LOG2T_MIN  10
+`define XT_TRK_LOG2T_MAX  16
+`define XT_TRK_ACC_W      48
+`define XT_TRK_MEAN_W     32
+`define XT_TRK_RATE_W     34
+`define XT_TRK_COUNT_W    17
+`define XT_TRK_REP_ONE    4096
+`define XT_TRK_WEIGHT_W   12
+
+// Link tracking states
+`define XT_TSTATE_W       3
+`define XT_TSTATE_OFF     3'd0
+`define XT_TSTATE_HANDOFF 3'd1
+`define XT_TSTATE_PULL    3'd2
+`define XT_TSTATE_TRACK   3'd3
+`define XT_TSTATE_LOST    3'd4
+
+// Link context
+`define XT_CTX_W          461
+`define XT_CTX_CHIP         24:0
+`define XT_CTX_FRAC         56:25
+`define XT_CTX_RATE         90:57
+`define XT_CTX_CPHASE       122:91
+`define XT_CTX_FCW          154:123
+`define XT_CTX_TIME         202:155
+`define XT_CTX_PLL_INT      234:203
+`define XT_CTX_ANGLE        250:235
+`define XT_CTX_ANGLE_VALID  251
+`define XT_CTX_IND          267:252
+`define XT_CTX_SIG          303:268
+`define XT_CTX_DEV          339:304
+`define XT_CTX_SIG_VALID    340
+`define XT_CTX_CN0          356:341
+`define XT_CTX_CLOCK        357
+`define XT_CTX_CCOUNT       365:358
+`define XT_CTX_KLOCK        366
+`define XT_CTX_KCOUNT       374:367
+`define XT_CTX_COARSE       375
+`define XT_CTX_STATE        378:376
+`define XT_CTX_CFG          458:379
+`define XT_CTX_LOG2K        460:459
+
+// Handoff command
+`define XT_HO_W           202
+`define XT_HO_LINK         2:0
+`define XT_HO_LOG2N        6:3
+`define XT_HO_LOG2K        8:7
+`define XT_HO_CHIPS        33:9
+`define XT_HO_FRAC         41:34
+`define XT_HO_FCW          73:42
+`define XT_HO_TIME         121:74
+`define XT_HO_CFG          201:122
+
+// Committed tracking settings of one link
+`define XT_TRK_CFG_W      96
+`define XT_TCFG_LOG2T        3:0
+`define XT_TCFG_LOG2TP       7:4
+`define XT_TCFG_KD           11:8
+`define XT_TCFG_KP           15:12
+`define XT_TCFG_KI           19:16
+`define XT_TCFG_KF           23:20
+`define XT_TCFG_AID          55:24
+`define XT_TCFG_PLL_THR      71:56
+`define XT_TCFG_CN0_THR      87:72
+`define XT_TCFG_LOCK_COUNT   95:88
+
+// Tracking status of one link
+`define XT_TRK_STATUS_W   19
+`define XT_TST_CLOCK        0
+`define XT_TST_KLOCK        1
+`define XT_TST_COARSE       2
+`define XT_TST_CN0          18:3
+
+// Lane dump
+`define XT_DUMP_W         356
+`define XT_DUMP_LINK         2:0
+`define XT_DUMP_LANE         3
+`define XT_DUMP_FULL         4
+`define XT_DUMP_LAST         5
+`define XT_DUMP_COUNT        22:6
+`define XT_DUMP_LOG2T        26:23
+`define XT_DUMP_EI           58:27
+`define XT_DUMP_EQ           90:59
+`define XT_DUMP_PI           122:91
+`define XT_DUMP_PQ           154:123
+`define XT_DUMP_LI           186:155
+`define XT_DUMP_LQ           218:187
+`define XT_DUMP_CHIP         243:219
+`define XT_DUMP_FRAC         275:244
+`define XT_DUMP_CPHASE       307:276
+`define XT_DUMP_TIME         355:308
+
+// Loop answer to a lane
+`define XT_UPD_W          73
+`define XT_UPD_LINK         2:0
+`define XT_UPD_RATE         36:3
+`define XT_UPD_FCW          68:37
+`define XT_UPD_LOG2T        72:69
+
+// Measurement record
+`define XT_REC_TRK        8'h54
 `endif
