@@ -1,0 +1,561 @@
+#!/usr/bin/env python3
+"""Bit-exact transaction-level model of the tracker"""
+import copy
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from xt_code import CodeConfig, code_signs  # noqa: E402
+from xt_model import wipe_cos_sin  # noqa: E402
+
+MASK16 = (1 << 16) - 1
+MASK32 = (1 << 32) - 1
+MASK34 = (1 << 34) - 1
+MASK36 = (1 << 36) - 1
+MASK48 = (1 << 48) - 1
+ONE = 1 << 32
+
+CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0)
+
+OFF, HANDOFF, PULL, TRACK, LOST = 0, 1, 2, 3, 4
+RECORD_TYPE = 0x54
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# Settings
+
+class Settings:
+    """Committed tracking settings of one link, decoded from the register words."""
+
+    def __init__(self, periods=0x00000A0A, gains=0x01520202, aid=0, pll_thr=0x0800, cn0_thr=0xFF80, lock_count=8):
+        self.periods = periods
+        self.gains = gains
+        self.t = min(16, max(10, periods & 15))
+        self.t_pull = min(16, max(10, (periods >> 8) & 15))
+        self.kd = gains & 15
+        self.kp = (gains >> 8) & 15
+        self.ki = (gains >> 16) & 15
+        self.kf = (gains >> 24) & 15
+        self.aid = aid & MASK32
+        self.pll_thr = pll_thr & MASK16
+        self.cn0_thr = signed(cn0_thr, 16)
+        self.lock_count = max(1, lock_count & 0xFF)
+
+    def period_log2(self, state):
+        return self.t if state == TRACK else self.t_pull
+
+    def __repr__(self):
+        return "Settings(t=%d, t_pull=%d, kd=%d, kp=%d, ki=%d, kf=%d, aid=%d, pll_thr=%d, cn0_thr=%d, count=%d)" % (
+            self.t, self.t_pull, self.kd, self.kp, self.ki, self.kf, self.aid, self.pll_thr, self.cn0_thr,
+            self.lock_count)
+
+
+# Context
+
+class Context:
+    """Context of one link; every field is an integer as stored."""
+
+    FIELDS = ("chip", "frac", "rate", "cphase", "fcw", "time", "pll_int", "angle", "angle_valid", "ind", "sig",
+              "dev", "sig_valid", "cn0", "carrier_lock", "carrier_count", "code_lock", "code_count", "coarse",
+              "state", "log2k")
+
+    def __init__(self, code, log2k=0, **fields):
+        self.code = code
+        for name in self.FIELDS:
+            setattr(self, name, 0)
+        self.log2k = log2k
+        for name, value in fields.items():
+            setattr(self, name, value)
+
+    def copy(self):
+        return copy.copy(self)
+
+    def phase(self):
+        """Code phase as chips times 2^32."""
+        return self.chip * ONE + self.frac
+
+    def __repr__(self):
+        return "Context(%s)" % ", ".join("%s=%d" % (name, getattr(self, name)) for name in self.FIELDS)
+
+
+def nominal_rate(log2k):
+    return ONE >> log2k
+
+
+def aid_term(fcw, aid):
+    return (signed(fcw, 32) * aid) >> 32
+
+
+def handoff_context(code, log2k, chips, frac256, fcw, cap_time, settings):
+    """Context of a handoff pass from the acquisition result."""
+    fcw &= MASK32
+    rate = (nominal_rate(log2k) + aid_term(fcw, settings.aid)) & MASK34
+    return Context(code, log2k, chip=chips % code.length, frac=(frac256 & 0xFF) << 24, rate=rate, cphase=0,
+                   fcw=fcw, time=cap_time & MASK48, pll_int=fcw, angle=0, angle_valid=0, ind=0, sig=0, dev=0,
+                   sig_valid=0, cn0=0, carrier_lock=0, carrier_count=0, code_lock=1, code_count=0, coarse=1,
+                   state=HANDOFF)
+
+
+# Propagation
+
+def propagate(ctx, target):
+    """Move a context to sample time target, forward or backward."""
+    d = signed((target - ctx.time) & MASK48, 48)
+    total = ctx.chip * ONE + ctx.frac + ctx.rate * d
+    out = ctx.copy()
+    out.chip = (total >> 32) % ctx.code.length
+    out.frac = total & MASK32
+    out.cphase = (ctx.cphase + signed(ctx.fcw, 32) * d) & MASK32
+    out.time = target & MASK48
+    return out
+
+
+# Replica and rotation
+
+def replica_weight(frac, log2k):
+    """Weight of the next chip, 12 fraction bits, for fractions frac (array)."""
+    frac = np.asarray(frac, dtype=np.int64)
+    u = frac + (ONE >> log2k) - ONE
+    w = np.right_shift(np.left_shift(np.maximum(u, 0), log2k), 20)
+    return np.where(u <= 0, 0, np.minimum(4096, w))
+
+
+def replica(signs, chip, frac, log2k):
+    """Weighted replica at code phases (chip, frac); signs holds a(n) as +1/-1."""
+    chip = np.asarray(chip, dtype=np.int64)
+    w = replica_weight(frac, log2k)
+    following = np.where(chip + 1 >= len(signs), 0, chip + 1)
+    return signs[chip] * (4096 - w) + signs[following] * w
+
+
+def rotate(xi, xq, theta):
+    """Rotate samples by -theta with the wipe sine table; returns 16-bit (yi, yq)."""
+    cos, sin = wipe_cos_sin(theta)
+    xi = np.asarray(xi, dtype=np.int64)
+    xq = np.asarray(xq, dtype=np.int64)
+    vi = xi * cos + xq * sin
+    vq = xq * cos - xi * sin
+    return (vi + 128) >> 8, (vq + 128) >> 8
+
+
+# Lane
+
+def lane_phases(start, rate, count, length):
+    """Phases start + n*rate for n = 0 .. count-1 as (chip, frac) arrays; start is chips times 2^32."""
+    total = start + np.arange(count, dtype=np.int64) * np.int64(rate)
+    return np.mod(total >> 32, length), total & MASK32
+
+
+def wrap_phase(value, length):
+    return ((value >> 32) % length) * ONE + (value & MASK32)
+
+
+def run_period(signs, length, log2k, xi, xq, p_prev, p_first, theta_first, rate, fcw):
+    """Accumulate one period (or the samples that remain of it).
+
+    p_prev is the phase of the sample before the first (late replica of the
+    first sample) and p_first the phase of the first sample. The phase of the
+    sample after the last one is P(last) + rate, so the early replica of the
+    last sample is that phase. Returns the six sums, the phase of the last
+    sample, and the phases of the sample after the last one.
+    """
+    count = len(xi)
+    chips, fracs = lane_phases(p_first, rate, count + 1, length)
+    prev_chip, prev_frac = (p_prev >> 32) % length, p_prev & MASK32
+    all_chips = np.concatenate([[prev_chip], chips])
+    all_fracs = np.concatenate([[prev_frac], fracs])
+    rep = replica(signs, all_chips, all_fracs, log2k)
+    late, prompt, early = rep[0:count], rep[1:count + 1], rep[2:count + 2]
+    theta = (theta_first + np.arange(count + 1, dtype=np.int64) * np.int64(fcw & MASK32)) & MASK32
+    yi, yq = rotate(xi, xq, theta[:count])
+    sums = (int(np.dot(yi, early)), int(np.dot(yq, early)), int(np.dot(yi, prompt)), int(np.dot(yq, prompt)),
+            int(np.dot(yi, late)), int(np.dot(yq, late)))
+    last = wrap_phase(p_first + (count - 1) * rate, length)
+    after = wrap_phase(p_first + count * rate, length)
+    return sums, last, after, int(theta[count])
+
+
+def means(sums, log2t):
+    """Means of a full dump: (sum + 2^(t-1)) >>> t."""
+    return tuple(signed((s + (1 << (log2t - 1))) >> log2t, 32) for s in sums)
+
+
+# Loop processor
+
+def cordic(x, y):
+    """Vectoring CORDIC: angle (cycles times 2^16) and magnitude of (x, y)."""
+    x = signed(x, 32)
+    y = signed(y, 32)
+    if x < 0:
+        x, y, z = -x, -y, 32768
+    else:
+        z = 0
+    for i in range(16):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + CORDIC_ANGLES[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - CORDIC_ANGLES[i]
+    assert -(1 << 34) <= x < (1 << 34) and -(1 << 34) <= y < (1 << 34)
+    return z & MASK16, x
+
+
+def fold(v):
+    return ((v + 16384) % 32768) - 16384
+
+
+def quotient(me, mp, ml):
+    """Normalized early-minus-late difference, 15-bit shift-and-subtract quotient, toward zero."""
+    total = me + mp + ml
+    if total == 0:
+        return 0
+    num = abs(me - ml)
+    q = 0
+    rem = num
+    for _ in range(15):
+        rem <<= 1
+        q <<= 1
+        if rem >= total:
+            rem -= total
+            q |= 1
+    return q if me >= ml else -q
+
+
+def lg(v):
+    """16 times the position of the leading one plus the four bits below it."""
+    if v <= 1:
+        return 0
+    p = v.bit_length() - 1
+    below = ((v << 4) >> p) & 15
+    return 16 * p + below
+
+
+def update_lock(lock, count, agree_locked, limit):
+    """One lock detector step: (lock, count, flipped)."""
+    if agree_locked == bool(lock):
+        return lock, 0, False
+    count += 1
+    if count >= limit:
+        return 1 - lock, 0, True
+    return lock, count, False
+
+
+def discriminators(ctx, dump):
+    """Angle, magnitudes and error terms of a full dump."""
+    ei, eq, pi, pq, li, lq = dump["means"]
+    a, mp = cordic(pi, pq)
+    _, me = cordic(ei, eq)
+    _, ml = cordic(li, lq)
+    phi = fold(a)
+    dphi = fold(a - ctx.angle) if ctx.angle_valid else 0
+    q = quotient(me, mp, ml)
+    return {"a": a, "mp": mp, "me": me, "ml": ml, "phi": phi, "dphi": dphi, "q": q}
+
+
+def loop_full(ctx, dump, settings):
+    """Loop processor answer to a full dump; returns (new context, lost, terms)."""
+    out = ctx.copy()
+    t = dump["log2t"]
+    d = discriminators(ctx, dump)
+    phi, dphi, q, mp = d["phi"], d["dphi"], d["q"], d["mp"]
+
+    # Filters
+    dll = (q << 17) >> (t + settings.kd)
+    pll_int = signed(ctx.pll_int + ((phi << 16) >> (t + settings.ki)), 32)
+    if ctx.state in (HANDOFF, PULL) and ctx.angle_valid:
+        pll_int = signed(pll_int + ((dphi << 16) >> (t + settings.kf)), 32)
+    fcw = signed(pll_int + ((phi << 16) >> (t + settings.kp)), 32)
+    out.pll_int = pll_int & MASK32
+    out.fcw = fcw & MASK32
+    out.rate = (nominal_rate(ctx.log2k) + aid_term(fcw, settings.aid) + dll) & MASK34
+    out.angle = d["a"]
+    out.angle_valid = 1
+
+    # Lock detectors
+    out.ind = (ctx.ind + ((abs(phi) - ctx.ind) >> 3)) & MASK16
+    if not ctx.sig_valid:
+        out.sig = mp & MASK36
+        out.dev = 0
+    else:
+        out.sig = (ctx.sig + ((mp - ctx.sig) >> 3)) & MASK36
+        out.dev = (ctx.dev + ((abs(mp - ctx.sig) - ctx.dev) >> 3)) & MASK36
+    out.sig_valid = 1
+    out.cn0 = signed(2 * lg(out.sig) - 2 * lg(out.dev) - 16 * t, 16)
+    out.carrier_lock, out.carrier_count, _ = update_lock(ctx.carrier_lock, ctx.carrier_count,
+                                                         out.ind < settings.pll_thr, settings.lock_count)
+    out.code_lock, out.code_count, _ = update_lock(ctx.code_lock, ctx.code_count,
+                                                   out.cn0 >= settings.cn0_thr, settings.lock_count)
+    fell = ctx.code_lock == 1 and out.code_lock == 0
+
+    # State
+    lost = False
+    if ctx.state != HANDOFF:
+        if fell:
+            out.state = LOST
+            lost = True
+        elif ctx.state == PULL and out.carrier_lock:
+            out.state = TRACK
+        elif ctx.state == TRACK and not out.carrier_lock:
+            out.state = PULL
+    out.chip, out.frac, out.cphase, out.time = dump["chip"], dump["frac"], dump["cphase"], dump["time"]
+    d.update({"dll": dll, "fell": fell})
+    return out, lost, d
+
+
+def loop_short(ctx, dump):
+    out = ctx.copy()
+    out.chip, out.frac, out.cphase, out.time = dump["chip"], dump["frac"], dump["cphase"], dump["time"]
+    out.angle_valid = 0
+    return out
+
+
+# Measurement record
+
+def measurement(ctx, link, strobe_time, overlap=False):
+    """Four 64-bit beats of the measurement record of a context version at a strobe time."""
+    m = propagate(ctx, strobe_time)
+    beat0 = (RECORD_TYPE << 56) | ((link & 7) << 53) | ((m.state & 7) << 50) | (int(overlap) << 49) \
+        | ((m.coarse & 1) << 48) | (strobe_time & MASK48)
+    beat1 = ((m.chip & 0x1FFFFFF) << 32) | m.frac
+    beat2 = (m.cphase << 32) | (m.fcw & MASK32)
+    beat3 = ((m.rate & MASK34) << 30) | ((m.code_lock & 1) << 17) | ((m.carrier_lock & 1) << 16) | (m.cn0 & MASK16)
+    return [beat0, beat1, beat2, beat3]
+
+
+# Tracker
+
+class Version:
+    """One written context of a link: order of writing, sample time after the dump, the context."""
+
+    def __init__(self, order, dump_time, ctx, source):
+        self.order = order
+        self.dump_time = dump_time
+        self.ctx = ctx
+        self.source = source
+
+
+class Tracker:
+    """Tracker state over a sample timeline: contexts, versions, dumps and lock-lost events."""
+
+    def __init__(self, settings=None):
+        self.settings = [settings or Settings() for _ in range(8)]
+        self.ctx = [None] * 8
+        self.state = [OFF] * 8
+        self.versions = [[] for _ in range(8)]
+        self.dumps = []
+        self.lost = []
+        self.trace = []
+        self.order = 0
+
+    def set_settings(self, link, settings):
+        self.settings[link] = settings
+
+    def stop(self, link):
+        self.state[link] = OFF
+        if self.ctx[link] is not None:
+            self.ctx[link].state = OFF
+
+    def _write(self, link, ctx, dump_time, source):
+        # Discard a write for a link that is off or lost
+        if self.state[link] in (OFF, LOST):
+            return False
+        self.ctx[link] = ctx
+        self.state[link] = ctx.state
+        self.versions[link].append(Version(self.order, dump_time, ctx.copy(), source))
+        self.order += 1
+        return True
+
+    def _run(self, link, xi, xq, t0, live):
+        """Run one slot or pass from the context of the link; returns the list of dumps."""
+        settings = self.settings[link]
+        ctx = self.ctx[link]
+        code = ctx.code
+        signs = code_signs(code).astype(np.int64)
+        length = code.length
+        log2k = ctx.log2k
+        start = propagate(ctx, t0 - 1)
+        rate, fcw = start.rate, start.fcw
+        p_prev = start.phase()
+        p_first = wrap_phase(p_prev + rate, length)
+        theta = (start.cphase + fcw) & MASK32
+        log2t_start = settings.period_log2(ctx.state)
+        answers = {}
+        fell_in_pass = False
+        dumps = []
+        position = 0
+        period = 0
+        total = len(xi)
+        while position < total:
+            if period >= 2 and (period - 2) in answers:
+                rate, fcw, log2t = answers[period - 2]
+            else:
+                log2t = log2t_start
+            size = 1 << log2t
+            count = min(size, total - position)
+            sums, last, after, theta_after = run_period(signs, length, log2k, xi[position:position + count],
+                                                        xq[position:position + count], p_prev, p_first, theta,
+                                                        rate, fcw)
+            full = count == size
+            final = position + count == total
+            dump = {"link": link, "lane": "live" if live else "handoff", "full": full, "last": final,
+                    "count": count, "log2t": log2t, "sums": sums, "chip": (after >> 32) % length,
+                    "frac": after & MASK32, "cphase": theta_after, "time": (t0 + position + count) & MASK48,
+                    "rate_used": rate, "fcw_used": fcw}
+            current = self.ctx[link]
+            if full:
+                dump["means"] = means(sums, log2t)
+                new, lost, terms = loop_full(current, dump, settings)
+                dump["terms"] = terms
+                answers[period] = (new.rate, new.fcw, settings.period_log2(new.state))
+                fell_in_pass = fell_in_pass or terms["fell"]
+            else:
+                new, lost = loop_short(current, dump), False
+            if live:
+                new.coarse = 0
+            elif final:
+                if fell_in_pass:
+                    new.state = LOST
+                    lost = True
+                else:
+                    new.state = TRACK if new.carrier_lock else PULL
+            written = self._write(link, new, dump["time"], dump["lane"])
+            if written and lost:
+                self.lost.append((link, dump["time"]))
+            dump["written"] = written
+            dump["state_after"] = self.state[link]
+            dumps.append(dump)
+            self.dumps.append(dump)
+            p_prev, p_first, theta = last, after, theta_after
+            position += count
+            period += 1
+        return dumps
+
+    def handoff(self, link, code, log2n, log2k, chips, frac256, fcw, cap_time, qi, qq):
+        """Handoff pass over the 4*N*K capture samples (4-bit components)."""
+        count = 4 << (log2n + log2k)
+        ctx = handoff_context(code, log2k, chips, frac256, fcw, cap_time, self.settings[link])
+        self.ctx[link] = ctx
+        self.state[link] = HANDOFF
+        self.versions[link].append(Version(self.order, cap_time, ctx.copy(), "handoff start"))
+        self.order += 1
+        qi = np.asarray(qi[:count], dtype=np.int64)
+        qq = np.asarray(qq[:count], dtype=np.int64)
+        return self._run(link, qi, qq, cap_time, live=False)
+
+    def live_slot(self, link, xi, xq, t0):
+        """A live slot of a link from sample time t0; served only in states 2 and 3."""
+        if self.state[link] not in (PULL, TRACK):
+            return None
+        return self._run(link, np.asarray(xi, dtype=np.int64), np.asarray(xq, dtype=np.int64), t0, live=True)
+
+    def run_stream(self, beats, start=0, stop=None):
+        """Serve every slot of a beat stream (arrays i8, q8, link, active, last, time) from index start."""
+        active = np.asarray(beats["active"], dtype=bool)
+        links = np.asarray(beats["link"])
+        lasts = np.asarray(beats["last"], dtype=bool)
+        times = np.asarray(beats["time"], dtype=np.int64)
+        end = len(active) if stop is None else stop
+        index = start
+        served = []
+        while index < end:
+            if not active[index]:
+                index += 1
+                continue
+            link = int(links[index])
+            finish = index + 1
+            while finish < end and not lasts[finish - 1] and active[finish] and links[finish] == link:
+                finish += 1
+            dumps = self.live_slot(link, beats["i8"][index:finish], beats["q8"][index:finish], int(times[index]))
+            served.append((link, int(times[index]), finish - index, dumps is not None))
+            index = finish
+        return served
+
+    def candidates(self, link, strobe_time, before, after):
+        """Context versions a strobe may read: the last one written by strobe_time - before, and every
+        later one whose dump ended by strobe_time + after, in writing order."""
+        out = []
+        base = None
+        for version in self.versions[link]:
+            if version.dump_time <= strobe_time - before:
+                base = version
+            elif version.dump_time <= strobe_time + after:
+                out.append(version)
+        return ([base] if base is not None else []) + out
+
+
+# Self-test
+
+SELFTEST_GAINS = 0x01050202
+SELFTEST_FRACTIONS = (0.0, 1 / 256, 37 / 256, 0.25, 127 / 256, 0.5, 193 / 256, 255 / 256)
+
+
+def ranging_run(log2k, fraction, index, slots=12, amplitude=64.0, carrier=1.0 / 8192):
+    """Noise-free ranging of one fractional delay in both models; returns the errors in 1/256 chip."""
+    from xt_trk_float import FloatLink, FloatTracker, phase_error
+    from xt_trk_signal import TrackSignal, generate
+
+    code = CodeConfig()
+    k = 1 << log2k
+    sig = TrackSignal(code, k, code_phase=20000 + 1000 * index + fraction, fcw=carrier, amplitude=amplitude,
+                      carrier_phase=0.3 + index)
+    settings = Settings(gains=SELFTEST_GAINS)
+    tracker = Tracker(settings)
+    reference = FloatTracker(kd=settings.kd, kp=settings.kp, ki=settings.ki, kf=settings.kf)
+
+    # Start three steps of 1/256 chip off, as after an acquisition
+    start = 4096
+    guess = int(round(sig.phase_at(start) * 256)) + 3
+    fcw = int(round(carrier * 2 ** 32)) & MASK32
+    ctx = handoff_context(code, log2k, guess // 256, guess % 256, fcw, start, settings)
+    ctx.state = PULL
+    tracker.ctx[0] = ctx
+    tracker.state[0] = PULL
+    reference.links[0] = FloatLink(code, k, guess / 256.0, carrier, start)
+    slot = 8192
+    exact, floating = [], []
+    for s in range(slots):
+        t0 = start + s * slot
+        x, i8, q8 = generate(sig, slot, t0)
+        dumps = tracker.live_slot(0, i8, q8, t0)
+        float_dumps = reference.slot(0, x, t0)
+        # Settling rule: the second half of the slots
+        if s < slots // 2:
+            continue
+        for dump, float_dump in zip(dumps, float_dumps):
+            truth = sig.phase_at(dump["time"])
+            estimate = dump["chip"] + dump["frac"] / 2.0 ** 32
+            exact.append(256 * phase_error(estimate, truth, code.length))
+            floating.append(256 * phase_error(float_dump["phase"], truth, code.length))
+    return exact, floating, tracker.state[0]
+
+
+def _selftest():
+    print("noise-free ranging, 64 LSB, carrier 1/8192 cycle per sample, zero code Doppler, gains 0x%08x" %
+          SELFTEST_GAINS)
+    print("settling rule: dumps of slots 6 to 11 (49,152 samples after the start)")
+    failures = 0
+    for log2k in (0, 1, 2):
+        worst = worst_float = 0.0
+        for index, fraction in enumerate(SELFTEST_FRACTIONS):
+            exact, floating, state = ranging_run(log2k, fraction, index)
+            error = max(abs(e) for e in exact)
+            float_error = max(abs(e) for e in floating)
+            worst = max(worst, error)
+            worst_float = max(worst_float, float_error)
+            ok = error <= 1.0 and state == TRACK
+            failures += not ok
+            print("K %d fraction %3d/256: worst %.3f/256 chip (float model %.3f), state %d%s" % (
+                1 << log2k, round(fraction * 256), error, float_error, state, "" if ok else "  FAIL"))
+        print("K %d: worst %.3f/256 chip, float model %.3f/256 chip" % (1 << log2k, worst, worst_float))
+    print("self-test: %d of %d delays outside 1/256 chip or not locked" % (failures, 3 * len(SELFTEST_FRACTIONS)))
+    return failures
+
+
+if __name__ == "__main__":
+    sys.exit(1 if _selftest() else 0)
