@@ -1,0 +1,404 @@
+// Job queue test scenarios, included in tb_xt_queue
+
+// Eight links queued at once complete in round-robin order
+task automatic test_eight_links();
+  bit [31:0] data;
+  int order[8];
+  int remaining = 8'hFF;
+  env.write(REG_IRQ_ENABLE, 32'h8F);
+  for (int j = 0; j < 8; j++) submit_job(j);
+  for (int r = 0; r < 8; r++) order[r] = int'(field($sformatf("order_%0d", r)));
+  if (perturb == "order") begin
+    int first = order[0];
+    for (int r = 0; r < 7; r++) order[r] = order[r+1];
+    order[7] = first;
+  end
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data[7:0], 8'hFF, "STATUS shows eight queued links");
+  for (int link = 0; link < 8; link++) begin
+    env.read(REG_RES_BASE + 12'(link * 32), data);
+    env.sb.check_eq(data[2:0], 1, $sformatf("RES_STATE of link %0d queued before any slot", link));
+  end
+  $display("[cycle %0d] eight jobs queued, expected completion order %0d %0d %0d %0d %0d %0d %0d %0d",
+           vif.cycle, order[0], order[1], order[2], order[3], order[4], order[5], order[6], order[7]);
+  feed_to(stream.size());
+  for (int r = 0; r < 8; r++) begin
+    int link, job;
+    wait_records(r + 1, 200000, $sformatf("record %0d of eight", r));
+    link = env.records.records[r][0][55:53];
+    job  = job_of_link(order[r]);
+    env.sb.check_eq(link, order[r], $sformatf("record %0d from the next link in round-robin order", r));
+    check_record(job, env.records.records[r], int'(expected[job][0].state),
+                 $sformatf("job %0d (record %0d)", job, r));
+    remaining &= ~(1 << link);
+    env.read(REG_STATUS, data);
+    env.sb.check_eq(data[7:0], remaining, $sformatf("STATUS after record %0d", r));
+  end
+  check_captures(1);
+  env.sb.check_eq(count_events(EV_ARM), 8, "eight armings");
+  check_clean_end(0);
+endtask
+
+// A pass split by the budget covers every cell once
+task automatic test_budget_split();
+  longint budget;
+  longint limit;
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(0);
+  budget = job_budget(0);
+  feed_to(stream.size());
+  limit = 60000 * grid[0].size();
+  wait_records(1, limit, "not-found record of the split pass");
+  check_record(0, env.records.records[0], 4, "split pass");
+  check_pass(0, int'(field("link_0")), 0, budget, (budget == 1) ? grid[0].size() : 0, "split pass");
+  check_captures(1);
+  check_clean_end(0);
+endtask
+
+// Abort in the middle of a split pass, then resubmit and cover the new pass
+task automatic test_budget_abort();
+  longint budget;
+  int link = int'(field("link_0"));
+  int from;
+  longint cap_time;
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(0);
+  budget = job_budget(0);
+  feed_to(stream.size());
+  wait_event(EV_START, link, 2, 200000, "second activation of the split pass");
+  wait_event(EV_CELL, link, count_events(EV_CELL, link) + 1, 100000, "a cell of the second activation");
+  abort_link(link);
+  wait_records(1, 20000, "aborted record");
+  check_record(0, env.records.records[0], 5, "aborted pass");
+  cap_time = env.records.records[0][0][47:0];
+  env.sb.check_eq(cap_time, events_value(EV_START, link, 1), "aborted record has the second capture");
+  from = events.size();
+  submit_job(1);
+  wait_records(2, 60000 * grid[1].size(), "not-found record of the resubmitted pass");
+  check_record(1, env.records.records[1], 4, "resubmitted pass");
+  check_pass(1, link, from, budget, 0, "resubmitted pass");
+  check_captures(1);
+  check_clean_end(0);
+endtask
+
+function automatic longint job_budget(int job);
+  int fd = $fopen($sformatf("%s/job_%0d.txt", cases, job), "r");
+  bit [31:0] addr, data;
+  longint budget = 0;
+  while ($fscanf(fd, "%h %h", addr, data) == 2) if (addr == REG_JOB_BUDGET) budget = data;
+  $fclose(fd);
+  return budget;
+endfunction
+
+function automatic longint events_value(event_e kind, int link, int nth);
+  int seen = 0;
+  foreach (events[i])
+    if (events[i].kind == kind && events[i].link == link) begin
+      if (seen == nth) return events[i].value;
+      seen++;
+    end
+  return -1;
+endfunction
+
+// Slots that end during the capture drop it, and the job waits for the next slot
+task automatic test_capture_drop();
+  bit [31:0] data;
+  int link = int'(field("link_0"));
+  int drops = int'(field("drops"));
+  int n = int'(field("n_0"));
+  int short_slots = 0;
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(0);
+  foreach (slots[i]) begin
+    if (slots[i].link != link || slots[i].length >= 4 * n) continue;
+    short_slots++;
+    feed_to(slots[i].start + slots[i].length + 100);
+    wait_event(EV_DROP, link, short_slots, 20000, $sformatf("capture drop %0d", short_slots));
+    env.wait_cycles(4);
+    env.read(REG_CAPTURE_DROPS, data);
+    env.sb.check_eq(data, short_slots, $sformatf("CAPTURE_DROPS after short slot %0d", short_slots));
+    env.read(REG_IRQ_STATUS, data);
+    env.sb.check(data[IRQ_CAPTURE_DROP], "capture-drop interrupt pending");
+    env.sb.check(vif.irq === 1'b1, "irq high with interrupt 7 enabled");
+    env.write(REG_IRQ_STATUS, 32'h80);
+    wait_event(EV_ARM, link, short_slots + 1, 20000, $sformatf("arming after drop %0d", short_slots));
+    env.read(REG_RES_BASE + 12'(link * 32), data);
+    env.sb.check_eq(data[2:0], 1, "job queued and armed again after the drop");
+    env.read(REG_STATUS, data);
+    env.sb.check(data[link], "STATUS still shows the link");
+    env.sb.check(env.records.records.size() == 0, "no record after a drop");
+  end
+  env.sb.check_eq(short_slots, drops, "short slots in the case");
+  feed_to(stream.size());
+  wait_records(1, 200000, "record after the full slot");
+  check_record(0, env.records.records[0], int'(expected[0][0].state), "dropped then captured");
+  env.sb.check_eq(env.records.records[0][0][47:0], next_slot(link, 0, 4 * n),
+                  "capture at the first full slot");
+  env.sb.check_eq(count_events(EV_DROP), drops, "capture drops at the sequencer");
+  check_captures(1);
+  env.write(REG_CAPTURE_DROPS, 32'h0);
+  check_clean_end(0);
+endtask
+
+// The slot ends with the capture, and later slots of the link do not disturb the search
+task automatic test_slot_end_search();
+  int link = int'(field("link_0"));
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(0);
+  feed_to(stream.size());
+  wait_records(1, 300000, "record of the search on stored data");
+  check_record(0, env.records.records[0], int'(expected[0][0].state), "search after the slot end");
+  env.sb.check_eq(env.records.records[0][0][47:0], slots[0].start, "capture at the first slot");
+  env.sb.check_eq(count_events(EV_START), 1, "one capture");
+  env.sb.check(count_events(EV_CELL, link) >= 1, "cells searched after the slot ended");
+  env.sb.check(events_cycle(EV_CELL, link, 0) > events_cycle(EV_DONE, link, 0),
+               "cells follow the capture end");
+  check_clean_end(0);
+endtask
+
+function automatic longint events_cycle(event_e kind, int link, int nth);
+  int seen = 0;
+  foreach (events[i])
+    if (events[i].kind == kind && events[i].link == link) begin
+      if (seen == nth) return events[i].cycle;
+      seen++;
+    end
+  return -1;
+endfunction
+
+// Wait for an aborted record and the block to be idle
+task automatic expect_abort(int job, int count, longint cap_time, bit [31:0] status, string tag);
+  bit [31:0] data;
+  wait_records(count, 20000, {tag, " aborted record"});
+  check_record(job, env.records.records[count-1], 5, tag);
+  env.sb.check_eq(env.records.records[count-1][0][47:0], cap_time, {tag, " record capture time"});
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, status, {tag, " STATUS after the abort"});
+  env.read(REG_BANK_ERROR, data);
+  env.sb.check_eq(data, 0, {tag, " BANK_ERROR zero"});
+endtask
+
+// Abort while queued, armed, capturing, searching and verifying
+task automatic test_abort_stages();
+  bit [31:0] data;
+  int n = int'(field("n_2"));
+  env.write(REG_IRQ_ENABLE, 32'h87);
+
+  // Queued behind an armed job, then the armed job
+  submit_job(0);
+  submit_job(1);
+  wait_event(EV_ARM, 0, 1, 2000, "arming of link 0");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data[7:0], 8'h09, "STATUS with links 0 and 3 queued");
+  $display("[cycle %0d] abort the queued job of link 3", vif.cycle);
+  abort_link(3);
+  expect_abort(1, 1, 0, 32'h01, "queued abort");
+  env.sb.check_eq(count_events(EV_CAP_ABORT), 0, "no capture abort for a queued job");
+  env.read(REG_STATUS, data);
+  $display("[cycle %0d] abort the armed job of link 0", vif.cycle);
+  abort_link(0);
+  expect_abort(0, 2, 0, 0, "armed abort");
+  env.sb.check(count_events(EV_CAP_ABORT) >= 1, "capture abort for the armed job");
+
+  // During the capture
+  submit_job(2);
+  feed_to(field("slot_2") + n);
+  wait_samples(field("slot_2") + n, 20000, "capture of link 4 half way");
+  $display("[cycle %0d] abort link 4 during its capture", vif.cycle);
+  abort_link(4);
+  expect_abort(2, 3, field("slot_2"), 0, "capturing abort");
+  feed_to(field("end_2"));
+
+  // During the search
+  submit_job(3);
+  feed_to(field("end_3"));
+  wait_event(EV_DONE, 5, 1, 40000, "capture of link 5");
+  env.wait_cycles(3 * n);
+  env.sb.check_eq(count_events(EV_RESULT, 5), 0, "link 5 still searching");
+  $display("[cycle %0d] abort link 5 during its search", vif.cycle);
+  abort_link(5);
+  expect_abort(3, 4, field("slot_3"), 0, "searching abort");
+
+  // During the verification
+  submit_job(4);
+  feed_to(field("end_4"));
+  wait_event(EV_GRANT, 6, 1, 100000, "verification of link 6");
+  env.wait_cycles(50);
+  env.sb.check_eq(count_events(EV_VDONE, 6), 0, "link 6 still verifying");
+  $display("[cycle %0d] abort link 6 during its verification", vif.cycle);
+  abort_link(6);
+  expect_abort(4, 5, field("slot_4"), 0, "verifying abort");
+  env.sb.check_eq(count_events(EV_VERIFY_ABORT), 1, "verify abort pulse");
+
+  // A job after the aborts runs to its result
+  submit_job(5);
+  feed_to(stream.size());
+  wait_records(6, 200000, "detection after the aborts");
+  check_record(5, env.records.records[5], int'(expected[5][0].state), "detection after the aborts");
+  check_captures(1);
+  check_clean_end(0);
+endtask
+
+// A queued job waits until the earlier job has released the banks
+task automatic test_bank_wait();
+  bit [31:0] data;
+  longint early = field("early");
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(0);
+  submit_job(1);
+  feed_to(stream.size());
+  wait_event(EV_START, 1, 1, 20000, "capture of link 1");
+  wait_samples(early + 10, 20000, "slot of link 2 during the search");
+  env.read(REG_RES_BASE + 12'(1 * 32), data);
+  env.sb.check_eq(data[2:0], 2, "link 1 active");
+  env.read(REG_RES_BASE + 12'(2 * 32), data);
+  env.sb.check_eq(data[2:0], 1, "link 2 queued while link 1 holds the banks");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, 32'h106, "STATUS with links 1 and 2 and the engine busy");
+  wait_records(1, 200000, "record of the first job");
+  check_record(0, env.records.records[0], 4, "first job");
+  wait_records(2, 200000, "record of the waiting job");
+  check_record(1, env.records.records[1], int'(expected[1][0].state), "waiting job");
+  env.sb.check(env.records.records[1][0][47:0] != early, "slot during the first search not captured");
+  env.sb.check(events_cycle(EV_ARM, 2, 0) > events_cycle(EV_RESULT, 1, 0),
+               "link 2 armed after the first result");
+  check_captures(1);
+  check_clean_end(0);
+endtask
+
+// Shadow registers of one job for the rejection test
+typedef struct {
+  int link;
+  int log2n;
+  int f;
+  int log2k;
+  int nth;
+  int step;
+  int span;
+  int bin_count;
+  int excl;
+  int peak_thr;
+} reject_job_t;
+
+function automatic reject_job_t legal(int link);
+  reject_job_t j;
+  j.link = link;
+  j.log2n = 10;
+  j.f = 6;
+  j.log2k = 0;
+  j.nth = 2;
+  j.step = 4096;
+  j.span = 8192;
+  j.bin_count = 2;
+  j.excl = 16;
+  j.peak_thr = 0;
+  return j;
+endfunction
+
+task automatic write_reject_job(reject_job_t j);
+  env.write(REG_JOB_CTRL, (j.link & 7) | ((j.log2n & 15) << 4) | ((j.f & 63) << 8) |
+            ((j.log2k & 3) << 16) | ((j.nth & 7) << 20));
+  env.write(REG_JOB_STEP, j.step);
+  env.write(REG_JOB_WIN_SPAN, j.span);
+  env.write(REG_JOB_BINS, j.bin_count);
+  env.write(REG_JOB_EXCL, j.excl);
+  env.write(REG_JOB_PEAK_THR, j.peak_thr);
+  env.write(REG_JOB_CONF_THR, 32'hFFFF_FFFF);
+endtask
+
+// Every rejection reason, the lowest one when several apply, JOB_RESULT and interrupt 3
+task automatic test_reject();
+  bit [31:0] result, data, status_before;
+  reject_job_t j;
+  int reasons = 0;
+  env.write(REG_IRQ_ENABLE, 32'h08);
+  // A job queued on link 0 for the busy-link reason
+  j = legal(0);
+  write_reject_job(j);
+  submit(result);
+  env.sb.check_eq(result, 32'h101, "legal job on link 0 accepted");
+  for (int reason = 1; reason <= 13; reason++) begin
+    for (int variant = 0; variant < 3; variant++) begin
+      int expected_reason = reason;
+      int link = 1 + (reason + variant) % 7;
+      j = legal(link);
+      case (reason)
+        1: j.log2n = (variant == 0) ? 9 : (variant == 1) ? 14 : 0;
+        2: j.f = (variant == 0) ? 0 : 33 + variant;
+        3:
+        if (variant == 0) j.log2k = 3;
+        else begin
+          j.log2n = (variant == 1) ? 13 : 12;
+          j.log2k = (variant == 1) ? 2 : 3;
+        end
+        4: j.nth = (variant == 0) ? 0 : 5 + variant;
+        5: begin
+          j.f = (variant == 0) ? 1 : (variant == 1) ? 4 : 3;
+          j.nth = (variant == 0) ? 2 : 4;
+          j.step = 1;
+        end
+        6: j.step = 0;
+        7: j.step = (variant == 0) ? 4097 : (variant == 1) ? 32'h01FF_FFFF : 5000;
+        8: begin
+          j.nth = 1;
+          j.peak_thr = 0;
+        end
+        9: j.link = 0;
+        10: j.bin_count = 0;
+        11: j.span = (variant == 0) ? 0 : 131072 + variant;
+        12: ;
+        13: j.excl = (variant == 0) ? 1024 : (variant == 1) ? 16383 : 1025;
+        default: ;
+      endcase
+      // Several failing checks report the lowest code
+      if (variant == 2 && reason == 6) j.bin_count = 0;
+      if (variant == 2 && reason == 11) j.excl = 2000;
+      if (variant == 2 && reason == 2) j.nth = 0;
+      if (reason == 12) begin
+        env.write(REG_CODE_BASE + 12'(link * 16) + 4, (variant == 0) ? 4 : 26);
+        if (variant == 2) env.write(REG_CODE_BASE + 12'(link * 16) + 4, 31);
+      end
+      if (perturb == "reason" && reason == 7) expected_reason = 6;
+      write_reject_job(j);
+      env.read(REG_STATUS, status_before);
+      env.write(REG_IRQ_STATUS, 32'hFF);
+      submit(result);
+      env.sb.check_eq(result, 32'h102 | (expected_reason << 4), $sformatf(
+                      "JOB_RESULT for reason %0d variant %0d", reason, variant));
+      env.read(REG_IRQ_STATUS, data);
+      env.sb.check_eq(data, 32'h08, $sformatf("interrupt 3 alone for reason %0d", reason));
+      env.sb.check(vif.irq === 1'b1, "irq high with interrupt 3 enabled");
+      env.read(REG_STATUS, data);
+      env.sb.check_eq(data, status_before, "STATUS unchanged by a rejection");
+      env.read(REG_RES_BASE + 12'(link * 32), data);
+      env.sb.check_eq(data[2:0], (link == 0) ? 1 : 0, "RES_STATE unchanged by a rejection");
+      if (reason == 12) begin
+        env.write(REG_CODE_BASE + 12'(link * 16) + 4, 17);
+        env.write(REG_CODE_BASE + 12'(link * 16) + 12, 131071);
+      end
+      reasons++;
+      $display("reason %0d variant %0d: JOB_RESULT 0x%0h", reason, variant, result);
+    end
+  end
+
+  // Interrupt 3 pending but disabled leaves irq low
+  env.write(REG_IRQ_ENABLE, 32'h00);
+  env.wait_cycles(2);
+  env.read(REG_IRQ_STATUS, data);
+  env.sb.check(data[IRQ_REJECTED], "interrupt 3 pending while disabled");
+  env.sb.check(vif.irq === 1'b0, "irq low with interrupt 3 disabled");
+  env.write(REG_IRQ_STATUS, 32'h08);
+  env.read(REG_IRQ_STATUS, data);
+  env.sb.check_eq(data, 0, "interrupt 3 cleared");
+
+  // A legal job after the rejections is accepted, and no rejection made a record
+  j = legal(5);
+  write_reject_job(j);
+  submit(result);
+  env.sb.check_eq(result, 32'h101, "legal job accepted after the rejections");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data[7:0], 8'h21, "STATUS with links 0 and 5");
+  env.wait_cycles(100);
+  env.sb.check_eq(env.records.records.size(), 0, "no record from a rejection");
+  $display("%0d rejections checked", reasons);
+endtask
