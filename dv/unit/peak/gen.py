@@ -2,6 +2,7 @@
 """Stimulus and expected results for the peak search testbench."""
 import argparse
 import random
+from math import isqrt
 from pathlib import Path
 
 KIND_X = 0
@@ -40,6 +41,17 @@ def expected(vals, log2n, excl, thr):
     return p0, vals[p0], passes(vals[p0]), p1, v1, pass1, total
 
 
+def check_boundary(vals, log2n, excl, thr, index):
+    """Confirm that the boundary peak is kept and sits at the intended distance from the threshold."""
+    p0, v0, s0, p1, v1, s1, total = expected(vals, log2n, excl, thr)
+    which = 1 if (index // 3) % 2 == 1 else 0
+    value, flag = (v1, s1) if which else (v0, s0)
+    delta = thr * total - (value << (log2n + 9))
+    if delta != (-1, 0, 1)[index % 3]:
+        raise SystemExit("frame %d: boundary peak %d off by %d" % (index, which, delta))
+    print("frame %d: peak %d of power %d, T*S - v*2^(log2N+9) = %+d, pass %d" % (index, which, value, delta, flag))
+
+
 def component(rng, scale):
     return max(-32768, min(32767, int(rng.gauss(0, scale))))
 
@@ -53,6 +65,113 @@ def set_power(points, pos, target):
     re = min(32767, int(target ** 0.5))
     points[pos] = (re, 0)
     return re * re
+
+
+PRIMES_1MOD4 = [p for p in range(5, 65536, 4) if all(p % q for q in range(3, int(p ** 0.5) + 1, 2))]
+
+
+def find_power(rng, low, high, modulus, residue):
+    """A point (re, im) with low <= re^2 + im^2 < high and power = residue mod modulus."""
+    for _ in range(64):
+        im = rng.randrange(0, 6000)
+        start = rng.randrange(int(low ** 0.5) + 1, int(high ** 0.5))
+        for re in range(start, min(32768, start + 3 * modulus)):
+            v = re * re + im * im
+            if v >= high:
+                break
+            if v >= low and v % modulus == residue:
+                return re, im
+    raise SystemExit("no point of residue %d mod %d" % (residue, modulus))
+
+
+def fill_sum(rng, points, free, target, cap):
+    """Give the free positions powers below cap that add up to target exactly."""
+    spare = free[-16:]
+    noise = free[:-16]
+    mean = 0.97 * target / max(1, len(noise))
+    sigma = (mean / 2.0) ** 0.5
+    total = 0
+    for pos in noise:
+        while True:
+            re, im = int(rng.gauss(0, sigma)), int(rng.gauss(0, sigma))
+            if re * re + im * im < cap:
+                break
+        points[pos] = (re, im)
+        total += re * re + im * im
+    rest = target - total
+    if rest < 0:
+        return False
+    # Raise noise points toward the cap, then close the gap with squares on the spare points
+    order = list(noise)
+    rng.shuffle(order)
+    for pos in order:
+        if rest < cap:
+            break
+        re, im = points[pos]
+        power = re * re + im * im
+        want = power + min(rest, cap - 1 - power)
+        new_re = isqrt(max(0, want - im * im))
+        if new_re > 32767:
+            continue
+        rest -= new_re * new_re + im * im - power
+        points[pos] = (new_re, im)
+    for pos in spare:
+        a = isqrt(min(rest, cap - 1))
+        points[pos] = (a, 0)
+        rest -= a * a
+    return rest == 0
+
+
+def boundary_frame(rng, log2n, index):
+    """A frame whose first or second peak sits exactly at, one below or one above the threshold product.
+
+    With T odd, the peak power v is chosen so that v * 2^(log2N + 9) + delta is a
+    multiple of T, and the other points are filled so that the frame sum S makes
+    T * S - v * 2^(log2N + 9) equal delta (-1, 0 or +1).
+    """
+    n = 1 << log2n
+    m = 2 * n
+    bsize = m // 128
+    delta = (-1, 0, 1)[index % 3]
+    second = (index // 3) % 2 == 1
+    shift = log2n + 9
+    while True:
+        if delta == 0:
+            # T = 2^e * t with t a prime of the form 4j + 1 (or 1), so that t can divide a sum of two squares
+            e = rng.randrange(0, 16)
+            choices = [t for t in PRIMES_1MOD4 if 4097 <= t << e <= 65535] + ([1] if 4097 <= 1 << e else [])
+            if not choices:
+                continue
+            odd = rng.choice(choices)
+            thr = odd << e
+            modulus, residue = odd, 0
+        else:
+            thr = rng.randrange(4097, 65536) | 1
+            # v * 2^shift = -delta mod T
+            modulus, residue = thr, (-delta * pow(1 << shift, -1, thr)) % thr
+        re, im = find_power(rng, 1 << 28, 1 << 30, modulus, residue)
+        v = re * re + im * im
+        total = (v * (1 << shift) + delta) // thr
+        assert thr * total - v * (1 << shift) == delta
+        points = [(0, 0)] * m
+        p0 = rng.randrange(m)
+        p1 = (p0 + n) % m
+        if second:
+            points[p1] = (re, im)
+            top = (min(32767, re + 3000), im)
+            points[p0] = top
+            rest = total - v - power(*top)
+        else:
+            points[p0] = (re, im)
+            other = (re // 2, im // 2)
+            points[p1] = other
+            rest = total - v - power(*other)
+        free = [p for p in range(m) if p not in (p0, p1)]
+        rng.shuffle(free)
+        if rest > 0 and fill_sum(rng, points, free, rest, v // 4):
+            break
+    excl = rng.choice([0, 1, bsize, n - 2 * bsize, rng.randrange(n - 2 * bsize)])
+    return points, excl, thr, (p1 if second else p0, delta)
 
 
 def build_frame(rng, mode, log2n, index):
@@ -111,6 +230,8 @@ def build_frame(rng, mode, log2n, index):
             points = [(rng.choice([0, 3]), rng.choice([0, 4])) for _ in range(m)]
         excl = rng.choice([0, 1, bsize, n - 1, rng.randrange(n)])
         thr = rng.choice([0, 256, 512, 65535])
+    elif mode == "boundary":
+        points, excl, thr, _ = boundary_frame(rng, log2n, index)
     return points, excl, thr
 
 
@@ -135,6 +256,8 @@ def main():
         points, excl, thr = build_frame(rng, mode, log2n, f)
         vals = [power(re, im) for re, im in points]
         kind = KIND_Y
+        if mode == "boundary":
+            check_boundary(vals, log2n, excl, thr, f)
         if mode == "random" and rng.random() < 0.2:
             kind = KIND_X
         order = list(range(n))

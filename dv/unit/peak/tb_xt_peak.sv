@@ -73,6 +73,8 @@ module tb_xt_peak;
   int results = 0;
   int expected_total = 0;
   int max_latency = 0;
+  int pass_checks = 0;
+  int pass_set = 0;
   int min_latency = 1 << 30;
   string cases;
 
@@ -99,6 +101,18 @@ module tb_xt_peak;
         if (latency > max_latency) max_latency = latency;
         if (latency < min_latency) min_latency = latency;
         checks++;
+        // Count every threshold flag compared, and those expected set
+        pass_checks += 2;
+        pass_set += int'(e.pass0) + int'(e.pass1);
+        if (m_pk_pass0 !== e.pass0 || m_pk_pass1 !== e.pass1)
+          $display(
+              "result %0d threshold flags: got %0d %0d, want %0d %0d",
+              results,
+              m_pk_pass0,
+              m_pk_pass1,
+              e.pass0,
+              e.pass1
+          );
         if (m_pk_pos0 !== e.pos0 || m_pk_val0 !== e.val0 || m_pk_pass0 !== e.pass0 ||
             m_pk_pos1 !== e.pos1 || m_pk_val1 !== e.val1 || m_pk_pass1 !== e.pass1 ||
             m_pk_sum !== e.sum || m_pk_desc !== e.desc || m_pk_exp !== e.exp) begin
@@ -214,6 +228,7 @@ module tb_xt_peak;
     $fclose(fe);
     $display("results %0d of %0d, latency %0d to %0d cycles after the last beat", results,
              expected_total, min_latency, max_latency);
+    $display("threshold flags compared: %0d, %0d of them expected set", pass_checks, pass_set);
     if (results != expected_total) begin
       errors++;
       $display("missing results");
