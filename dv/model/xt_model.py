@@ -280,6 +280,12 @@ def correlate(di, dq, code, phase, offset, n, k):
 
 def refine(qi, qq, code, job, winner_phase, fcw, n, k):
     """Refinement over three bins and offsets; returns (chips, frac, bin delta, fcw)."""
+    chips, frac, delta, word, _ = refine_offset(qi, qq, code, job, winner_phase, fcw, n, k)
+    return chips, frac, delta, word
+
+
+def refine_offset(qi, qq, code, job, winner_phase, fcw, n, k):
+    """Refinement as above that also returns the refined sample offset."""
     step_fcw = job["step_fcw"]
     bins = [(0, fcw), (-1, (fcw - step_fcw) & MASK32), (1, (fcw + step_fcw) & MASK32)]
     table = []
@@ -300,7 +306,7 @@ def refine(qi, qq, code, job, winner_phase, fcw, n, k):
     qd = 0 if den == 0 else min(255, (abs(mp - mm) * 256) // den)
     sign = 1 if mp >= mm else -1
     theta = winner_phase * 256 + (o * 256 + sign * qd) // k
-    return (theta // 256) % code.length, theta % 256, delta, word
+    return (theta // 256) % code.length, theta % 256, delta, word, o
 
 
 def verify_cell(qi, qq, code, job, base, fcw, bin_value, groups, cell_ns, n, k, folds):
@@ -316,9 +322,10 @@ def verify_cell(qi, qq, code, job, base, fcw, bin_value, groups, cell_ns, n, k, 
         winner = next(c for c in candidates if c[0] == metric)
         last_best = winner
         if metric >= job["conf_thr"]:
-            chips, frac, delta, word = refine(qi, qq, code, job, winner[2], fcw, n, k)
+            chips, frac, delta, word, offset = refine_offset(qi, qq, code, job, winner[2], fcw, n, k)
             return {"confirmed": True, "chips": chips, "frac": frac, "segment": winner[1], "ns": group["ns"],
-                    "bin": (bin_value + delta) & 0xFF, "fcw": word, "metric": metric}
+                    "bin": (bin_value + delta) & 0xFF, "fcw": word, "metric": metric, "offset": offset,
+                    "winner_phase": winner[2]}
     return {"confirmed": False, "chips": 0, "frac": 0, "segment": last_best[1] if last_best else 0,
             "ns": cell_ns, "bin": bin_value & 0xFF, "fcw": fcw, "metric": last_best[0] if last_best else 0}
 

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_model import Acquisition, check_job, coverage, correlate, wipe_stream  # noqa: E402
-from xt_signal import Segment, SignalConfig, stream, write_stream  # noqa: E402
+from xt_signal import Segment, SignalConfig, generate, stream, write_stream  # noqa: E402
 
 IDLE = 400
 REQUANT = 3
@@ -21,6 +21,13 @@ SCALE = 24.0
 CODES = {
     7: [1, 7], 9: [4, 9], 10: [3, 10], 11: [2, 11], 15: [1, 15], 17: [3, 17], 18: [7, 18],
     20: [3, 20], 21: [2, 21], 22: [1, 22], 23: [5, 23], 25: [3, 25],
+}
+
+# Maximal-length taps for every degree of the specification (each period checked with xt_code)
+ALL_CODES = {
+    5: [3, 5], 6: [5, 6], 7: [6, 7], 8: [4, 5, 6, 8], 9: [5, 9], 10: [7, 10], 11: [9, 11], 12: [1, 4, 6, 12],
+    13: [1, 3, 4, 13], 14: [1, 3, 5, 14], 15: [14, 15], 16: [4, 13, 15, 16], 17: [14, 17], 18: [11, 18],
+    19: [1, 2, 6, 19], 20: [17, 20], 21: [19, 21], 22: [21, 22], 23: [18, 23], 24: [17, 22, 23, 24], 25: [22, 25],
 }
 
 
@@ -45,7 +52,7 @@ class Case:
     """One acquisition scenario and its expected outcome."""
 
     def __init__(self, name, job, code, phase, snr_db=-10.0, fcw=0.0, noise=True, flips=(), window=0,
-                 seed=1, signal=True, carrier_phase=0.7):
+                 seed=1, signal=True, carrier_phase=0.7, paths=(), phase_tol=None, conf_share=0.4):
         self.name = name
         self.job = job
         self.code = code
@@ -58,6 +65,11 @@ class Case:
         self.seed = seed
         self.signal = signal
         self.carrier_phase = carrier_phase
+        # Extra paths: (delay in chips after the main path, amplitude ratio, data flip times)
+        self.paths = tuple(paths)
+        # Largest refined phase error against the injected phase, chips
+        self.phase_tol = phase_tol
+        self.conf_share = conf_share
 
 
 def one_step_case(name, log2n, folds, nth, d, segment, seed, **kw):
@@ -80,6 +92,92 @@ def window_end_case(name, nth, at_end, seed):
     window = 50000
     phase = window if not at_end else window + job["step"] - 1
     return Case(name, job, code, phase, noise=False, window=window, seed=seed)
+
+
+def poly_case(name, log2k, log2n, folds, nth, d, segment, sub, seed, **kw):
+    """Polyphase signal at segment j, position d and sub samples past the chip edge."""
+    code = kw.pop("code", CodeConfig())
+    job = base_job(log2n, folds, log2k, nth)
+    if nth == 1:
+        job["peak_thr"] = 2000
+    n, k = 1 << log2n, 1 << log2k
+    window = kw.pop("window", 20000 % code.length)
+    base = window + (n if nth <= 3 else 0)
+    phase = (base + segment * n - d) % code.length + sub / float(k)
+    return Case(name, job, code, phase, window=window, seed=seed, **kw)
+
+
+def refine_end_case(name, log2k, upper, seed):
+    """Two paths one chip apart, the later one flipping sign at the middle of each channel.
+
+    The flipping path cancels in the fused correlation at position N/2, so the
+    group leader is the steady path, while the time-domain metric sees the
+    flipping path twice as strong one chip away. Refinement then ends at
+    offset +K (flipping path later) or -K (earlier).
+    """
+    log2n, folds, segment = 10, 6, 2
+    n, k = 1 << log2n, 1 << log2k
+    shift = 1 if upper else -1
+    d = n // 2 + shift
+    flips = (IDLE + n * k, IDLE + 3 * n * k)
+    case = poly_case(name, log2k, log2n, folds, 4, d, segment, 0, seed, snr_db=0.0, conf_share=0.25,
+                     phase_tol=0.25)
+    # The stronger path is the injected phase that refinement must find
+    steady = case.phase
+    case.phase = (steady + shift) % case.code.length
+    case.paths = ((shift, 0.5, ()),)
+    case.flips = flips
+    return case
+
+
+def random_full_case(seed, args):
+    """Random job over the specification's ranges, with K and Nth taken from the plusargs when given."""
+    rng = np.random.default_rng(seed)
+    log2k = int(args["log2k"]) if "log2k" in args else int(rng.integers(0, 3))
+    nth = int(args["nth"]) if "nth" in args else int(rng.integers(1, 5))
+    top = min(13, 14 - log2k)
+    if args.get("size") == "large":
+        log2n = top
+    else:
+        log2n = int(rng.integers(10, min(11, top) + 1))
+    n, k = 1 << log2n, 1 << log2k
+    folds = int(rng.choice([f for f in range(1, 33) if coverage(f, nth, log2n) > 0]))
+    # Most codes are longer than twice the folded replica; a quarter take any degree
+    if "degree" in args:
+        degree = int(args["degree"])
+    elif rng.random() < 0.25:
+        degree = int(rng.integers(5, 26))
+    else:
+        degree = int(rng.choice([d for d in ALL_CODES if (1 << (d - 1)) > (folds << (log2n + 1))]))
+    taps = sum(1 << (t - 1) for t in ALL_CODES[degree])
+    length = int(rng.integers(max(2, 1 << (degree - 1)), 1 << degree))
+    code = CodeConfig(taps, degree, int(rng.integers(1, 1 << degree)), length)
+    job = base_job(log2n, folds, log2k, nth)
+    c = coverage(folds, nth, log2n)
+    job["step"] = int(rng.integers(1, c + 1))
+    job["span"] = min(code.length, job["step"] * int(rng.integers(1, 4)))
+    # Bins log-uniform over 1 to 255, so most jobs stay short
+    job["bins"] = min(255, int(2.0 ** rng.uniform(0.0, 8.0)))
+    job["center_fcw"] = int(rng.integers(0, 1 << 32))
+    job["step_fcw"] = int(rng.integers(1, 1 << 32))
+    # Keep the second peak of a clean signal outside the exclusion window (E below N - B)
+    job["excl"] = int(rng.choice([0, 1, k, n // 64, int(rng.integers(0, n - n // 64))]))
+    job["peak_thr"] = int(rng.integers(1000, 4000)) if nth == 1 or (nth == 2 and rng.random() < 0.5) else 0
+    window = int(rng.integers(0, code.length))
+    offset = int(rng.integers(0, job["span"]))
+    phase = (window + offset) % code.length + float(rng.uniform(0, 1))
+    # Keep the signal in one of the first four bins searched, so a detection comes early
+    order = [0, 1, -1, 2, -2, 3, -3][:job["bins"]]
+    signal_bin = int(rng.choice(order[:4]))
+    word = (job["center_fcw"] + signal_bin * job["step_fcw"]) & 0xFFFFFFFF
+    cycles = word / 2.0 ** 32
+    cycles = cycles - 1.0 if cycles >= 0.5 else cycles
+    cycles += float(rng.uniform(-0.1, 0.1)) / (2 * n * k)
+    flips = (IDLE + int(rng.integers(0, 4 * n * k)),) if nth <= 2 and rng.random() < 0.3 else ()
+    snr = float(rng.uniform(-3.0, 3.0))
+    name = "random_k%d_nth%d_%d" % (k, nth, seed)
+    return Case(name, job, code, phase, snr_db=snr, fcw=cycles, window=window, seed=seed, flips=flips,
+                carrier_phase=float(rng.uniform(0, 2 * np.pi)))
 
 
 def random_case(seed):
@@ -153,7 +251,63 @@ def build_case(name, seed, args):
         return Case(name, job, CodeConfig(), 0, signal=False, seed=seed)
     if name == "random":
         return random_case(seed)
+    if name == "random_full":
+        return random_full_case(seed, args)
+    if name.startswith("k2_") or name.startswith("k4_"):
+        return build_poly_case(name, seed)
     raise SystemExit("unknown case " + name)
+
+
+def build_poly_case(name, seed):
+    """Polyphase cases: k2_ or k4_ followed by the scenario."""
+    log2k = 1 if name.startswith("k2_") else 2
+    k = 1 << log2k
+    what = name[3:]
+    if what == "aligned":
+        return poly_case(name, log2k, 10, 6, 2, 300, 1, 0, seed, snr_db=-6.0, phase_tol=0.25)
+    if what == "split":
+        # One sample past the chip edge at Nth = 4: the fused peaks fall on neighbouring positions
+        return poly_case(name, log2k, 10, 6, 4, 300, 1, 1, seed, snr_db=-3.0, phase_tol=0.25)
+    if what.startswith("offset_"):
+        sub = int(what[len("offset_"):])
+        return poly_case(name, log2k, 10, 6, 4, 411, 2, sub, seed, snr_db=-3.0, phase_tol=0.25)
+    if what.startswith("nth"):
+        # Signal in the second step and in bin -1 of a three-step, three-bin search
+        nth = int(what[3:])
+        case = poly_case(name, log2k, 10, 7, nth, 123, 3, k - 1, seed, snr_db=-8.0, phase_tol=0.25)
+        job = case.job
+        job["span"] = 3 * job["step"]
+        job["bins"] = 3
+        case.phase = (case.phase + job["step"]) % case.code.length
+        case.fcw = -job["step_fcw"] / 2.0 ** 32
+        return case
+    if what == "refine_low" or what == "refine_high":
+        return refine_end_case(name, log2k, what.endswith("high"), seed)
+    if what == "large":
+        # K*N = 16,384
+        log2n = 14 - log2k
+        return poly_case(name, log2k, log2n, 8, 2, 1000, 2, k // 2, seed, snr_db=-10.0, phase_tol=0.25)
+    raise SystemExit("unknown case " + name)
+
+
+def add_paths(case, beats, start, count):
+    """Replace the slot samples by the sum of every path and new noise."""
+    k = 1 << case.job["log2k"]
+    snr = 10.0 ** (case.snr_db / 10.0)
+    total = 2.0 * SCALE ** 2
+    amp = np.sqrt(total * snr / (1.0 + snr))
+    sigma = np.sqrt(total / (1.0 + snr))
+    main_phase = case.phase - start / k
+    paths = ((0.0, 1.0, case.flips),) + case.paths
+    x = np.zeros(count, dtype=complex)
+    for delay, ratio, flips in paths:
+        sig = SignalConfig(case.code, k, case.snr_db, (main_phase - delay) % case.code.length, case.fcw,
+                           case.carrier_phase, flips, SCALE, case.seed, False, amp * ratio)
+        x += generate(sig, count, start)[0]
+    rng = np.random.default_rng(case.seed + 7)
+    x += (rng.standard_normal(count) + 1j * rng.standard_normal(count)) * sigma / np.sqrt(2.0)
+    beats["i8"][start:start + count] = np.clip(np.round(x.real), -128, 127)
+    beats["q8"][start:start + count] = np.clip(np.round(x.imag), -128, 127)
 
 
 def expected_conf(case, qi, qq):
@@ -165,9 +319,9 @@ def expected_conf(case, qi, qq):
     noise = 5.0 * np.sqrt(n * k) * sigma
     if not case.signal:
         return int(job["conf_thr"] or 9 * noise)
-    true_metric = correlate(*wipe_stream(qi, qq, int(case.fcw * 2 ** 32) & 0xFFFFFFFF, n, k), case.code,
-                            case.phase, 0, n, k)
-    return int(max(4.5 * noise, 0.4 * true_metric))
+    true_metric = correlate(*wipe_stream(qi, qq, int(round(case.fcw * 2 ** 32)) & 0xFFFFFFFF, n, k), case.code,
+                            int(np.floor(case.phase)), 0, n, k)
+    return int(max(4.5 * noise, case.conf_share * true_metric))
 
 
 def main():
@@ -189,6 +343,8 @@ def main():
                        case.carrier_phase, case.flips, SCALE, case.seed, case.noise)
     segments = [Segment(IDLE, 0, False), Segment(capture_len + 64, job["link"], True, True), Segment(32, 0, False)]
     beats = stream(segments, {job["link"]: sig} if case.signal else {}, 0)
+    if case.paths:
+        add_paths(case, beats, IDLE, capture_len + 64)
     if not case.signal:
         rng = np.random.default_rng(case.seed)
         beats["i8"][:] = np.clip(np.round(rng.standard_normal(len(beats["i8"])) * SCALE), -128, 127)
@@ -201,11 +357,27 @@ def main():
     print("case %s seed %d: N %d F %d K %d Nth %d L %d step %d span %d bins %d phase %d reason %d" % (
         case.name, options.seed, n, job["folds"], k, job["nth"], case.code.length, job["step"], job["span"],
         job["bins"], case.phase, reason))
+    print("job: taps 0x%x degree %d excl %d peak_thr %d center_fcw 0x%08x step_fcw 0x%08x conf_thr %d; "
+          "signal: %.1f dB, %.6f cycles per sample, flips %s" % (
+              case.code.taps, case.code.degree, job["excl"], job["peak_thr"], job["center_fcw"], job["step_fcw"],
+              job["conf_thr"], case.snr_db, case.fcw, list(case.flips)))
     acq = Acquisition(job, case.code, qi, qq, cap_time)
     result = acq.run()
+    # Print the peaks of every candidate cell as channel, position and pass flag
+    for cell in acq.cells:
+        if cell["candidate"]:
+            print("model: candidate cell bin %d step %d, peaks %s" % (
+                cell["bin"], cell["step"], [(p[0], p[1], int(p[3])) for p in cell["peaks"]]))
     false_alarms = sum(1 for c in acq.cells if "verify" in c and not c["verify"]["confirmed"])
     print("model: state %s after %d cells, %d false alarms, %s" % (result["state"], result["visited"], false_alarms,
                                                                    {k2: v for k2, v in result.items()}))
+    length = case.code.length
+    true256 = int(round(case.phase * 256)) % (256 * length)
+    if result["state"] == 3:
+        got = result["chips"] * 256 + result["frac"]
+        error = (got - true256 + 128 * length) % (256 * length) - 128 * length
+        print("model: refined phase %.4f chips at offset %d, injected %.4f, error %+.4f chips" % (
+            got / 256.0, result["offset"], case.phase, error / 256.0))
     os.makedirs(options.out, exist_ok=True)
     write_stream(os.path.join(options.out, "stream.hex"), beats)
     link = job["link"]
@@ -227,7 +399,9 @@ def main():
               "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
               "metric": result.get("metric", 0), "cells": result["visited"], "false_alarms": false_alarms,
               "true_chips": int(np.floor(case.phase)) % case.code.length, "signal": int(case.signal),
-              "n": n, "capture_end": cap_time + capture_len}
+              "n": n, "capture_end": cap_time + capture_len, "true_phase256": true256, "length": length}
+    if case.phase_tol is not None:
+        fields["phase_tol256"] = int(case.phase_tol * 256)
     if case.name.startswith("rate_") and (job["bins"] > 1 or job["nth"] <= 3):
         # The activation counter includes the capture of 4*N*K samples at one per cycle
         fields["cycle_limit"] = 64000 * job["bins"] + capture_len

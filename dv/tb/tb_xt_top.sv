@@ -634,6 +634,18 @@ xt_env env;
         env.sb.check(error >= -1 && error <= 1,
                      "detected phase within a chip of the injected phase");
       end
+      if (expected["signal"] != 0 && expected.exists("true_phase256")) begin
+        longint period = expected["length"] * 256;
+        longint got = longint'(rec[2][32:8]) * 256 + longint'(rec[2][7:0]);
+        longint diff = ((got - expected["true_phase256"]) % period + period + period / 2) % period
+            - period / 2;
+        $display("refined phase %0.4f chips, injected %0.4f chips, error %0.4f chips",
+                 real'(got) / 256.0, real'(expected["true_phase256"]) / 256.0, real'(diff) / 256.0);
+        if (expected.exists("phase_tol256"))
+          env.sb.check(
+              diff >= -expected["phase_tol256"] && diff <= expected["phase_tol256"], $sformatf(
+              "refined phase within %0d/256 chip of the injected phase", expected["phase_tol256"]));
+      end
     end
     // Result registers, interrupts and ownership errors
     res_base = 32'h400 + 32'(expected["link"] * 32);
