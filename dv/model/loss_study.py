@@ -63,24 +63,24 @@ def exact_cell_detect(qi, qq, code, job, base, true_phase):
 
 
 def loss_trial(arguments):
-    snr_db, seed, log2n, folds, fractional = arguments
+    snr_db, seed, log2n, folds, fractional, log2k = arguments
     rng = np.random.default_rng(seed)
-    n = 1 << log2n
+    n, k = 1 << log2n, 1 << log2k
     code = CodeConfig()
-    job = {"log2n": log2n, "folds": folds, "log2k": 0, "nth": 2, "excl": n // 64, "peak_thr": 0, "conf_thr": 0,
+    job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": 2, "excl": n // 64, "peak_thr": 0, "conf_thr": 0,
            "step_fcw": 0, "step": (folds - 2) * n, "span": (folds - 2) * n, "ref_time": 0, "win_start": 0,
            "center_fcw": 0, "bins": 1}
     base = int(rng.integers(0, code.length))
     true_phase = (base + int(rng.integers(0, folds - 2)) * n - int(rng.integers(0, n))) % code.length
     if fractional:
         true_phase += float(rng.uniform(0, 1))
-    sig = SignalConfig(code, 1, snr_db, true_phase, 0.0, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed,
+    sig = SignalConfig(code, k, snr_db, true_phase, 0.0, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed,
                        integrate=fractional)
-    x, i8, q8 = generate(sig, 4 * n)
+    x, i8, q8 = generate(sig, 4 * n * k)
     qi, _ = requantize(i8, REQUANT)
     qq, _ = requantize(q8, REQUANT)
     exact = exact_cell_detect(qi, qq, code, job, base, true_phase)
-    floating = float_cell_detect(x, code, base, n, folds, 1, job["excl"], 2, true_phase)
+    floating = float_cell_detect(x, code, base, n, folds, k, job["excl"], 2, true_phase)
     return snr_db, exact, floating
 
 
@@ -94,11 +94,14 @@ def crossing(snrs, pd, target=0.9):
 
 def run_loss(options):
     snrs = [float(s) for s in np.arange(options.low, options.high + 1e-9, options.step)]
-    jobs = [(s, 1000 * i + t, options.log2n, options.folds, options.fractional)
+    if options.log2n + options.log2k > 14 or options.log2k > 2:
+        print("K*N above 16,384 or K above 4")
+        return 1
+    jobs = [(s, 1000 * i + t, options.log2n, options.folds, options.fractional, options.log2k)
             for i, s in enumerate(snrs) for t in range(options.trials)]
-    print("loss study: N %d F %d Nth 2, %s chip delays, %d trials at each of %d SNR points, %d processes" % (
-        1 << options.log2n, options.folds, "fractional" if options.fractional else "whole", options.trials,
-        len(snrs), options.processes), flush=True)
+    print("loss study: N %d K %d F %d Nth 2, %s chip delays, %d trials at each of %d SNR points, %d processes" % (
+        1 << options.log2n, 1 << options.log2k, options.folds, "fractional" if options.fractional else "whole",
+        options.trials, len(snrs), options.processes), flush=True)
     start = time.time()
     hits = {s: [0, 0] for s in snrs}
     with multiprocessing.Pool(options.processes) as pool:
@@ -126,9 +129,9 @@ def run_loss(options):
 def sweep_case(seed):
     """One random job at -5 dB through the bit-exact model."""
     rng = np.random.default_rng(seed)
+    # K of 1, 2 or 4 and every N with K*N up to 16,384
     log2k = int(rng.integers(0, 3))
-    log2n = int(rng.integers(10, 14 - log2k + (1 if log2k == 0 else 0)))
-    log2n = min(log2n, 14 - log2k, 13)
+    log2n = int(rng.integers(10, min(13, 14 - log2k) + 1))
     n, k = 1 << log2n, 1 << log2k
     nth = int(rng.integers(1, 5))
     folds = int(rng.integers(5 if nth == 4 else 3, 17))
@@ -164,7 +167,7 @@ def sweep_case(seed):
         seed, n, k, folds, nth, length, job["bins"], signal_bin, true_phase, result["state"],
         "%.2f" % measured if measured is not None else "-",
         ((result["bin"] ^ 0x80) - 0x80) if "bin" in result else "-")
-    return ok, summary
+    return ok, summary, k, n
 
 
 def run_sweep(options):
@@ -173,14 +176,26 @@ def run_sweep(options):
     start = time.time()
     good = 0
     misses = []
+    by_k = {}
+    by_kn = {}
     with multiprocessing.Pool(options.processes) as pool:
-        for count, (ok, summary) in enumerate(pool.imap_unordered(sweep_case, seeds), 1):
+        for count, (ok, summary, k, n) in enumerate(pool.imap_unordered(sweep_case, seeds), 1):
             good += ok
+            for table, key in ((by_k, k), (by_kn, (k, n))):
+                table.setdefault(key, [0, 0])
+                table[key][0] += ok
+                table[key][1] += 1
             if not ok:
                 misses.append(summary)
                 print("MISS " + summary, flush=True)
             if count % max(1, len(seeds) // 10) == 0:
                 print("  %d of %d cases, %.0f s" % (count, len(seeds), time.time() - start), flush=True)
+    # Report each K, and each N within it
+    for k in sorted(by_k):
+        hits, total = by_k[k]
+        sizes = ", ".join("N %d: %d of %d" % (n, by_kn[(k, n)][0], by_kn[(k, n)][1])
+                          for kk, n in sorted(by_kn) if kk == k)
+        print("K %d: %d of %d correct (%.1f %%); %s" % (k, hits, total, 100.0 * hits / total, sizes))
     share = good / len(seeds)
     print("correct phase and bin in %d of %d cases (%.1f %%), target 95 %%: %s" % (
         good, len(seeds), 100 * share, "met" if share >= 0.95 else "MISSED"))
@@ -196,6 +211,7 @@ def main():
     parser.add_argument("--step", type=float, default=1.0)
     parser.add_argument("--log2n", type=int, default=12)
     parser.add_argument("--folds", type=int, default=10)
+    parser.add_argument("--log2k", type=int, default=0, help="loss study at K = 2^log2k samples per chip")
     parser.add_argument("--cases", type=int, default=200)
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--fractional", action="store_true",
