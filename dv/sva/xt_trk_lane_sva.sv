@@ -1,0 +1,126 @@
+// Correlator lane checker
+`include "xt_defs.vh"
+
+module xt_trk_lane_sva (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  load,
+    input wire                  idle,
+    input wire                  s_valid,
+    input wire                  s_ready,
+    input wire [           7:0] s_i,
+    input wire [           7:0] s_q,
+    input wire                  s_last,
+    input wire                  close,
+    input wire                  m_dump_valid,
+    input wire [`XT_DUMP_W-1:0] m_dump,
+    input wire [           1:0] state_reg,
+    input wire                  start_load,
+    input wire                  step,
+    input wire [          33:0] ahead_reg,
+    input wire                  period_end,
+    input wire                  next_match_reg,
+    input wire [           7:1] tok_dump_reg,
+    input wire                  dump_valid_reg
+);
+
+  localparam [1:0] STATE_RUN = 2'd3;
+
+  // Count samples, dumped samples and periods of the slot
+  reg [31:0] taken_reg;
+  reg [31:0] dumped_reg;
+  reg [31:0] periods_reg;
+  wire accept = s_valid && s_ready;
+  wire [16:0] dump_count = m_dump[`XT_DUMP_COUNT];
+  wire [3:0] dump_log2t = m_dump[`XT_DUMP_LOG2T];
+  wire [16:0] dump_length = 17'd1 << dump_log2t;
+  wire [191:0] dump_means = {
+    m_dump[`XT_DUMP_LQ],
+    m_dump[`XT_DUMP_LI],
+    m_dump[`XT_DUMP_PQ],
+    m_dump[`XT_DUMP_PI],
+    m_dump[`XT_DUMP_EQ],
+    m_dump[`XT_DUMP_EI]
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n || start_load) begin
+      taken_reg   <= 32'd0;
+      dumped_reg  <= 32'd0;
+      periods_reg <= 32'd0;
+    end else begin
+      if (accept) taken_reg <= taken_reg + 32'd1;
+      if (m_dump_valid) dumped_reg <= dumped_reg + {15'd0, dump_count};
+      if (period_end) periods_reg <= periods_reg + 32'd1;
+    end
+  end
+
+  // Load only an idle lane
+  a_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> idle);
+
+  a_reset_idle :
+  assert property (@(posedge clk) $rose(rst_n) |-> idle);
+
+  // Take samples only while a slot is loaded and primed
+  a_sample_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> state_reg == STATE_RUN);
+
+  a_ready_after_prime :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(s_ready) |-> $past(start_load, 3));
+
+  a_ready_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ready && (close || (accept && s_last)) |=> !s_ready);
+
+  a_idle_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !s_ready);
+
+  // Hold an offered sample until it is taken
+  a_sample_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_valid && !s_ready && !close |=> s_valid && $stable(
+      {s_i, s_q, s_last}
+  ));
+
+  // Advance the generator by at most two chips
+  a_generator_step :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> ahead_reg[33:32] != 2'd3);
+
+  // Find the loop answer in time for every period from the third on
+  a_answer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      period_end && periods_reg != 32'd0 |-> next_match_reg);
+
+  // Dump a full period with its length, a short one without means
+  a_full_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid && m_dump[`XT_DUMP_FULL] |-> dump_count == dump_length);
+
+  a_short_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid && !m_dump[`XT_DUMP_FULL] |->
+      dump_count != 17'd0 && dump_count < dump_length && dump_means == 192'd0);
+
+  a_short_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid && !m_dump[`XT_DUMP_LAST] |-> m_dump[`XT_DUMP_FULL]);
+
+  a_period_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid |-> dump_log2t >= `XT_TRK_LOG2T_MIN);
+
+  // Dump every sample taken exactly once by the end of the slot
+  a_dump_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(idle) |-> dumped_reg == taken_reg);
+
+  a_dump_no_excess :
+  assert property (@(posedge clk) disable iff (!rst_n) dumped_reg <= taken_reg);
+
+  // Keep at most two dumps in flight, the depth of the dump field store
+  a_dumps_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {tok_dump_reg, dump_valid_reg}
+  ) <= 2);
+
+endmodule
