@@ -69,12 +69,14 @@ class FloatTracker:
 
     def loop(self, link, sums, log2t):
         period = float(1 << log2t)
-        early, prompt, late = (abs(s) / period for s in sums)
-        angle = np.angle(sums[1]) / (2 * np.pi)
+        early, prompt, late = sums
+        angle = np.angle(prompt) / (2 * np.pi)
         phi = fold(angle)
         dphi = fold(angle - link.angle) if link.angle is not None else 0.0
-        total = early + prompt + late
-        q = (early - late) / total if total > 0 else 0.0
+        # Early minus late projected on the prompt
+        num = np.real((early - late) * np.conj(prompt))
+        den = np.real((early + prompt + late) * np.conj(prompt))
+        q = num / den if den > 0 else 0.0
         link.dll = q / (period * 2 ** self.kd)
         link.pll_int += phi / (period * 2 ** self.ki)
         if link.state == PULL and link.angle is not None:
@@ -94,7 +96,7 @@ class FloatTracker:
             link.state = TRACK
         elif link.state == TRACK and not link.carrier_lock:
             link.state = PULL
-        return {"q": q, "phi": phi, "dphi": dphi, "me": early, "mp": prompt, "ml": late}
+        return {"q": q, "phi": phi, "dphi": dphi, "mp": abs(prompt) / period}
 
     def slot(self, number, x, t0):
         """Run a slot of complex samples x from sample time t0 on link number; returns the dumps."""

@@ -34,11 +34,11 @@ def signed(value, width):
 class Settings:
     """Committed tracking settings of one link, decoded from the register words."""
 
-    def __init__(self, periods=0x00000A0A, gains=0x01520202, aid=0, pll_thr=0x0800, cn0_thr=0xFF80, lock_count=8):
+    def __init__(self, periods=0x00000A0A, gains=0x01050202, aid=0, pll_thr=0x0800, cn0_thr=0xFF80, lock_count=8):
         self.periods = periods
         self.gains = gains
-        self.t = min(16, max(10, periods & 15))
-        self.t_pull = min(16, max(10, (periods >> 8) & 15))
+        self.t = max(10, periods & 15)
+        self.t_pull = max(10, (periods >> 8) & 15)
         self.kd = gains & 15
         self.kp = (gains >> 8) & 15
         self.ki = (gains >> 16) & 15
@@ -210,21 +210,24 @@ def fold(v):
     return ((v + 16384) % 32768) - 16384
 
 
-def quotient(me, mp, ml):
-    """Normalized early-minus-late difference, 15-bit shift-and-subtract quotient, toward zero."""
-    total = me + mp + ml
-    if total == 0:
+def common_shift(values):
+    """Smallest right shift that brings every value into 16 signed bits."""
+    shift = 0
+    while any(not -(1 << 15) <= (v >> shift) < (1 << 15) for v in values):
+        shift += 1
+    return shift
+
+
+def code_error(means):
+    """Early-minus-late difference projected on the prompt, 15-bit quotient toward zero."""
+    shift = common_shift(means)
+    ei, eq, pi, pq, li, lq = (m >> shift for m in means)
+    num = (ei - li) * pi + (eq - lq) * pq
+    den = (ei + pi + li) * pi + (eq + pq + lq) * pq
+    if den <= 0:
         return 0
-    num = abs(me - ml)
-    q = 0
-    rem = num
-    for _ in range(15):
-        rem <<= 1
-        q <<= 1
-        if rem >= total:
-            rem -= total
-            q |= 1
-    return q if me >= ml else -q
+    q = min(32767, (abs(num) << 15) // den)
+    return q if num >= 0 else -q
 
 
 def lg(v):
@@ -248,14 +251,11 @@ def update_lock(lock, count, agree_locked, limit):
 
 def discriminators(ctx, dump):
     """Angle, magnitudes and error terms of a full dump."""
-    ei, eq, pi, pq, li, lq = dump["means"]
-    a, mp = cordic(pi, pq)
-    _, me = cordic(ei, eq)
-    _, ml = cordic(li, lq)
+    a, mp = cordic(dump["means"][2], dump["means"][3])
     phi = fold(a)
     dphi = fold(a - ctx.angle) if ctx.angle_valid else 0
-    q = quotient(me, mp, ml)
-    return {"a": a, "mp": mp, "me": me, "ml": ml, "phi": phi, "dphi": dphi, "q": q}
+    q = code_error(dump["means"])
+    return {"a": a, "mp": mp, "phi": phi, "dphi": dphi, "q": q}
 
 
 def loop_full(ctx, dump, settings):
@@ -331,13 +331,19 @@ def measurement(ctx, link, strobe_time, overlap=False):
 # Tracker
 
 class Version:
-    """One written context of a link: order of writing, sample time after the dump, the context."""
+    """One written context of a link.
 
-    def __init__(self, order, dump_time, ctx, source):
+    dump_time is the sample time by which the write has surely happened and
+    earliest the sample time before which it cannot have happened; both are
+    the time after the dump's last sample for a live dump.
+    """
+
+    def __init__(self, order, dump_time, ctx, source, earliest=None):
         self.order = order
         self.dump_time = dump_time
         self.ctx = ctx
         self.source = source
+        self.earliest = dump_time if earliest is None else earliest
 
 
 class Tracker:
@@ -356,10 +362,14 @@ class Tracker:
     def set_settings(self, link, settings):
         self.settings[link] = settings
 
-    def stop(self, link):
+    def stop(self, link, time):
+        """Stop command between slots of the link; time is the sample time of the next beat."""
         self.state[link] = OFF
         if self.ctx[link] is not None:
+            self.ctx[link] = self.ctx[link].copy()
             self.ctx[link].state = OFF
+            self.versions[link].append(Version(self.order, time, self.ctx[link].copy(), "stop"))
+            self.order += 1
 
     def _write(self, link, ctx, dump_time, source):
         # Discard a write for a link that is off or lost
@@ -386,7 +396,6 @@ class Tracker:
         theta = (start.cphase + fcw) & MASK32
         log2t_start = settings.period_log2(ctx.state)
         answers = {}
-        fell_in_pass = False
         dumps = []
         position = 0
         period = 0
@@ -413,13 +422,12 @@ class Tracker:
                 new, lost, terms = loop_full(current, dump, settings)
                 dump["terms"] = terms
                 answers[period] = (new.rate, new.fcw, settings.period_log2(new.state))
-                fell_in_pass = fell_in_pass or terms["fell"]
             else:
                 new, lost = loop_short(current, dump), False
             if live:
                 new.coarse = 0
             elif final:
-                if fell_in_pass:
+                if not new.code_lock:
                     new.state = LOST
                     lost = True
                 else:
@@ -477,21 +485,23 @@ class Tracker:
         return served
 
     def candidates(self, link, strobe_time, before, after):
-        """Context versions a strobe may read: the last one written by strobe_time - before, and every
-        later one whose dump ended by strobe_time + after, in writing order."""
-        out = []
+        """Context versions a strobe may read, in writing order: the last one surely written by
+        strobe_time - before (None when there is none), and every later one that may have been
+        written by strobe_time + after."""
         base = None
+        later = []
         for version in self.versions[link]:
             if version.dump_time <= strobe_time - before:
                 base = version
-            elif version.dump_time <= strobe_time + after:
-                out.append(version)
-        return ([base] if base is not None else []) + out
+                later = []
+            elif version.earliest <= strobe_time + after:
+                later.append(version)
+        return base, later
 
 
 # Self-test
 
-SELFTEST_GAINS = 0x01050202
+SELFTEST_GAINS = Settings().gains
 SELFTEST_FRACTIONS = (0.0, 1 / 256, 37 / 256, 0.25, 127 / 256, 0.5, 193 / 256, 255 / 256)
 
 
