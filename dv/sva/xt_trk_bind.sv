@@ -1,0 +1,2 @@
+// Tracker checker binding
+bind xt_trk xt_trk_sva u_sva (.*);

@@ -1,0 +1,387 @@
+// Tracker handoff control
+`include "xt_defs.vh"
+
+module xt_trk_handoff (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                               s_ho_valid,
+    input  wire [               `XT_HO_W-1:0] s_ho_cmd,
+    output wire                               ho_done,
+    input  wire [`XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
+    input  wire [ `XT_LINKS*`XT_TSTATE_W-1:0] link_state,
+    input  wire [              `XT_LINKS-1:0] pending,
+
+    output wire                  ctx_wr_valid,
+    output wire [`XT_LINK_W-1:0] ctx_wr_link,
+    output wire [ `XT_CTX_W-1:0] ctx_wr_data,
+
+    output wire                  m_prop_valid,
+    input  wire                  m_prop_ready,
+    output wire [ `XT_CTX_W-1:0] m_prop_ctx,
+    output wire [`XT_TIME_W-1:0] m_prop_target,
+    input  wire                  prop_resp_valid,
+    input  wire [`XT_CODE_W-1:0] prop_resp_chip,
+    input  wire [          31:0] prop_resp_frac,
+    input  wire [          31:0] prop_resp_cphase,
+
+    output wire                      m_jreq_valid,
+    input  wire                      m_jreq_ready,
+    output wire [`XT_CODE_CFG_W-1:0] m_jreq_cfg,
+    output wire [    `XT_CODE_W-1:0] m_jreq_phase,
+    input  wire                      jresp_valid,
+    input  wire [    `XT_CODE_W-1:0] jresp_state,
+
+    output wire                      lane_load,
+    output wire [    `XT_LINK_W-1:0] lane_load_link,
+    output wire [    `XT_CODE_W-1:0] lane_load_chip,
+    output wire [              31:0] lane_load_frac,
+    output wire [`XT_TRK_RATE_W-1:0] lane_load_rate,
+    output wire [              31:0] lane_load_cphase,
+    output wire [              31:0] lane_load_fcw,
+    output wire [    `XT_TIME_W-1:0] lane_load_time,
+    output wire [               3:0] lane_load_log2t,
+    output wire [`XT_CODE_CFG_W-1:0] lane_load_cfg,
+    output wire [   `XT_LOG2K_W-1:0] lane_load_log2k,
+    output wire [    `XT_CODE_W-1:0] lane_load_state,
+    input  wire                      lane_idle,
+
+    output wire       m_smp_valid,
+    input  wire       m_smp_ready,
+    output wire [7:0] m_smp_i,
+    output wire [7:0] m_smp_q,
+    output wire       m_smp_last,
+
+    output wire                  mem_req,
+    output wire [`XT_MEM_AW-1:0] mem_addr,
+    input  wire [`XT_WORD_W-1:0] mem_rdata
+);
+
+  localparam LINK_W = `XT_LINK_W;
+  localparam TIME_W = `XT_TIME_W;
+  localparam CODE_W = `XT_CODE_W;
+  localparam RATE_W = `XT_TRK_RATE_W;
+  localparam STATE_W = `XT_TSTATE_W;
+  localparam CFG_W = `XT_TRK_CFG_W;
+  localparam AID_W = 32;
+  localparam MUL_W = AID_W + 1;
+  localparam M_W = `XT_LOG2NK_MAX;
+  localparam LEFT_W = `XT_LOG2NK_MAX + 3;
+  localparam LANE_AW = `XT_LANE_AW;
+  localparam QS_W = `XT_QSAMPLE_W;
+  localparam BUF_DEPTH = 8;
+  localparam PTR_W = 3;
+  localparam OCC_W = 4;
+  localparam [1:0] SETTLE_LAST = 2'd2;
+  localparam [RATE_W-1:0] RATE_ONE = 34'h1_0000_0000;
+
+  // Pass steps
+  localparam [3:0] H_IDLE = 4'd0;
+  localparam [3:0] H_MUL = 4'd1;
+  localparam [3:0] H_RATE = 4'd2;
+  localparam [3:0] H_WRITE = 4'd3;
+  localparam [3:0] H_PROP = 4'd4;
+  localparam [3:0] H_PROP_WAIT = 4'd5;
+  localparam [3:0] H_JUMP = 4'd6;
+  localparam [3:0] H_JUMP_WAIT = 4'd7;
+  localparam [3:0] H_LOAD = 4'd8;
+  localparam [3:0] H_READ = 4'd9;
+  localparam [3:0] H_DRAIN = 4'd10;
+  localparam [3:0] H_PENDING = 4'd11;
+
+  reg [3:0] state_reg;
+  reg [3:0] state_next;
+
+  // Command
+  reg [`XT_HO_W-1:0] cmd_reg;
+  wire [LINK_W-1:0] link = cmd_reg[`XT_HO_LINK];
+  wire [`XT_LOG2N_W-1:0] log2n = cmd_reg[`XT_HO_LOG2N];
+  wire [`XT_LOG2K_W-1:0] log2k = cmd_reg[`XT_HO_LOG2K];
+  wire [CFG_W-1:0] link_cfg = trk_cfg[link*CFG_W+:CFG_W];
+  wire [STATE_W-1:0] current_state = link_state[link*STATE_W+:STATE_W];
+  wire [LINK_W-1:0] new_link = s_ho_cmd[`XT_HO_LINK];
+  wire [CFG_W-1:0] new_cfg = trk_cfg[new_link*CFG_W+:CFG_W];
+  wire [AID_W-1:0] new_aid = new_cfg[`XT_TCFG_AID];
+  wire [3:0] pull_log2t = link_cfg[`XT_TCFG_LOG2TP];
+  wire unused_cfg = ^{link_cfg, new_cfg};
+  wire accept = rst_n && s_ho_valid && (state_reg == H_IDLE);
+
+  // Carrier aiding product
+  reg [MUL_W-1:0] mul_high_reg;
+  reg [AID_W-1:0] mul_low_reg;
+  reg [4:0] mul_count_reg;
+  reg [RATE_W-1:0] rate_reg;
+  reg rewrite_reg;
+  wire [31:0] fcw = cmd_reg[`XT_HO_FCW];
+  wire [MUL_W:0] mul_sum = {mul_high_reg[MUL_W-1], mul_high_reg} +
+      ({(MUL_W + 1) {mul_low_reg[0]}} & {{2{fcw[31]}}, fcw});
+  wire [RATE_W-1:0] nominal_rate = RATE_ONE >> log2k;
+  wire [RATE_W-1:0] new_nominal_rate = RATE_ONE >> s_ho_cmd[`XT_HO_LOG2K];
+
+  // Pass phases and state
+  reg [TIME_W-1:0] target_reg;
+  reg [CODE_W-1:0] chip_reg;
+  reg [31:0] frac_reg;
+  reg [31:0] cphase_reg;
+  reg [CODE_W-1:0] code_state_reg;
+  reg done_reg;
+  reg [1:0] settle_reg;
+
+  // Capture walk
+  reg [1:0] phase_index_reg;
+  reg [M_W-1:0] position_reg;
+  reg channel_reg;
+  reg [LEFT_W-1:0] left_reg;
+  reg req_reg;
+  reg [`XT_MEM_AW-1:0] addr_reg;
+  reg [2:0] flight_valid_reg;
+  reg [7:0] flight_byte_reg;
+  reg [3:0] flight_last_reg;
+
+  // Sample buffer
+  reg [2*QS_W-1:0] buf_data_reg[0:BUF_DEPTH-1];
+  reg [BUF_DEPTH-1:0] buf_last_reg;
+  reg [PTR_W-1:0] buf_write_reg;
+  reg [PTR_W-1:0] buf_read_reg;
+  reg [OCC_W-1:0] buf_count_reg;
+  reg [OCC_W-1:0] occupancy_reg;
+
+  // Next step
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      H_IDLE: if (s_ho_valid) state_next = H_MUL;
+      H_MUL: if (mul_count_reg == 5'd31) state_next = H_RATE;
+      H_RATE: state_next = H_WRITE;
+      H_WRITE: state_next = H_PROP;
+      H_PROP: if (m_prop_ready) state_next = H_PROP_WAIT;
+      H_PROP_WAIT: if (prop_resp_valid) state_next = H_JUMP;
+      H_JUMP: if (m_jreq_ready) state_next = H_JUMP_WAIT;
+      H_JUMP_WAIT: if (jresp_valid) state_next = H_LOAD;
+      H_LOAD: if (lane_idle) state_next = H_READ;
+      H_READ: if (m_smp_valid && m_smp_ready && m_smp_last) state_next = H_DRAIN;
+      H_DRAIN: if (lane_idle && settle_reg == SETTLE_LAST) state_next = H_PENDING;
+      H_PENDING: if (!pending[link]) state_next = H_IDLE;
+      default: state_next = H_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) state_reg <= H_IDLE;
+    else state_reg <= state_next;
+  end
+
+  // Take the command
+  always @(posedge clk) begin
+    if (accept) cmd_reg <= s_ho_cmd;
+  end
+
+  // Multiply the carrier word by the aiding ratio, one bit per cycle
+  always @(posedge clk) begin
+    if (accept) begin
+      mul_high_reg  <= {MUL_W{1'b0}};
+      mul_low_reg   <= new_aid;
+      mul_count_reg <= 5'd0;
+    end else if (state_reg == H_MUL) begin
+      mul_high_reg  <= mul_sum[MUL_W:1];
+      mul_low_reg   <= {mul_sum[0], mul_low_reg[AID_W-1:1]};
+      mul_count_reg <= mul_count_reg + 5'd1;
+    end
+  end
+
+  // Add the aiding term to the nominal rate
+  always @(posedge clk) begin
+    if (state_reg == H_RATE) rate_reg <= nominal_rate + {mul_high_reg[MUL_W-1], mul_high_reg};
+  end
+
+  // Start one sample before the capture
+  always @(posedge clk) begin
+    if (state_reg == H_RATE) target_reg <= cmd_reg[`XT_HO_TIME] - {{(TIME_W - 1) {1'b0}}, 1'b1};
+  end
+
+  // Rewrite the context with the aided rate
+  always @(posedge clk) begin
+    if (!rst_n) rewrite_reg <= 1'b0;
+    else rewrite_reg <= (state_reg == H_RATE);
+  end
+
+  // The first write goes out in the cycle of the command so that the link
+  // shows state 1 with the result. Its rate lacks the aiding term, which is
+  // ready 33 cycles later. The rewrite is skipped when a stop came between.
+  wire rewrite = rewrite_reg && (current_state == `XT_TSTATE_HANDOFF);
+
+  // Form the pass context from the new command or the held one
+  wire [`XT_HO_W-1:0] ctx_cmd = accept ? s_ho_cmd : cmd_reg;
+  wire [RATE_W-1:0] ctx_rate = accept ? new_nominal_rate : rate_reg;
+  wire unused_ctx_cmd = ^ctx_cmd[`XT_HO_LOG2N];
+  reg [`XT_CTX_W-1:0] pass_ctx;
+
+  always @(*) begin
+    pass_ctx = {`XT_CTX_W{1'b0}};
+    pass_ctx[`XT_CTX_CHIP] = ctx_cmd[`XT_HO_CHIPS];
+    pass_ctx[`XT_CTX_FRAC] = {ctx_cmd[`XT_HO_FRAC], 24'd0};
+    pass_ctx[`XT_CTX_RATE] = ctx_rate;
+    pass_ctx[`XT_CTX_FCW] = ctx_cmd[`XT_HO_FCW];
+    pass_ctx[`XT_CTX_TIME] = ctx_cmd[`XT_HO_TIME];
+    pass_ctx[`XT_CTX_PLL_INT] = ctx_cmd[`XT_HO_FCW];
+    pass_ctx[`XT_CTX_KLOCK] = 1'b1;
+    pass_ctx[`XT_CTX_COARSE] = 1'b1;
+    pass_ctx[`XT_CTX_STATE] = `XT_TSTATE_HANDOFF;
+    pass_ctx[`XT_CTX_CFG] = ctx_cmd[`XT_HO_CFG];
+    pass_ctx[`XT_CTX_LOG2K] = ctx_cmd[`XT_HO_LOG2K];
+  end
+
+  assign ctx_wr_valid = accept || rewrite;
+  assign ctx_wr_link = ctx_cmd[`XT_HO_LINK];
+  assign ctx_wr_data = pass_ctx;
+
+  // Propagate to the sample before the capture
+  assign m_prop_valid = (state_reg == H_PROP);
+  assign m_prop_ctx = pass_ctx;
+  assign m_prop_target = target_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == H_PROP_WAIT && prop_resp_valid) begin
+      chip_reg   <= prop_resp_chip;
+      frac_reg   <= prop_resp_frac;
+      cphase_reg <= prop_resp_cphase;
+    end
+  end
+
+  // Jump to the propagated chip
+  assign m_jreq_valid = (state_reg == H_JUMP);
+  assign m_jreq_cfg   = cmd_reg[`XT_HO_CFG];
+  assign m_jreq_phase = chip_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == H_JUMP_WAIT && jresp_valid) code_state_reg <= jresp_state;
+  end
+
+  // Load the lane
+  assign lane_load        = (state_reg == H_LOAD) && lane_idle;
+  assign lane_load_link   = link;
+  assign lane_load_chip   = chip_reg;
+  assign lane_load_frac   = frac_reg;
+  assign lane_load_rate   = rate_reg;
+  assign lane_load_cphase = cphase_reg;
+  assign lane_load_fcw    = fcw;
+  assign lane_load_time   = cmd_reg[`XT_HO_TIME];
+  assign lane_load_log2t  = pull_log2t;
+  assign lane_load_cfg    = cmd_reg[`XT_HO_CFG];
+  assign lane_load_log2k  = log2k;
+  assign lane_load_state  = code_state_reg;
+
+  // Keep at most BUF_DEPTH samples requested or buffered
+  wire pop = m_smp_valid && m_smp_ready;
+  wire [OCC_W-1:0] occupancy_free = occupancy_reg - {{(OCC_W - 1) {1'b0}}, pop};
+  wire issue = (state_reg == H_READ) && (left_reg != {LEFT_W{1'b0}}) &&
+      (occupancy_free < BUF_DEPTH[OCC_W-1:0]);
+  wire [LEFT_W-1:0] pass_length = {{(LEFT_W - 1) {1'b0}}, 1'b1} << (log2n + {2'd0, log2k} + 4'd2);
+
+  // Step through the capture in sample order
+  wire [M_W-1:0] block_end = ({{(M_W - 1) {1'b0}}, 1'b1} << (log2n + 4'd1)) - {{(M_W - 1) {1'b0}}, 1'b1};
+  wire [1:0] phase_end = (2'd1 << log2k) - 2'd1;
+  wire [M_W-1:0] position_mask = ({{(M_W - 1) {1'b0}}, 1'b1} << log2n) - {{(M_W - 1) {1'b0}}, 1'b1};
+  wire [2:0] block = ({2'd0, channel_reg} << log2k) | {1'b0, phase_index_reg};
+  wire [LANE_AW-1:0] block_base = {{(LANE_AW - 3) {1'b0}}, block} << (log2n - 4'd2);
+  wire [LANE_AW-1:0] word = block_base | {2'd0, (position_reg & position_mask) >> 2};
+  wire upper_lane = position_reg[log2n];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_reg <= 1'b0;
+      occupancy_reg <= {OCC_W{1'b0}};
+      left_reg <= {LEFT_W{1'b0}};
+    end else begin
+      req_reg <= issue;
+      occupancy_reg <= occupancy_free + {{(OCC_W - 1) {1'b0}}, issue};
+      if (state_reg == H_LOAD) left_reg <= pass_length;
+      else if (issue) left_reg <= left_reg - {{(LEFT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == H_LOAD) begin
+      phase_index_reg <= 2'd0;
+      position_reg <= {M_W{1'b0}};
+      channel_reg <= 1'b0;
+    end else if (issue) begin
+      addr_reg <= {upper_lane, `XT_CAPTURE_BASE | word};
+      if (phase_index_reg != phase_end) begin
+        phase_index_reg <= phase_index_reg + 2'd1;
+      end else begin
+        phase_index_reg <= 2'd0;
+        if (position_reg != block_end) begin
+          position_reg <= position_reg + {{(M_W - 1) {1'b0}}, 1'b1};
+        end else begin
+          position_reg <= {M_W{1'b0}};
+          channel_reg  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mem_req  = req_reg;
+  assign mem_addr = addr_reg;
+
+  // Track the byte and last mark of each read in flight
+  always @(posedge clk) begin
+    if (!rst_n) flight_valid_reg <= 3'd0;
+    else flight_valid_reg <= {flight_valid_reg[1:0], req_reg};
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      flight_byte_reg[1:0] <= position_reg[1:0];
+      flight_last_reg[0]   <= (left_reg == {{(LEFT_W - 1) {1'b0}}, 1'b1});
+    end
+    flight_byte_reg[7:2] <= flight_byte_reg[5:0];
+    flight_last_reg[3:1] <= flight_last_reg[2:0];
+  end
+
+  // Pick the sample byte from the returned word
+  wire [7:0] read_byte = mem_rdata[8*flight_byte_reg[7:6]+:8];
+  wire read_valid = flight_valid_reg[2];
+
+  always @(posedge clk) begin
+    if (read_valid) begin
+      buf_data_reg[buf_write_reg] <= read_byte;
+      buf_last_reg[buf_write_reg] <= flight_last_reg[3];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_write_reg <= {PTR_W{1'b0}};
+      buf_read_reg  <= {PTR_W{1'b0}};
+      buf_count_reg <= {OCC_W{1'b0}};
+    end else begin
+      if (read_valid) buf_write_reg <= buf_write_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      if (pop) buf_read_reg <= buf_read_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      buf_count_reg <= buf_count_reg + {{(OCC_W - 1) {1'b0}}, read_valid} -
+          {{(OCC_W - 1) {1'b0}}, pop};
+    end
+  end
+
+  // Hand the sign-extended 4-bit components to the lane
+  wire [2*QS_W-1:0] head = buf_data_reg[buf_read_reg];
+
+  assign m_smp_valid = (buf_count_reg != {OCC_W{1'b0}});
+  assign m_smp_i = {{(8 - QS_W) {head[QS_W-1]}}, head[QS_W-1:0]};
+  assign m_smp_q = {{(8 - QS_W) {head[2*QS_W-1]}}, head[2*QS_W-1:QS_W]};
+  assign m_smp_last = buf_last_reg[buf_read_reg];
+
+  // Wait for the last dump to reach the loop
+  always @(posedge clk) begin
+    if (!rst_n || state_reg != H_DRAIN || !lane_idle) settle_reg <= 2'd0;
+    else if (settle_reg != SETTLE_LAST) settle_reg <= settle_reg + 2'd1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) done_reg <= 1'b0;
+    else done_reg <= (state_reg == H_PENDING) && !pending[link];
+  end
+
+  assign ho_done = done_reg;
+
+endmodule
