@@ -133,7 +133,7 @@ module tb_xt_queue;
           e.metric,
           e.cells
       ) == 10)
-        expected[j].push_back(e);
+      expected[j].push_back(e);
       $fclose(fd);
       fd = $fopen($sformatf("%s/grid_%0d.txt", cases, j), "r");
       while ($fscanf(fd, "%d %d", c.bin, c.step) == 2) grid[j].push_back(c);
@@ -143,7 +143,9 @@ module tb_xt_queue;
     while ($fscanf(fd, "%d %d %d", s.start, s.link, s.length) == 3) slots.push_back(s);
     $fclose(fd);
     fd = $fopen({cases, "/stream.hex"}, "r");
-    while ($fscanf(fd, "%h %h %h", tdata, tuser, tlast) == 3) begin
+    while ($fscanf(
+        fd, "%h %h %h", tdata, tuser, tlast
+    ) == 3) begin
       beat_t beat;
       beat.tdata = tdata;
       beat.tuser = tuser;
@@ -219,18 +221,18 @@ module tb_xt_queue;
   // Start of the activation that captured at cap_time
   function automatic longint start_cycle_of(longint cap_time, int link);
     for (int i = events.size() - 1; i >= 0; i--)
-      if (events[i].kind == EV_START && events[i].link == link && events[i].value == cap_time)
-        return events[i].cycle;
+    if (events[i].kind == EV_START && events[i].link == link && events[i].value == cap_time)
+      return events[i].cycle;
     return -1;
   endfunction
 
   function automatic longint result_cycle_of(int link, int nth);
     int seen = 0;
     foreach (events[i])
-      if (events[i].kind == EV_RESULT && events[i].link == link) begin
-        if (seen == nth) return events[i].cycle;
-        seen++;
-      end
+    if (events[i].kind == EV_RESULT && events[i].link == link) begin
+      if (seen == nth) return events[i].cycle;
+      seen++;
+    end
     return -1;
   endfunction
 
@@ -249,7 +251,8 @@ module tb_xt_queue;
     env.sb.check_eq(rec[0][63:56], 8'h41, {tag, " record type"});
     env.sb.check_eq(rec[0][55:53], link, {tag, " record link"});
     env.sb.check_eq(rec[0][50:48], state, {tag, " record state"});
-    env.sb.check_eq({rec[0][52:51], rec[1][23:19], rec[2][63:33]}, 0, {tag, " unnamed record bits"});
+    env.sb.check_eq({rec[0][52:51], rec[1][23:19], rec[2][63:33]}, 0, {tag, " unnamed record bits"
+                    });
     if (state == 3 || state == 4) begin
       foreach (expected[job][i]) begin
         if (expected[job][i].cap_time == cap_time || expected[job][i].cap_time < 0) begin
@@ -257,8 +260,8 @@ module tb_xt_queue;
           found = 1;
         end
       end
-      env.sb.check(found, $sformatf("%s capture at %0d is a slot the model has an outcome for", tag,
-                                    cap_time));
+      env.sb.check(found, $sformatf(
+                   "%s capture at %0d is a slot the model has an outcome for", tag, cap_time));
       if (found) env.sb.check_eq(state, e.state, {tag, " expected state of the model"});
     end
     if (state == 3 && found) begin
@@ -280,8 +283,12 @@ module tb_xt_queue;
       finish = result_cycle_of(link, count_events(EV_RESULT, link) - 1);
       env.sb.check(start >= 0, $sformatf("%s capture start seen at the sequencer", tag));
       env.sb.check(rec[3][63:32] >= finish - start - 1 && rec[3][63:32] <= finish - start + 1,
-                   $sformatf("%s record cycles %0d against %0d from capture start to result", tag,
-                             rec[3][63:32], finish - start));
+                   $sformatf(
+                   "%s record cycles %0d against %0d from capture start to result",
+                   tag,
+                   rec[3][63:32],
+                   finish - start
+                   ));
     end else begin
       env.sb.check_eq(rec[3][63:32], 0, {tag, " record cycles zero for a job that never started"});
     end
@@ -324,8 +331,8 @@ module tb_xt_queue;
   // First slot of a link that starts at or after a sample time
   function automatic longint next_slot(int link, longint from, int min_length);
     foreach (slots[i])
-      if (slots[i].link == link && slots[i].start >= from && slots[i].length >= min_length)
-        return slots[i].start;
+    if (slots[i].link == link && slots[i].start >= from && slots[i].length >= min_length)
+      return slots[i].start;
     return -1;
   endfunction
 
@@ -337,18 +344,17 @@ module tb_xt_queue;
       if (events[i].kind == EV_ARM) begin
         arm   = events[i];
         armed = 1;
-        env.sb.check(events[i].flag, $sformatf("every bank owner none before arming link %0d",
-                                               events[i].link));
+        env.sb.check(events[i].flag, $sformatf(
+                     "every bank owner none before arming link %0d", events[i].link));
       end
       if (events[i].kind == EV_START) begin
         longint expected_start = next_slot(arm.link, arm.samples - 4, 1);
         env.sb.check(armed, "capture start after arming");
         env.sb.check(events[i].link == arm.link, "capture of the armed link");
-        env.sb.check_eq(events[i].value, expected_start, $sformatf(
-                        "capture of link %0d armed at sample %0d starts at its next slot",
-                        arm.link,
-                        arm.samples
-                        ));
+        env.sb.check_eq(
+            events[i].value, expected_start, $sformatf(
+            "capture of link %0d armed at sample %0d starts at its next slot", arm.link, arm.samples
+            ));
       end
     end
   endtask
@@ -382,7 +388,7 @@ module tb_xt_queue;
             offsets[offsets.size()-1].push_back(events[i].cycle - starts[starts.size()-1]);
           end
         end
-        default: ;
+        default:  ;
       endcase
     end
   endtask
@@ -402,10 +408,10 @@ module tb_xt_queue;
       int keep = runs[a].size();
       if (a + 1 < runs.size() && runs[a+1].size() > 0) begin
         for (int c = 0; c < runs[a].size(); c++)
-          if (runs[a][c].bin == runs[a+1][0].bin && runs[a][c].step == runs[a+1][0].step) begin
-            keep = c;
-            break;
-          end
+        if (runs[a][c].bin == runs[a+1][0].bin && runs[a][c].step == runs[a+1][0].step) begin
+          keep = c;
+          break;
+        end
       end
       env.sb.check(keep >= 1, $sformatf("%s activation %0d visits at least one cell", tag, a));
       for (int c = 0; c < keep; c++) visited.push_back(runs[a][c]);
@@ -413,12 +419,16 @@ module tb_xt_queue;
       if (budget != 0 && a + 1 < runs.size() && keep >= 1) begin
         longint last = offsets[a][keep-1];
         env.sb.check(last >= budget - 2, $sformatf(
-                     "%s activation %0d stopped at cycle %0d, not before the budget %0d", tag, a,
-                     last, budget));
+                     "%s activation %0d stopped at cycle %0d, not before the budget %0d",
+                     tag,
+                     a,
+                     last,
+                     budget
+                     ));
         for (int c = 0; c + 1 < keep; c++)
-          env.sb.check(offsets[a][c] < budget + 2, $sformatf(
-                       "%s activation %0d went on past the budget at cycle %0d", tag, a,
-                       offsets[a][c]));
+        env.sb.check(offsets[a][c] < budget + 2, $sformatf(
+                     "%s activation %0d went on past the budget at cycle %0d", tag, a, offsets[a][c]
+                     ));
         if (budget - last < margin && last - budget < margin)
           margin = (last > budget) ? int'(last - budget) : int'(budget - last);
       end
@@ -429,11 +439,13 @@ module tb_xt_queue;
     foreach (visited[i]) counts[$sformatf("%0d_%0d", visited[i].bin, visited[i].step)]++;
     foreach (grid[job][i]) begin
       string key = $sformatf("%0d_%0d", grid[job][i].bin, grid[job][i].step);
-      env.sb.check(counts.exists(key) && counts[key] == 1, $sformatf(
-                   "%s cell bin %0d step %0d visited exactly once", tag, grid[job][i].bin,
-                   grid[job][i].step));
+      env.sb.check(
+          counts.exists(key) && counts[key] == 1, $sformatf(
+          "%s cell bin %0d step %0d visited exactly once", tag, grid[job][i].bin, grid[job][i].step
+          ));
       if (i < visited.size())
-        env.sb.check(visited[i].bin == grid[job][i].bin && visited[i].step == grid[job][i].step, $sformatf("%s cell %0d in search order", tag, i));
+        env.sb.check(visited[i].bin == grid[job][i].bin && visited[i].step == grid[job][i].step,
+                     $sformatf("%s cell %0d in search order", tag, i));
     end
     if (expect_runs > 0)
       env.sb.check_eq(runs.size(), expect_runs, {tag, " activations of the pass"});
@@ -469,9 +481,9 @@ module tb_xt_queue;
     env = new(vif, {"queue_", test_name});
     env.start();
     env.records.ready_percent = 60;
-    env.samples.gap_percent = 2;
-    env.axil.valid_delay_max = 2;
-    env.axil.ready_delay_max = 2;
+    env.samples.gap_percent   = 2;
+    env.axil.valid_delay_max  = 2;
+    env.axil.ready_delay_max  = 2;
     $display("queue test %s, seed %0d, cases %s", test_name, seed, cases);
     repeat (10) @(posedge clk);
     vif.rst_n <= 1'b1;
@@ -492,6 +504,7 @@ module tb_xt_queue;
       "abort_stages": test_abort_stages();
       "bank_wait": test_bank_wait();
       "reject": test_reject();
+      "reset_queue": test_reset_queue();
       default: env.sb.check(0, {"unknown test ", test_name});
     endcase
     $display("[cycle %0d] done, %0d sequencer events", vif.cycle, events.size());

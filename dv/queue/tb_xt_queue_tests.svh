@@ -19,17 +19,19 @@ task automatic test_eight_links();
     env.read(REG_RES_BASE + 12'(link * 32), data);
     env.sb.check_eq(data[2:0], 1, $sformatf("RES_STATE of link %0d queued before any slot", link));
   end
-  $display("[cycle %0d] eight jobs queued, expected completion order %0d %0d %0d %0d %0d %0d %0d %0d",
-           vif.cycle, order[0], order[1], order[2], order[3], order[4], order[5], order[6], order[7]);
+  $display(
+      "[cycle %0d] eight jobs queued, expected completion order %0d %0d %0d %0d %0d %0d %0d %0d",
+      vif.cycle, order[0], order[1], order[2], order[3], order[4], order[5], order[6], order[7]);
   feed_to(stream.size());
   for (int r = 0; r < 8; r++) begin
     int link, job;
     wait_records(r + 1, 200000, $sformatf("record %0d of eight", r));
     link = env.records.records[r][0][55:53];
     job  = job_of_link(order[r]);
-    env.sb.check_eq(link, order[r], $sformatf("record %0d from the next link in round-robin order", r));
-    check_record(job, env.records.records[r], int'(expected[job][0].state),
-                 $sformatf("job %0d (record %0d)", job, r));
+    env.sb.check_eq(link, order[r], $sformatf(
+                    "record %0d from the next link in round-robin order", r));
+    check_record(job, env.records.records[r], int'(expected[job][0].state), $sformatf(
+                 "job %0d (record %0d)", job, r));
     remaining &= ~(1 << link);
     env.read(REG_STATUS, data);
     env.sb.check_eq(data[7:0], remaining, $sformatf("STATUS after record %0d", r));
@@ -66,12 +68,14 @@ task automatic test_budget_abort();
   budget = job_budget(0);
   feed_to(stream.size());
   wait_event(EV_START, link, 2, 200000, "second activation of the split pass");
-  wait_event(EV_CELL, link, count_events(EV_CELL, link) + 1, 100000, "a cell of the second activation");
+  wait_event(EV_CELL, link, count_events(EV_CELL, link) + 1, 100000,
+             "a cell of the second activation");
   abort_link(link);
   wait_records(1, 20000, "aborted record");
   check_record(0, env.records.records[0], 5, "aborted pass");
   cap_time = env.records.records[0][0][47:0];
-  env.sb.check_eq(cap_time, events_value(EV_START, link, 1), "aborted record has the second capture");
+  env.sb.check_eq(cap_time, events_value(EV_START, link, 1),
+                  "aborted record has the second capture");
   from = events.size();
   submit_job(1);
   wait_records(2, 60000 * grid[1].size(), "not-found record of the resubmitted pass");
@@ -93,10 +97,10 @@ endfunction
 function automatic longint events_value(event_e kind, int link, int nth);
   int seen = 0;
   foreach (events[i])
-    if (events[i].kind == kind && events[i].link == link) begin
-      if (seen == nth) return events[i].value;
-      seen++;
-    end
+  if (events[i].kind == kind && events[i].link == link) begin
+    if (seen == nth) return events[i].value;
+    seen++;
+  end
   return -1;
 endfunction
 
@@ -116,12 +120,14 @@ task automatic test_capture_drop();
     wait_event(EV_DROP, link, short_slots, 20000, $sformatf("capture drop %0d", short_slots));
     env.wait_cycles(4);
     env.read(REG_CAPTURE_DROPS, data);
-    env.sb.check_eq(data, short_slots, $sformatf("CAPTURE_DROPS after short slot %0d", short_slots));
+    env.sb.check_eq(data, short_slots, $sformatf("CAPTURE_DROPS after short slot %0d", short_slots
+                    ));
     env.read(REG_IRQ_STATUS, data);
     env.sb.check(data[IRQ_CAPTURE_DROP], "capture-drop interrupt pending");
     env.sb.check(vif.irq === 1'b1, "irq high with interrupt 7 enabled");
     env.write(REG_IRQ_STATUS, 32'h80);
-    wait_event(EV_ARM, link, short_slots + 1, 20000, $sformatf("arming after drop %0d", short_slots));
+    wait_event(EV_ARM, link, short_slots + 1, 20000, $sformatf("arming after drop %0d", short_slots
+               ));
     env.read(REG_RES_BASE + 12'(link * 32), data);
     env.sb.check_eq(data[2:0], 1, "job queued and armed again after the drop");
     env.read(REG_STATUS, data);
@@ -159,10 +165,10 @@ endtask
 function automatic longint events_cycle(event_e kind, int link, int nth);
   int seen = 0;
   foreach (events[i])
-    if (events[i].kind == kind && events[i].link == link) begin
-      if (seen == nth) return events[i].cycle;
-      seen++;
-    end
+  if (events[i].kind == kind && events[i].link == link) begin
+    if (seen == nth) return events[i].cycle;
+    seen++;
+  end
   return -1;
 endfunction
 
@@ -259,7 +265,8 @@ task automatic test_bank_wait();
   check_record(0, env.records.records[0], 4, "first job");
   wait_records(2, 200000, "record of the waiting job");
   check_record(1, env.records.records[1], int'(expected[1][0].state), "waiting job");
-  env.sb.check(env.records.records[1][0][47:0] != early, "slot during the first search not captured");
+  env.sb.check(env.records.records[1][0][47:0] != early,
+               "slot during the first search not captured");
   env.sb.check(events_cycle(EV_ARM, 2, 0) > events_cycle(EV_RESULT, 1, 0),
                "link 2 armed after the first result");
   check_captures(1);
@@ -296,7 +303,8 @@ function automatic reject_job_t legal(int link);
 endfunction
 
 task automatic write_reject_job(reject_job_t j);
-  env.write(REG_JOB_CTRL, (j.link & 7) | ((j.log2n & 15) << 4) | ((j.f & 63) << 8) |
+  env.write(REG_JOB_CTRL,
+            (j.link & 7) | ((j.log2n & 15) << 4) | ((j.f & 63) << 8) |
             ((j.log2k & 3) << 16) | ((j.nth & 7) << 20));
   env.write(REG_JOB_STEP, j.step);
   env.write(REG_JOB_WIN_SPAN, j.span);
@@ -401,4 +409,71 @@ task automatic test_reject();
   env.wait_cycles(100);
   env.sb.check_eq(env.records.records.size(), 0, "no record from a rejection");
   $display("%0d rejections checked", reasons);
+endtask
+
+// Reset alone with eight jobs queued and one searching, then a job on a clean block
+task automatic test_reset_queue();
+  bit [31:0] data;
+  bit [1:0] resp;
+  longint cycle;
+  int job = job_of_link(0);
+  int n = int'(field("n_0"));
+  env.write(REG_IRQ_ENABLE, 32'h8F);
+  for (int j = 0; j < 8; j++) submit_job(j);
+  feed_to(stream.size());
+  wait_event(EV_DONE, -1, 1, 60000, "first capture");
+  env.wait_cycles($urandom_range(3 * n, n));
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, 32'h1FF, "eight links and the engine busy before the reset");
+  env.sb.check_eq(env.records.records.size(), 0, "no record before the reset");
+
+  // Reset alone, every driver idle
+  $display("[cycle %0d] reset with eight jobs queued and one searching", vif.cycle);
+  vif.rst_n <= 1'b0;
+  env.samples.stop = 1;
+  env.samples.beats.delete();
+  env.wait_cycles($urandom_range(8, 2));
+  env.samples.idle();
+  env.axil.idle();
+  env.axil.valid_delay_max = 0;
+  env.axil.ready_delay_max = 0;
+  events.delete();
+  fed = 0;
+
+  // STATUS read in the first cycle after reset
+  vif.rst_n <= 1'b1;
+  env.regs.reset();
+  env.sample_mon.requant = 0;
+  fork
+    env.axil.read(REG_STATUS, data, resp, cycle);
+    begin
+      @(posedge clk);
+      env.sb.check(vif.arready && vif.awready && vif.wready,
+                   "register port ready in the first cycle");
+    end
+  join
+  env.sb.check_eq(data, 0, "STATUS in the first cycle after reset");
+  env.sb.check(resp == RESP_OKAY, "STATUS response after reset");
+  env.axil.valid_delay_max = 2;
+  env.axil.ready_delay_max = 2;
+  for (int link = 0; link < 8; link++) begin
+    env.read(REG_RES_BASE + 12'(link * 32), data);
+    env.sb.check_eq(data, 0, $sformatf("RES_STATE of link %0d after reset", link));
+  end
+  env.read(REG_IRQ_STATUS, data);
+  env.sb.check_eq(data, 0, "IRQ_STATUS after reset");
+  env.read(REG_TIME_LO, data);
+  env.sb.check_eq(data, 0, "sample counter restarted");
+  env.wait_cycles(200);
+  env.sb.check_eq(env.records.records.size(), 0, "no record from the reset queue");
+  env.sb.check_eq(count_events(EV_ARM), 0, "nothing armed after reset");
+
+  // One job on the clean block matches the model
+  env.write(REG_IRQ_ENABLE, 32'h8F);
+  submit_job(job);
+  feed_to(stream.size());
+  wait_records(1, 200000, "record of the job after the reset");
+  check_record(job, env.records.records[0], int'(expected[job][0].state), "job after reset");
+  check_captures(1);
+  check_clean_end(0);
 endtask

@@ -46,12 +46,14 @@ module xt_queue_cells_mon (
       if (cap_done) log_event(EV_DONE, int'(armed_link), 0);
       if (cap_drop) log_event(EV_DROP, int'(armed_link), 0);
       if (s_cell_valid)
-        log_event(EV_CELL, int'(armed_link), 0, int'(s_cell_bin), int'(s_cell_step), s_cell_candidate);
+        log_event(EV_CELL, int'(armed_link), 0, int'(s_cell_bin), int'(s_cell_step),
+                  s_cell_candidate);
       if (verify_grant) log_event(EV_GRANT, int'(armed_link), 0);
       if (verify_abort) log_event(EV_VERIFY_ABORT, int'(armed_link), 0);
       if (s_vdone_valid) log_event(EV_VDONE, int'(armed_link), 0, 0, 0, s_vdone_confirmed);
       if (res_valid)
-        log_event(EV_RESULT, int'(res[`XT_RES_LINK]), longint'(res[`XT_RES_CYCLES]), int'(res[`XT_RES_STATE]));
+        log_event(EV_RESULT, int'(res[`XT_RES_LINK]), longint'(res[`XT_RES_CYCLES]),
+                  int'(res[`XT_RES_STATE]));
     end
     owner_prev <= bank_owner;
   end

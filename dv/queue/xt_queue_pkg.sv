@@ -15,14 +15,14 @@ package xt_queue_pkg;
   } event_e;
 
   typedef struct {
-    event_e    kind;
-    longint    cycle;
-    longint    samples;
-    int        link;
-    longint    value;
-    int        bin;
-    int        step;
-    bit        flag;
+    event_e kind;
+    longint cycle;
+    longint samples;
+    int     link;
+    longint value;
+    int     bin;
+    int     step;
+    bit     flag;
   } seq_event_t;
 
   // Filled by the sequencer monitor, read by the testbench
@@ -47,8 +47,8 @@ package xt_queue_pkg;
     endcase
   endfunction
 
-  function automatic void log_event(event_e kind, int link, longint value, int bin = 0, int step = 0,
-                                    bit flag = 0);
+  function automatic void log_event(event_e kind, int link, longint value, int bin = 0,
+                                    int step = 0, bit flag = 0);
     seq_event_t e;
     e.kind = kind;
     e.cycle = cycle_now;
@@ -72,9 +72,19 @@ package xt_queue_pkg;
     int first = (events.size() > last) ? events.size() - last : 0;
     $display("last %0d of %0d sequencer events:", events.size() - first, events.size());
     for (int i = first; i < events.size(); i++)
-      $display("  cycle %0d samples %0d: %s link %0d value %0d bin %0d step %0d flag %0d",
-               events[i].cycle, events[i].samples, event_name(events[i].kind), events[i].link,
-               events[i].value, events[i].bin, events[i].step, events[i].flag);
+    $display(
+        "  cycle %0d samples %0d: %s link %0d value %0d bin %0d step %0d flag %0d",
+        events[i].cycle,
+        events[i].samples,
+        event_name(
+            events[i].kind
+        ),
+        events[i].link,
+        events[i].value,
+        events[i].bin,
+        events[i].step,
+        events[i].flag
+    );
   endfunction
 
 endpackage
