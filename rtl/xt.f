@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/xt_ram_sp.v
+rtl/common/xt_beat_count.v
 rtl/ingress/xt_ingress_quant.v
 rtl/ingress/xt_ingress_capture.v
 rtl/ingress/xt_ingress.v

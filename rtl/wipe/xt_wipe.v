@@ -151,38 +151,32 @@ module xt_wipe (
 
   // ---------------------------------------------------------------------------
   // Search beat counter
-  reg count_valid_reg;
-  reg count_first_reg;
-  reg [BEAT_W-1:0] count_beat_reg;
-  reg [BEAT_W-1:0] count_end_reg;
+  wire count_valid;
+  wire count_first;
+  wire count_last;
+  wire [BEAT_W-1:0] count_beat;
   reg [LANE_AW-1:0] count_word_reg;
-  wire count_last = (count_beat_reg == count_end_reg);
+
+  xt_beat_count #(
+      .BEAT_W(BEAT_W)
+  ) u_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .start(search_start),
+      .log2n(launch_log2n),
+      .valid(count_valid),
+      .first(count_first),
+      .last (count_last),
+      .beat (count_beat)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      count_valid_reg <= 1'b0;
-      count_first_reg <= 1'b0;
-    end else if (search_start) begin
-      count_valid_reg <= 1'b1;
-      count_first_reg <= 1'b1;
-    end else begin
-      count_valid_reg <= count_valid_reg && !count_last;
-      count_first_reg <= 1'b0;
-    end
+    if (search_start) count_word_reg <= launch_base_reg;
+    else if (count_beat[1:0] == 2'd3) count_word_reg <= count_word_reg + 1'b1;
   end
 
-  always @(posedge clk) begin
-    if (search_start) begin
-      count_beat_reg <= {BEAT_W{1'b0}};
-      count_end_reg  <= ({{(BEAT_W - 1) {1'b0}}, 1'b1} << launch_log2n) - 1'b1;
-      count_word_reg <= launch_base_reg;
-    end else begin
-      count_beat_reg <= count_beat_reg + 1'b1;
-      if (count_beat_reg[1:0] == 2'd3) count_word_reg <= count_word_reg + 1'b1;
-    end
-  end
-
-  assign search_busy = (|go_delay_reg) || count_valid_reg;
+  assign search_busy = (|go_delay_reg) || count_valid;
 
   // ---------------------------------------------------------------------------
   // Verify command and read plan
@@ -304,7 +298,7 @@ module xt_wipe (
   // Memory requests
   reg [1:0] mem_req_reg;
   reg [LANE_AW-1:0] mem_word_reg;
-  wire search_read = count_valid_reg && (count_beat_reg[1:0] == 2'd0);
+  wire search_read = count_valid && (count_beat[1:0] == 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -348,15 +342,15 @@ module xt_wipe (
       ret_valid_reg  <= {RETURN_STAGES{1'b0}};
       vret_valid_reg <= {VRET_STAGES{1'b0}};
     end else begin
-      ret_valid_reg  <= {ret_valid_reg[RETURN_STAGES-2:0], count_valid_reg};
+      ret_valid_reg  <= {ret_valid_reg[RETURN_STAGES-2:0], count_valid};
       vret_valid_reg <= {vret_valid_reg[VRET_STAGES-2:0], vplan_read};
     end
   end
 
   always @(posedge clk) begin
-    ret_first_reg <= {ret_first_reg[RETURN_STAGES-2:0], count_first_reg};
-    ret_last_reg <= {ret_last_reg[RETURN_STAGES-2:0], count_valid_reg && count_last};
-    ret_byte_reg[0] <= count_beat_reg[1:0];
+    ret_first_reg <= {ret_first_reg[RETURN_STAGES-2:0], count_first};
+    ret_last_reg <= {ret_last_reg[RETURN_STAGES-2:0], count_valid && count_last};
+    ret_byte_reg[0] <= count_beat[1:0];
     for (n = 1; n < RETURN_STAGES; n = n + 1) ret_byte_reg[n] <= ret_byte_reg[n-1];
     vret_lane_reg <= {vret_lane_reg[VRET_STAGES-2:0], vplan_lane_reg};
     vret_half_reg <= {vret_half_reg[VRET_STAGES-2:0], vplan_half_reg};

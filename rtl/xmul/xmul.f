@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/xt_beat_count.v
 rtl/xmul/xt_specwr.v
 rtl/xmul/xt_xmul_records.v
 rtl/xmul/xt_xmul_scale.v

@@ -167,35 +167,31 @@ module xt_xmul (
 
   // ---------------------------------------------------------------------------
   // Beat counter
-  reg count_valid_reg;
-  reg count_first_reg;
-  reg [BEAT_W-1:0] count_beat_reg;
-  reg [BEAT_W-1:0] count_end_reg;
+  wire count_valid;
+  wire count_first;
+  wire count_last;
+  wire [BEAT_W-1:0] count_beat;
   reg [3:0] count_phases_reg;
   reg [LANE_AW-1:0] count_base_reg[0:4];
-  wire count_last = (count_beat_reg == count_end_reg);
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      count_valid_reg <= 1'b0;
-      count_first_reg <= 1'b0;
-    end else if (start) begin
-      count_valid_reg <= 1'b1;
-      count_first_reg <= 1'b1;
-    end else begin
-      count_valid_reg <= count_valid_reg && !count_last;
-      count_first_reg <= 1'b0;
-    end
-  end
+  xt_beat_count #(
+      .BEAT_W(BEAT_W)
+  ) u_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .start(start),
+      .log2n(launch_log2n),
+      .valid(count_valid),
+      .first(count_first),
+      .last (count_last),
+      .beat (count_beat)
+  );
 
   always @(posedge clk) begin
     if (start) begin
-      count_beat_reg <= {BEAT_W{1'b0}};
-      count_end_reg <= ({{(BEAT_W - 1) {1'b0}}, 1'b1} << launch_log2n) - 1'b1;
       count_phases_reg <= {launch_log2k == 2'd2, launch_log2k == 2'd2, launch_log2k != 2'd0, 1'b1};
       for (i = 0; i < 5; i = i + 1) count_base_reg[i] <= launch_base_reg[i];
-    end else begin
-      count_beat_reg <= count_beat_reg + 1'b1;
     end
   end
 
@@ -203,18 +199,18 @@ module xt_xmul (
   // Memory requests, X phase i lane l on 2i + l, H lane l on 8 + l
   reg [CHANNELS-1:0] mem_req_reg;
   reg [LANE_AW-1:0] mem_word_reg[0:4];
-  wire [LANE_AW-1:0] count_offset = {{(LANE_AW - BEAT_W) {1'b0}}, count_beat_reg};
+  wire [LANE_AW-1:0] count_offset = {{(LANE_AW - BEAT_W) {1'b0}}, count_beat};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       mem_req_reg <= {CHANNELS{1'b0}};
     end else begin
       for (i = 0; i < 4; i = i + 1) begin
-        mem_req_reg[2*i]   <= count_valid_reg && count_phases_reg[i];
-        mem_req_reg[2*i+1] <= count_valid_reg && count_phases_reg[i];
+        mem_req_reg[2*i]   <= count_valid && count_phases_reg[i];
+        mem_req_reg[2*i+1] <= count_valid && count_phases_reg[i];
       end
-      mem_req_reg[H_CHANNEL]   <= count_valid_reg;
-      mem_req_reg[H_CHANNEL+1] <= count_valid_reg;
+      mem_req_reg[H_CHANNEL]   <= count_valid;
+      mem_req_reg[H_CHANNEL+1] <= count_valid;
     end
   end
 
@@ -243,12 +239,12 @@ module xt_xmul (
 
   always @(posedge clk) begin
     if (!rst_n || flush) flag_valid_reg <= {FLAG_STAGES{1'b0}};
-    else flag_valid_reg <= {flag_valid_reg[FLAG_STAGES-2:0], count_valid_reg};
+    else flag_valid_reg <= {flag_valid_reg[FLAG_STAGES-2:0], count_valid};
   end
 
   always @(posedge clk) begin
-    flag_first_reg <= {flag_first_reg[FLAG_STAGES-2:0], count_first_reg};
-    flag_last_reg  <= {flag_last_reg[FLAG_STAGES-2:0], count_valid_reg && count_last};
+    flag_first_reg <= {flag_first_reg[FLAG_STAGES-2:0], count_first};
+    flag_last_reg  <= {flag_last_reg[FLAG_STAGES-2:0], count_valid && count_last};
   end
 
   // Take each setting as the first beat reaches its stage
