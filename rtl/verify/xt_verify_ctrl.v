@@ -112,7 +112,8 @@ module xt_verify_ctrl (
   wire [W-1:0] modl_result;
   reg [W-1:0] nmod_reg;
   reg [W-1:0] phase_reg;
-  reg [W:0] sum_reg;
+  reg [W-1:0] sum_reg;
+  reg [W+1:0] wrap_reg;
   reg signed [7:0] j_reg;
   reg [2:0] slot_reg;
   reg [3:0] active_reg;
@@ -306,9 +307,13 @@ module xt_verify_ctrl (
           best_ns_reg <= g_ns;
         end
       end
-      S_ADV: sum_reg <= {1'b0, phase_reg} + {1'b0, nmod_reg};
+      // Form the sum and the wrapped sum together, then pick by the sign
+      S_ADV: begin
+        sum_reg  <= phase_reg + nmod_reg;
+        wrap_reg <= {2'b00, phase_reg} + {2'b00, nmod_reg} - {2'b00, length};
+      end
       S_ADV2: begin
-        phase_reg <= (sum_reg >= {1'b0, length}) ? sum_reg[W-1:0] - length : sum_reg[W-1:0];
+        phase_reg <= wrap_reg[W+1] ? sum_reg : wrap_reg[W-1:0];
         j_reg <= j_reg + 8'sd1;
       end
       S_SEG_SETUP: begin
