@@ -276,7 +276,8 @@ module xt_trk_handoff (
   wire [OCC_W-1:0] occupancy_free = occupancy_reg - {{(OCC_W - 1) {1'b0}}, pop};
   wire issue = (state_reg == H_READ) && (left_reg != {LEFT_W{1'b0}}) &&
       (occupancy_free < BUF_DEPTH[OCC_W-1:0]);
-  wire [LEFT_W-1:0] pass_length = {{(LEFT_W - 1) {1'b0}}, 1'b1} << (log2n + {2'd0, log2k} + 4'd2);
+  wire [4:0] pass_log2 = {1'b0, log2n} + {3'd0, log2k} + 5'd2;
+  wire [LEFT_W-1:0] pass_length = {{(LEFT_W - 1) {1'b0}}, 1'b1} << pass_log2;
 
   // Step through the capture in sample order
   wire [M_W-1:0] block_end = ({{(M_W - 1) {1'b0}}, 1'b1} << (log2n + 4'd1)) - {{(M_W - 1) {1'b0}}, 1'b1};
