@@ -320,22 +320,14 @@ module xt_trk (
   // ---------------------------------------------------------------------------
   // Correlator lanes
 
-  // Remember the link of each lane's slot
-  reg [LINK_W-1:0] lane_link_reg[0:1];
-
-  always @(posedge clk) begin
-    if (lane_load[LANE_LIVE]) lane_link_reg[LANE_LIVE] <= lane_load_link[LANE_LIVE*LINK_W+:LINK_W];
-    if (lane_load[LANE_HANDOFF])
-      lane_link_reg[LANE_HANDOFF] <= lane_load_link[LANE_HANDOFF*LINK_W+:LINK_W];
-  end
-
-  // Forward a loop answer to the lane that runs the answer's link
+  // Forward a loop answer to the lane that runs the answer's link. The
+  // controls hold the load link until the lane is idle again.
   wire [LINK_W-1:0] upd_link = upd[`XT_UPD_LINK];
   wire [1:0] lane_upd_valid;
   assign lane_upd_valid[LANE_LIVE] = upd_valid && (upd_lane == LANE_LIVE) &&
-      !lane_idle[LANE_LIVE] && (upd_link == lane_link_reg[LANE_LIVE]);
+      !lane_idle[LANE_LIVE] && (upd_link == lane_load_link[LANE_LIVE*LINK_W+:LINK_W]);
   assign lane_upd_valid[LANE_HANDOFF] = upd_valid && (upd_lane == LANE_HANDOFF) &&
-      !lane_idle[LANE_HANDOFF] && (upd_link == lane_link_reg[LANE_HANDOFF]);
+      !lane_idle[LANE_HANDOFF] && (upd_link == lane_load_link[LANE_HANDOFF*LINK_W+:LINK_W]);
 
   genvar lane;
   generate
