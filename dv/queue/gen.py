@@ -66,6 +66,7 @@ class QueueJob:
             self.signal = LinkSignal(self.code, phase0, signal_bin, self.job["step_fcw"])
             self.signal_offset = offset
         self.expected = []
+        self.keep_conf = False
 
     @property
     def n(self):
@@ -128,6 +129,20 @@ def budget_split(stream, args):
         stream.slot(5, 1500)
         stream.idle(int(rng.integers(200, 3000)))
     return [job, job], {}
+
+
+def budget_false_alarm(stream, args):
+    """A split pass with a decoy in step 1 that every bin verifies and rejects."""
+    rng = np.random.default_rng(23)
+    job = QueueJob(2, 10, 4, 2, 3, 3, signal_step=1, budget=int(args.get("budget", "12000")), rng=rng)
+    job.keep_conf = True
+    stream.idle(300)
+    for _ in range(int(args.get("rounds", "14"))):
+        stream.slot(2, 4 * job.n + TAIL, job.signal)
+        stream.idle(200)
+        stream.slot(5, 1500)
+        stream.idle(int(rng.integers(200, 3000)))
+    return [job], {}
 
 
 def capture_drop(stream, args):
@@ -209,7 +224,8 @@ def reject(stream, args):
     return [QueueJob(0, 10, 4, 2, 1, 1)], {}
 
 
-SCENARIOS = {"eight_links": eight_links, "budget_split": budget_split, "capture_drop": capture_drop,
+SCENARIOS = {"eight_links": eight_links, "budget_split": budget_split, "budget_false_alarm": budget_false_alarm,
+             "capture_drop": capture_drop,
              "slot_end_search": slot_end_search, "abort_stages": abort_stages, "bank_wait": bank_wait,
              "reject": reject}
 
@@ -218,7 +234,7 @@ def write_expected(out, index, job, stream, full_pass):
     """Outcome of the job for every slot of its link that could be its capture."""
     link = job.job["link"]
     lines = []
-    if job.signal is None:
+    if job.signal is None or job.keep_conf:
         lines.append((-1, {"state": 4, "chips": 0, "frac": 0, "bin": 0, "fcw": 0, "segment": 0, "ns": 0,
                            "metric": 0, "cells": len(grid_cells(job.job, job.code))}))
     else:
@@ -253,7 +269,7 @@ def main():
     jobs, info = SCENARIOS[name](stream, args)
     os.makedirs(options.out, exist_ok=True)
     for index, job in enumerate(jobs):
-        if job.signal is not None and job.job["conf_thr"] == MASK32:
+        if job.signal is not None and not job.keep_conf:
             first = next(s for s in stream.slots if s[1] == job.job["link"] and s[2] >= 4 * job.n)
             job.set_conf(*stream.capture(first[0], job.n, REQUANT), first[0])
     for index, job in enumerate(jobs):

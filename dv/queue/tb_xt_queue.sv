@@ -375,7 +375,13 @@ module tb_xt_queue;
           offsets.push_back(no_offsets);
           starts.push_back(events[i].cycle);
         end
-        EV_VDONE: ignoring = 0;
+        // A false alarm visits its cell when the verification ends
+        EV_VDONE: begin
+          ignoring = 0;
+          if (offsets.size() > 0 && offsets[offsets.size()-1].size() > 0)
+            offsets[offsets.size()-1][offsets[offsets.size()-1].size()-1] =
+                events[i].cycle - starts[starts.size()-1];
+        end
         EV_CELL: begin
           cell_t c;
           c.bin  = events[i].bin;

@@ -53,6 +53,11 @@ task automatic test_budget_split();
   wait_records(1, limit, "not-found record of the split pass");
   check_record(0, env.records.records[0], 4, "split pass");
   check_pass(0, int'(field("link_0")), 0, budget, (budget == 1) ? grid[0].size() : 0, "split pass");
+  $display("split pass: %0d candidates, %0d verifications", count_candidates(), count_events(EV_VDONE));
+  if ($test$plusargs("false_alarms")) begin
+    env.sb.check(count_events(EV_VDONE) >= 1, "false alarms verified during the split pass");
+    env.sb.check_eq(count_confirmed(), 0, "no verification confirmed");
+  end
   check_captures(1);
   check_clean_end(0);
 endtask
@@ -477,3 +482,15 @@ task automatic test_reset_queue();
   check_captures(1);
   check_clean_end(0);
 endtask
+
+function automatic int count_candidates();
+  int n = 0;
+  foreach (events[i]) if (events[i].kind == EV_CELL && events[i].flag) n++;
+  return n;
+endfunction
+
+function automatic int count_confirmed();
+  int n = 0;
+  foreach (events[i]) if (events[i].kind == EV_VDONE && events[i].flag) n++;
+  return n;
+endfunction
