@@ -2,6 +2,8 @@
 +incdir+dv/tb
 -f rtl/xt.f
 -f dv/macros/macros.f
+dv/sva/xt_progress_sva.sv
+dv/sva/xt_progress_bind.sv
 dv/sva/xt_csr_sva.sv
 dv/sva/xt_csr_bind.sv
 dv/sva/xt_fft_sva.sv
