@@ -107,14 +107,11 @@ module xt_trk_handoff (
   wire accept = rst_n && s_ho_valid && (state_reg == H_IDLE);
 
   // Carrier aiding product
-  reg [MUL_W-1:0] mul_high_reg;
-  reg [AID_W-1:0] mul_low_reg;
-  reg [4:0] mul_count_reg;
   reg [RATE_W-1:0] rate_reg;
   reg rewrite_reg;
   wire [31:0] fcw = cmd_reg[`XT_HO_FCW];
-  wire [MUL_W:0] mul_sum = {mul_high_reg[MUL_W-1], mul_high_reg} +
-      ({(MUL_W + 1) {mul_low_reg[0]}} & {{2{fcw[31]}}, fcw});
+  wire mul_done;
+  wire [MUL_W-1:0] aid_term;
   wire [RATE_W-1:0] nominal_rate = RATE_ONE >> log2k;
   wire [RATE_W-1:0] new_nominal_rate = RATE_ONE >> s_ho_cmd[`XT_HO_LOG2K];
 
@@ -151,7 +148,7 @@ module xt_trk_handoff (
     state_next = state_reg;
     case (state_reg)
       H_IDLE: if (s_ho_valid) state_next = H_MUL;
-      H_MUL: if (mul_count_reg == 5'd31) state_next = H_RATE;
+      H_MUL: if (mul_done) state_next = H_RATE;
       H_RATE: state_next = H_WRITE;
       H_WRITE: state_next = H_PROP;
       H_PROP: if (m_prop_ready) state_next = H_PROP_WAIT;
@@ -176,22 +173,20 @@ module xt_trk_handoff (
     if (accept) cmd_reg <= s_ho_cmd;
   end
 
-  // Multiply the carrier word by the aiding ratio, one bit per cycle
-  always @(posedge clk) begin
-    if (accept) begin
-      mul_high_reg  <= {MUL_W{1'b0}};
-      mul_low_reg   <= new_aid;
-      mul_count_reg <= 5'd0;
-    end else if (state_reg == H_MUL) begin
-      mul_high_reg  <= mul_sum[MUL_W:1];
-      mul_low_reg   <= {mul_sum[0], mul_low_reg[AID_W-1:1]};
-      mul_count_reg <= mul_count_reg + 5'd1;
-    end
-  end
+  // Multiply the carrier word by the aiding ratio
+  xt_trk_multiply u_multiply (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(accept),
+      .s_signed(s_ho_cmd[`XT_HO_FCW]),
+      .s_unsigned(new_aid),
+      .done(mul_done),
+      .m_high(aid_term)
+  );
 
   // Add the aiding term to the nominal rate
   always @(posedge clk) begin
-    if (state_reg == H_RATE) rate_reg <= nominal_rate + {mul_high_reg[MUL_W-1], mul_high_reg};
+    if (state_reg == H_RATE) rate_reg <= nominal_rate + {aid_term[MUL_W-1], aid_term};
   end
 
   // Start one sample before the capture
