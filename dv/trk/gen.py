@@ -1,0 +1,885 @@
+#!/usr/bin/env python3
+"""Write the stimulus, register script and expected records of a top-level tracking test"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from xt_code import CodeConfig  # noqa: E402
+from xt_ingress import requantize  # noqa: E402
+from xt_model import Acquisition, correlate, coverage, wipe_stream  # noqa: E402
+from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, TRACK, Settings, Tracker, measurement,  # noqa: E402
+                          propagate)
+from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
+
+# Registers
+IRQ_STATUS = 0x008
+IRQ_ENABLE = 0x00C
+REQUANT = 0x010
+TRK_DROPS = 0x02C
+TRK_OVERLAPS = 0x030
+TRK_CMD = 0x034
+TRK_TRACKED = 0x038
+JOB_CTRL = 0x200
+JOB_RESULT = 0x238
+TRK_PERIODS, TRK_GAINS, TRK_AID, TRK_PLL_THR, TRK_CN0_THR, TRK_LOCK_COUNT, TRK_STATUS = 0, 4, 8, 12, 16, 20, 24
+
+IRQ_DETECTED, IRQ_REJECTED, IRQ_LOST, IRQ_TRK_DROP = 0, 3, 4, 8
+
+# Gains with ki = 5; the reset value gives an unstable carrier loop in the model
+GAINS = 0x01050202
+# Code lock threshold below the dip that the step from the 4-bit pass to 8-bit live samples causes
+CN0_THR = 0xFF00
+REQUANT_SHIFT = 4
+IDLE = 400
+GUARD = 16
+# A strobe reads a context written at most this many samples before it, or this many after it
+WINDOW_BEFORE = 1024
+WINDOW_AFTER = 1024
+SETTLE_TOLERANCE = 1 << 24
+# Strobes closer than this could find the previous strobe's records still being formed
+STROBE_SPACING = 1200
+
+# Codes of the links: degree -> taps
+CODES = {17: (3, 17), 18: (7, 18), 20: (3, 20)}
+
+
+def code_of(degree, init=1):
+    taps = sum(1 << (t - 1) for t in CODES[degree])
+    return CodeConfig(taps, degree, init, (1 << degree) - 1)
+
+
+def trk_reg(link, offset):
+    return 0x600 + 0x20 * link + offset
+
+
+def res_state(link):
+    return 0x400 + 0x20 * link
+
+
+def parse_plusargs(words):
+    args = {}
+    for word in words:
+        if word.startswith("+") and "=" in word:
+            key, value = word[1:].split("=", 1)
+            args[key] = value
+    return args
+
+
+class Strobe:
+    def __init__(self, index, time, gap, settle, tag):
+        self.index = index
+        self.time = time
+        self.gap = gap
+        # Links whose record is checked against the injected signal
+        self.settle = settle
+        self.tag = tag
+
+
+class Scenario:
+    """Register script, beat stream, strobes and the tracker model run along them."""
+
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.commands = []
+        self.tdata = []
+        self.tuser = []
+        self.tlast = []
+        self.i8 = []
+        self.q8 = []
+        self.link = []
+        self.active = []
+        self.last = []
+        self.times = []
+        self.count = 0
+        self.time = 0
+        self.streamed = 0
+        self.signals = {}
+        self.strobes = []
+        self.acq_expect = []
+        self.truth_k = {}
+        self.overlaps = 0
+        self.epochs = [(0, Tracker())]
+        self.events = []
+        self.event_pos = 0
+        self.model_pos = 0
+        self.settings = [Settings() for _ in range(8)]
+        self.final = False
+
+    @property
+    def tracker(self):
+        return self.epochs[-1][1]
+
+    # Script
+
+    def say(self, text):
+        self.commands.append("M " + text)
+
+    def write(self, addr, data):
+        self.commands.append("W %03x %08x" % (addr, data & MASK32))
+
+    def read(self, addr, expect, mask=MASK32, what=""):
+        self.commands.append("R %03x %08x %08x %s" % (addr, expect & MASK32, mask & MASK32, what or "read"))
+
+    def poll(self, addr, expect, mask, limit, what):
+        self.commands.append("P %03x %08x %08x %x %s" % (addr, expect & MASK32, mask & MASK32, limit, what))
+
+    def wait(self, cycles):
+        self.commands.append("C %x" % cycles)
+
+    def submit(self, result, what):
+        self.commands.append("U %08x %s" % (result, what))
+
+    def stream(self, background=False):
+        """Drive every beat appended so far; in the background the script goes on."""
+        count = self.count - self.streamed
+        if count > 0:
+            self.commands.append("%s %x" % ("B" if background else "S", count))
+        self.streamed = self.count
+
+    def join(self):
+        self.commands.append("J")
+
+    def still_streaming(self, what):
+        self.commands.append("K " + what)
+
+    def records(self, count, limit):
+        self.commands.append("Q %x %x" % (count, limit))
+
+    # Settings
+
+    def commit(self, link, periods=0x0A0A, gains=GAINS, aid=0, pll_thr=0x0800, cn0_thr=CN0_THR, lock_count=8):
+        """Stage and commit the tracking settings of a link (between slots of that link)."""
+        for offset, value in ((TRK_PERIODS, periods), (TRK_GAINS, gains), (TRK_AID, aid), (TRK_PLL_THR, pll_thr),
+                              (TRK_CN0_THR, cn0_thr), (TRK_LOCK_COUNT, lock_count)):
+            self.write(trk_reg(link, offset), value)
+        self.write(TRK_CMD, 1 | (link << 4))
+        settings = Settings(periods, gains, aid, pll_thr, cn0_thr, lock_count)
+        self.settings[link] = settings
+        self.event("settings", (link, settings))
+
+    def code_config(self, link, code):
+        base = 0x100 + 0x10 * link
+        self.write(base + 0, code.taps)
+        self.write(base + 4, code.degree)
+        self.write(base + 8, code.init)
+        self.write(base + 12, code.length)
+
+    # Beats
+
+    def append(self, link, count, active, last, i8=None, q8=None):
+        if i8 is None:
+            i8 = np.zeros(count, dtype=np.int8)
+            q8 = np.zeros(count, dtype=np.int8)
+        flags = np.zeros(count, dtype=bool)
+        if active and last:
+            flags[-1] = True
+        self.i8.append(np.asarray(i8, dtype=np.int8))
+        self.q8.append(np.asarray(q8, dtype=np.int8))
+        self.link.append(np.full(count, link, dtype=np.int64))
+        self.active.append(np.full(count, active, dtype=bool))
+        self.last.append(flags)
+        self.times.append(np.arange(self.time, self.time + count, dtype=np.int64))
+        start = self.count
+        self.count += count
+        self.time += count
+        self._arrays = None
+        return start
+
+    def idle(self, count):
+        return self.append(0, count, False, False)
+
+    def slot(self, link, count, kind="signal", last=True, sigma=30.0):
+        """A slot of a link carrying its signal, noise only, or nothing."""
+        if kind == "signal":
+            _, i8, q8 = generate(self.signals[link], count, self.time)
+        elif kind == "noise":
+            i8, q8 = noise_only(count, sigma, int(self.rng.integers(1 << 30)))
+        else:
+            i8 = q8 = None
+        return self.append(link, count, True, last, i8, q8)
+
+    def rotation(self, links, length, rounds, strobe_every=0, settle_after=None, kinds=None):
+        """Slots of every link in turn, with idle guards, and a strobe every strobe_every slots."""
+        number = 0
+        for r in range(rounds):
+            for link in links:
+                kind = kinds(link, r) if kinds else "signal"
+                self.slot(link, length, kind)
+                self.idle(GUARD)
+                number += 1
+                if strobe_every and number % strobe_every == 0:
+                    offset = int(self.rng.integers(0, GUARD))
+                    settled = settle_after is not None and r >= settle_after
+                    self.strobe_at(self.count - GUARD + offset, settle=list(links) if settled else (),
+                                   tag="rotation")
+
+    def arrays(self):
+        if getattr(self, "_arrays", None) is None:
+            self._arrays = {name: np.concatenate(getattr(self, name)) if getattr(self, name) else np.zeros(0)
+                            for name in ("i8", "q8", "link", "active", "last", "times")}
+        return self._arrays
+
+    # Strobes
+
+    def strobe_at(self, index, gap=0, settle=(), tag="", required=True):
+        """A strobe in an idle cycle before beat index; gap > 0 adds a second one gap cycles later.
+
+        A strobe within STROBE_SPACING beats of the previous one is left out, so that only the
+        second strobe of a gap pair overlaps.
+        """
+        if index >= self.count:
+            raise SystemExit("strobe at beat %d after the last beat" % index)
+        if self.strobes and abs(index - self.strobes[-1].index) < STROBE_SPACING:
+            if required:
+                raise SystemExit("strobe %s at beat %d too close to the previous one" % (tag, index))
+            self.skipped = getattr(self, "skipped", 0) + 1
+            return None
+        time = int(self.arrays()["times"][index])
+        self.strobes.append(Strobe(index, time, gap, settle, tag))
+        return time
+
+    # Model
+
+    def event(self, kind, payload, index=None):
+        self.events.append((self.count if index is None else index, kind, payload))
+
+    def _apply(self, kind, payload):
+        tracker = self.tracker
+        if kind == "settings":
+            link, settings = payload
+            tracker.set_settings(link, settings)
+        elif kind == "handoff":
+            link = payload["link"]
+            before = len(tracker.versions[link])
+            tracker.handoff(link, payload["code"], payload["log2n"], payload["log2k"], payload["chips"],
+                            payload["frac"], payload["fcw"], payload["cap_time"], payload["qi"], payload["qq"])
+            # The pass runs after the search, so its writes are placed between the capture end and the poll
+            for version in tracker.versions[link][before:]:
+                version.earliest = payload["earliest"]
+                version.dump_time = payload["confirmed"]
+        elif kind == "stop":
+            link, time = payload
+            tracker.stop(link, time)
+        elif kind == "reset":
+            fresh = Tracker()
+            fresh.settings = [Settings() for _ in range(8)]
+            self.settings = [Settings() for _ in range(8)]
+            self.epochs.append((payload, fresh))
+
+    def _next_slot(self, position):
+        data = self.arrays()
+        active, links, lasts = data["active"], data["link"], data["last"]
+        resets = [index for index, kind, _ in self.events if kind == "reset" and index > position]
+        limit = min(resets) if resets else self.count
+        while position < self.count and not active[position]:
+            position += 1
+        if position >= self.count:
+            return None
+        link = int(links[position])
+        end = position + 1
+        while end < limit and not lasts[end - 1] and active[end] and links[end] == link:
+            end += 1
+        closed = end < self.count or lasts[end - 1] or self.final or end == limit
+        return position, end, link, closed
+
+    def model_to(self, index):
+        """Run the model over every event and finished slot up to beat index."""
+        data = self.arrays()
+        while True:
+            slot = self._next_slot(self.model_pos)
+            event = self.events[self.event_pos] if self.event_pos < len(self.events) else None
+            start = slot[0] if slot else self.count
+            if event is not None and event[0] <= min(start, index):
+                self._apply(event[1], event[2])
+                self.event_pos += 1
+                continue
+            if slot is not None and slot[1] <= index and slot[3]:
+                begin, end, link, _ = slot
+                self.tracker.live_slot(link, data["i8"][begin:end], data["q8"][begin:end], int(data["times"][begin]))
+                self.model_pos = end
+                continue
+            while event is not None and event[0] <= index:
+                self._apply(event[1], event[2])
+                self.event_pos += 1
+                event = self.events[self.event_pos] if self.event_pos < len(self.events) else None
+            return
+
+    def state(self, link):
+        self.model_to(self.count)
+        return self.tracker.state[link]
+
+    # Acquisition and handoff
+
+    def acquire(self, link, log2k=0, log2n=10, folds=4, nth=2, step_fcw=1 << 18, center=None, handoff=True,
+                wait_pass=True, result=0x101, extra=0, background=False):
+        """Queue a job for the link, stream an idle run and the slot it captures, and model the outcome."""
+        sig = self.signals[link]
+        code = sig.code
+        n, k = 1 << log2n, 1 << log2k
+        capture = 4 * n * k
+        cap_time = self.time + IDLE
+        truth = sig.phase_at(cap_time)
+        step = coverage(folds, nth, log2n)
+        if center is None:
+            center = int(round(sig.fcw * 2 ** 32))
+        center &= MASK32
+        job = {"link": link, "log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "handoff": int(handoff),
+               "step": step, "win_start": (int(np.floor(truth)) - n // 2 - 100) % code.length, "span": step,
+               "ref_time": cap_time, "center_fcw": center, "step_fcw": step_fcw & MASK32, "bins": 1,
+               "excl": n // 64, "peak_thr": 0, "conf_thr": 0, "budget": 0}
+
+        # Stimulus: idle run, then the slot the job captures
+        self.idle(IDLE)
+        begin = self.slot(link, capture + 64 + extra)
+        self.idle(GUARD)
+        data = self.arrays()
+        qi, _ = requantize(data["i8"][begin:begin + capture], REQUANT_SHIFT)
+        qq, _ = requantize(data["q8"][begin:begin + capture], REQUANT_SHIFT)
+        di, dq = wipe_stream(qi, qq, center, n, k)
+        job["conf_thr"] = correlate(di, dq, code, int(np.floor(truth)), 0, n, k) // 2
+        outcome = Acquisition(job, code, qi, qq, cap_time).run()
+        if outcome.get("state") != 3:
+            raise SystemExit("model: acquisition of link %d not detected: %s" % (link, outcome))
+
+        # Registers and submission
+        self.code_config(link, code)
+        self.write(REQUANT, REQUANT_SHIFT)
+        self.write_job(job)
+        self.submit(result, "job of link %d" % link)
+        self.stream(background)
+        self.acq_expect.append((link, 3, cap_time, outcome["fcw"], outcome["bin"] & 0xFF, outcome["ns"],
+                                outcome["segment"] & 0xFF, outcome["chips"], outcome["frac"], outcome["metric"]))
+        error = ((outcome["chips"] + outcome["frac"] / 256.0 - truth + code.length / 2) % code.length
+                 - code.length / 2)
+        residual = (int(round(sig.fcw * 2 ** 32)) - outcome["fcw"] + (1 << 31)) % (1 << 32) - (1 << 31)
+        if getattr(self, "verbose", True):
+            print("link %d: acquisition at %d, phase error %.2f/256 chip, bin %d, carrier residual %d "
+                  "(step %d)" % (link, cap_time, error * 256, outcome["bin"], residual, step_fcw))
+        handoff_info = {"link": link, "code": code, "log2n": log2n, "log2k": log2k, "chips": outcome["chips"],
+                        "frac": outcome["frac"], "fcw": outcome["fcw"], "cap_time": cap_time, "qi": qi, "qq": qq,
+                        "earliest": cap_time + capture}
+        if handoff and wait_pass:
+            self.finish_handoff(handoff_info)
+        return handoff_info, outcome
+
+    def finish_handoff(self, info, background=False):
+        """Wait for the detection and the end of the pass, and model the pass there."""
+        link = info["link"]
+        self.poll(res_state(link), 3, 7, 600000, "link %d detected" % link)
+        info["confirmed"] = self.time
+        self.event("handoff", info)
+        state = self.state(link)
+        self.poll(trk_reg(link, TRK_STATUS), state, 7, 200000, "link %d handoff pass ends in state %d" % (
+            link, state))
+        self.read(TRK_TRACKED, 1 << link, 1 << link, "TRK_TRACKED link %d" % link)
+        return state
+
+    def abort(self, link):
+        """Abort the armed job of a link; its record has state 5 and no capture time."""
+        self.write(0x234, 2 | (link << 4))
+        self.poll(res_state(link), 5, 7, 4000, "job of link %d aborted" % link)
+        self.acq_expect.append((link, 5, 0, 0, 0, 0, 0, 0, 0, 0))
+
+    def reset(self, cycles, addr, expect, mask, what):
+        """Reset alone with the stream stopped, then a read in the first cycle after it."""
+        self.stream()
+        self.commands.append("X %x %03x %08x %08x %s" % (cycles, addr, expect & MASK32, mask & MASK32, what))
+        self.event("reset", self.count)
+        self.time = 0
+
+    def write_job(self, job):
+        self.write(JOB_CTRL, job["link"] | (job["log2n"] << 4) | (job["folds"] << 8) | (job["log2k"] << 16)
+                   | (job["nth"] << 20) | (job["handoff"] << 24))
+        for addr, key in ((0x204, "step"), (0x208, "win_start"), (0x20C, "span")):
+            self.write(addr, job[key])
+        self.write(0x210, job["ref_time"] & MASK32)
+        self.write(0x214, job["ref_time"] >> 32)
+        for addr, key in ((0x218, "center_fcw"), (0x21C, "step_fcw"), (0x220, "bins"), (0x224, "excl"),
+                          (0x228, "peak_thr"), (0x22C, "conf_thr"), (0x230, "budget")):
+            self.write(addr, job[key])
+
+    # Output
+
+    def finish(self, out):
+        self.final = True
+        self.model_to(self.count + 1)
+        os.makedirs(out, exist_ok=True)
+        data = self.arrays()
+        with open(os.path.join(out, "stream.hex"), "w") as handle:
+            for i, q, link, active, last in zip(data["i8"], data["q8"], data["link"], data["active"], data["last"]):
+                handle.write("%04x %x %x\n" % (((int(q) & 0xFF) << 8) | (int(i) & 0xFF),
+                                               (int(active) << 3) | int(link), int(last)))
+        with open(os.path.join(out, "strobes.txt"), "w") as handle:
+            for strobe in self.strobes:
+                handle.write("%x %x\n" % (strobe.index, strobe.gap))
+        with open(os.path.join(out, "script.txt"), "w") as handle:
+            # Let the last records drain before the check
+            handle.write("\n".join(self.commands + ["C 7d0", "E"]) + "\n")
+        with open(os.path.join(out, "expected.txt"), "w") as handle:
+            for fields in self.acq_expect:
+                handle.write("acq %d %d %x %x %x %d %x %x %x %x\n" % fields)
+            lines, summary = self.expected_records()
+            handle.write("".join(lines))
+            handle.write("overlaps %d\n" % self.overlaps)
+        print("%s: %d beats, %d strobes (%d left out for spacing), %d commands, %d records expected, "
+              "%d optional" % (self.name, self.count, len(self.strobes), getattr(self, "skipped", 0),
+                               len(self.commands), summary[0], summary[1]))
+        for k, errors in sorted(self.truth_k.items()):
+            if errors:
+                print("model ranging K %d: worst %.3f/256 chip over %d records, carrier word %d, code rate %d, "
+                      "%d values outside the limits" % (k, max(errors), len(errors), self.worst_fcw, self.worst_rate,
+                                                        self.model_misses))
+
+    def epoch_of(self, index):
+        tracker = self.epochs[0][1]
+        for start, candidate in self.epochs:
+            if index >= start:
+                tracker = candidate
+        return tracker
+
+    def expected_records(self):
+        """Acceptable measurement records of every strobe and link."""
+        lines = []
+        required = optional = 0
+        pending_overlap = False
+        for number, strobe in enumerate(self.strobes):
+            tracker = self.epoch_of(strobe.index)
+            # A second strobe a few cycles later finds the records still being formed
+            overlap_free = pending_overlap or strobe.gap > 0
+            first = True
+            for link in range(8):
+                base, later = tracker.candidates(link, strobe.time, WINDOW_BEFORE, WINDOW_AFTER)
+                versions = ([base] if base is not None else []) + later
+                alternatives = []
+                absent = base is None or base.ctx.state not in (PULL, TRACK)
+                for version in versions:
+                    if version.ctx.state in (PULL, TRACK):
+                        beats = measurement(version.ctx, link, strobe.time, False)
+                        if beats not in alternatives:
+                            alternatives.append(beats)
+                    else:
+                        absent = True
+                if not alternatives:
+                    continue
+                free = overlap_free and (strobe.gap > 0 or first)
+                mode = int(absent) | (2 if free else 0)
+                lines.append("meas %x %d %d %d\n" % (strobe.time, link, mode, len(alternatives)))
+                for beats in alternatives:
+                    lines.append("%016x %016x %016x %016x\n" % tuple(beats))
+                if absent:
+                    optional += 1
+                else:
+                    required += 1
+                    if first and pending_overlap:
+                        pending_overlap = False
+                first = False
+                sig = self.signals.get(link)
+                if link in strobe.settle and sig is not None:
+                    lines.append(self.truth_line(strobe.time, link, sig, versions))
+            if strobe.gap > 0:
+                self.overlaps += 1
+                pending_overlap = True
+        return lines, (required, optional)
+
+    def truth_line(self, time, link, sig, versions):
+        """Injected code phase, carrier word and code rate at a strobe, with the model's own error."""
+        length = sig.code.length
+        phase = sig.phase_at(time)
+        whole = int(np.floor(phase))
+        fixed = (whole % length) * 2 ** 32 + int(round((phase - whole) * 2 ** 32))
+        k = sig.k
+        fcw = int(round(sig.fcw * 2 ** 32)) & MASK32
+        rate = int(round(sig.chip_rate() * 2 ** 32))
+        for version in versions:
+            if version.ctx.state not in (PULL, TRACK):
+                continue
+            m = propagate(version.ctx, time)
+            estimate = m.chip * 2 ** 32 + m.frac
+            error = (estimate - fixed + length * 2 ** 31) % (length * 2 ** 32) - length * 2 ** 31
+            self.truth_k.setdefault(k, []).append(abs(error) / 2.0 ** 24)
+            fcw_error = abs((m.fcw - fcw + 2 ** 31) % 2 ** 32 - 2 ** 31)
+            self.model_misses += (abs(error) > self.phase_tolerance) + (fcw_error > self.fcw_tolerance) + (
+                abs(m.rate - rate) > self.rate_tolerance)
+            self.worst_fcw = max(self.worst_fcw, fcw_error)
+            self.worst_rate = max(self.worst_rate, abs(m.rate - rate))
+        return "truth %x %d %x %x %x %x %x %x %x %d\n" % (
+            time, link, fixed, length, self.phase_tolerance, fcw, self.fcw_tolerance, rate, self.rate_tolerance, k)
+
+    model_misses = 0
+    worst_fcw = 0
+    worst_rate = 0
+    phase_tolerance = SETTLE_TOLERANCE
+    fcw_tolerance = 1 << 18
+    rate_tolerance = 1 << 14
+
+
+# Tests
+
+def track_links(sc, links, log2k=0, **kw):
+    """Acquire and hand off every link in turn, each while no other slot streams."""
+    for link in links:
+        sc.acquire(link, log2k=log2k, **kw)
+
+
+def test_handoff_track(sc, args):
+    sc.say("acquisition, handoff and live tracking of link 2")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[2] = TrackSignal(code_of(17), 1, code_phase=31234.4, fcw=0.00031, amplitude=64.0, carrier_phase=1.1)
+    sc.commit(2)
+    sc.acquire(2)
+    # Coarse state before the first live slot
+    sc.idle(3000)
+    sc.strobe_at(sc.count - 2800, tag="coarse")
+    sc.strobe_at(sc.count - 1400, tag="coarse")
+    sc.stream()
+    sc.records(3, 20000)
+    sc.say("live slots with strobes")
+    for r in range(24):
+        sc.slot(2, 3000 + 37 * r)
+        sc.idle(GUARD + r)
+        sc.strobe_at(sc.count - 1500 - 13 * r, tag="mid slot")
+        sc.strobe_at(sc.count - 2, tag="slot end")
+    sc.stream()
+    sc.wait(3000)
+    final = sc.state(2)
+    sc.read(trk_reg(2, TRK_STATUS), final, 7, "TRK_STATUS state of link 2")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(IRQ_STATUS, 1 << IRQ_DETECTED, 0x1FF, "IRQ_STATUS detected only")
+
+
+def test_ranging(sc, args):
+    log2k = int(args.get("log2k", "0"))
+    k = 1 << log2k
+    fractions = [0.0, 1 / 256, 37 / 256, 0.25, 127 / 256, 0.5, 193 / 256, 255 / 256]
+    sc.say("noise-free ranging at K %d, 64 LSB, eight links at eight fractional delays" % k)
+    sc.write(IRQ_ENABLE, 0x1FF)
+    for link, fraction in enumerate(fractions):
+        sc.signals[link] = TrackSignal(code_of(17), k, code_phase=11000 + 7919 * link + fraction,
+                                       fcw=1.0 / 8192, amplitude=64.0, carrier_phase=0.3 + link)
+    # Each link is tracked alone in its turn; the others stay tracked without slots
+    for link in range(8):
+        sc.say("link %d, delay fraction %d/256" % (link, round(fractions[link] * 256)))
+        sc.commit(link)
+        sc.acquire(link, log2k=log2k)
+        sc.rotation([link], 4500, 10, strobe_every=1, settle_after=5)
+        sc.stream()
+    sc.wait(3000)
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(TRK_TRACKED, 0xFF, 0xFF, "every link tracked")
+
+
+def test_doppler(sc, args):
+    ratio = 2.0 ** -9
+    aid = int(round(ratio * 2 ** 32))
+    sc.say("code and carrier Doppler with the carrier-aided DLL, TRK_AID %d" % aid)
+    sc.write(IRQ_ENABLE, 0x1FF)
+    dopplers = {1: 0.0123, 3: -0.0201}
+    for link, fcw in dopplers.items():
+        sc.signals[link] = TrackSignal(code_of(17), 1, code_phase=5000.25 + 20011 * link, fcw=fcw,
+                                       aid_ratio=ratio, amplitude=64.0, carrier_phase=2.0 * link)
+        sc.commit(link, aid=aid)
+    track_links(sc, dopplers)
+    # Code Doppler sweeps the delay through whole chips, where K = 1 ranging is weakest
+    sc.phase_tolerance = 2 << 24
+    sc.fcw_tolerance = 1 << 19
+    sc.rotation(list(dopplers), 5000, 14, strobe_every=2, settle_after=7)
+    sc.stream()
+    sc.wait(3000)
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+
+
+def test_handoff_live(sc, args):
+    sc.say("handoff of link 5 while link 1 is tracked and its slots stream")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[1] = TrackSignal(code_of(17), 1, code_phase=777.7, fcw=0.0002, amplitude=64.0)
+    sc.signals[5] = TrackSignal(code_of(18, 5), 1, code_phase=4321.1, fcw=-0.0004, amplitude=64.0, carrier_phase=2.5)
+    sc.commit(1)
+    sc.commit(5)
+    sc.acquire(1)
+    sc.rotation([1], 3500, 3, strobe_every=1)
+    sc.stream()
+    # Search and handoff of link 5 with link 1 live
+    info, _ = sc.acquire(5, wait_pass=False, background=True)
+    sc.join()
+    sc.rotation([1], 3500, 30, strobe_every=2)
+    sc.stream(background=True)
+    sc.poll(res_state(5), 3, 7, 600000, "link 5 detected")
+    info["confirmed"] = sc.time
+    sc.event("handoff", info)
+    state = sc.state(5)
+    sc.poll(trk_reg(5, TRK_STATUS), state, 7, 200000, "link 5 handoff pass ends in state %d" % state)
+    sc.still_streaming("link 1 slots still streaming when the pass has ended")
+    sc.join()
+    sc.say("both links live")
+    sc.rotation([1, 5], 3500, 10, strobe_every=2)
+    sc.stream()
+    sc.wait(3000)
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS, no sample of link 1 lost")
+    sc.read(TRK_TRACKED, 0x22, 0xFF, "links 1 and 5 tracked")
+
+
+def test_slot_switch(sc, args):
+    sc.say("back-to-back slots, short dumps, strobes at slot switches and around dumps, strobe overlap")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    for link in (0, 3, 6):
+        sc.signals[link] = TrackSignal(code_of(17), 1, code_phase=1000.5 + 30000 * link, fcw=0.0001 * (link - 3),
+                                       amplitude=64.0, carrier_phase=link)
+        sc.commit(link)
+    track_links(sc, (0, 3, 6))
+    sc.say("back-to-back slots of different links without guards")
+    order = [0, 3, 6, 3, 0, 6, 6, 0, 3]
+    for r in range(6):
+        for number, link in enumerate(order):
+            length = 1024 * (1 + number % 3) + (0 if number % 2 else 333 + r)
+            start = sc.slot(link, length, last=(number % 4 != 1))
+            # Strobes in the cycles around the slot switch or around the first dump of the slot
+            if number % 2 == 0:
+                sc.strobe_at(start + (number % 5) - 2, tag="switch", required=False)
+            elif length > 1026:
+                sc.strobe_at(start + 1024 + (number % 3) - 1, tag="dump", required=False)
+        if r == 3:
+            # Two strobes in quick succession
+            if sc.strobe_at(sc.count - 700, gap=3, tag="overlap", required=False) is None:
+                raise SystemExit("overlapping strobe pair left out")
+    sc.idle(2000)
+    sc.stream()
+    sc.wait(3000)
+    sc.read(TRK_OVERLAPS, 1, MASK32, "TRK_OVERLAPS")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+
+
+def test_lock_loss(sc, args):
+    sc.say("carrier frequency jump (FLL fallback), then noise (lock lost)")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    base = 0.0002
+    sc.signals[4] = TrackSignal(code_of(17), 1, code_phase=9999.9, fcw=base, amplitude=64.0)
+    sc.commit(4)
+    sc.acquire(4)
+    sc.rotation([4], 5000, 6, strobe_every=1)
+    sc.stream()
+    state = sc.state(4)
+    sc.read(trk_reg(4, TRK_STATUS), TRACK, 7, "link 4 in track before the jump")
+    if state != TRACK:
+        raise SystemExit("model: link 4 not in track before the jump (state %d)" % state)
+    # A frequency step keeps the signal but breaks the carrier loop
+    jump = TrackSignal(code_of(17), 1, code_phase=9999.9, fcw=base + 0.00006, amplitude=64.0)
+    jump.carrier_phase = 2 * np.pi * (base - jump.fcw) * sc.time
+    sc.signals[4] = jump
+    seen_pull = None
+    for r in range(12):
+        sc.slot(4, 5000)
+        sc.idle(GUARD)
+        sc.strobe_at(sc.count - 8, tag="jump")
+        if seen_pull is None and sc.state(4) == PULL:
+            seen_pull = r
+    if seen_pull is None:
+        raise SystemExit("model: no fallback to pull-in after the jump")
+    print("model: fallback to pull-in within %d slots of the jump" % (seen_pull + 1))
+    sc.stream()
+    sc.say("signal replaced by noise, with the reset code lock threshold")
+    sc.commit(4, cn0_thr=0xFF80)
+    sc.write(IRQ_STATUS, 0x1FF)
+    for r in range(10):
+        sc.slot(4, 5000, kind="noise")
+        sc.idle(GUARD)
+        sc.strobe_at(sc.count - 8, tag="noise")
+    sc.stream()
+    lost = sc.state(4)
+    if lost != LOST:
+        raise SystemExit("model: lock not lost on noise (state %d)" % lost)
+    sc.wait(2000)
+    sc.read(trk_reg(4, TRK_STATUS), LOST, 7, "TRK_STATUS state lost")
+    sc.read(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, "interrupt 4 lock lost")
+    sc.read(TRK_TRACKED, 0, 1 << 4, "link 4 no longer tracked")
+    sc.commands.append("I 1 irq high with lock lost enabled")
+
+
+def test_data_flip(sc, args):
+    sc.say("data transitions inside integration periods")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[6] = TrackSignal(code_of(17), 1, code_phase=64000.3, fcw=-0.0001, amplitude=64.0)
+    sc.commit(6)
+    sc.acquire(6)
+    sc.rotation([6], 4000, 5, strobe_every=1)
+    flips = []
+    for r in range(14):
+        start = sc.time
+        # One transition a third of the way into the second period of the slot
+        flips.append(start + 1024 + 341 + 7 * r)
+        sc.signals[6].data_flips = tuple(flips)
+        sc.slot(6, 4000)
+        sc.idle(GUARD)
+        sc.strobe_at(sc.count - 4, tag="flip")
+    sc.stream()
+    sc.wait(2000)
+    sc.read(trk_reg(6, TRK_STATUS), TRACK, 7, "link 6 stays in track")
+    sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
+    if sc.state(6) != TRACK:
+        raise SystemExit("model: data transitions broke the lock")
+
+
+def half_step_signal(sc, link, sign, step, center, code_phase):
+    """A signal near a bin midpoint whose refined bin leaves half a step of residual of the wanted sign."""
+    best = None
+    for offset in (step / 2.0, -step / 2.0):
+        for nudge in (0, 8, -8, 64, -64, 512, -512):
+            fcw = (center + offset + nudge) / 2 ** 32
+            trial = Scenario("trial", 1)
+            trial.verbose = False
+            trial.signals = {link: TrackSignal(code_of(17), 1, code_phase=code_phase, amplitude=64.0, fcw=fcw,
+                                               carrier_phase=link)}
+            trial.time = sc.time
+            _, outcome = trial.acquire(link, step_fcw=step, center=center)
+            residual = (center + offset + nudge - outcome["fcw"] + 2 ** 31) % 2 ** 32 - 2 ** 31
+            score = abs(abs(residual) - step / 2.0)
+            if residual * sign > 0 and (best is None or score < best[0]):
+                best = (score, trial.signals[link], residual)
+    if best is None or best[0] > step / 16:
+        raise SystemExit("model: no residual of sign %d near half a step" % sign)
+    print("link %d: carrier residual %d after refinement" % (link, best[2]))
+    return best[1]
+
+
+def test_pullin_limit(sc, args):
+    sc.say("handoff at plus and minus half a Doppler step at t_pull 15, and reason 15")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    step = 1 << 16
+    center = 0x00100000
+    for link, sign in ((2, 1), (7, -1)):
+        sc.commit(link, periods=0x0F0A, lock_count=2)
+        sc.signals[link] = half_step_signal(sc, link, sign, step, center, 3000.6 + 40000 * link)
+        sc.acquire(link, step_fcw=step, center=center)
+        sc.say("link %d pulls in on 32,768-sample periods" % link)
+        start = sc.slot(link, 400000)
+        sc.idle(GUARD)
+        for n in range(8):
+            sc.strobe_at(start + 25000 + 50000 * n, tag="pull-in")
+        sc.stream()
+        state = sc.state(link)
+        if state != TRACK:
+            print("model: link %d did not reach track (state %d)" % (link, state))
+        sc.read(trk_reg(link, TRK_STATUS), TRACK | (1 << 5), 7 | (1 << 5), "link %d in track with carrier lock" % link)
+    sc.say("a handoff job whose step breaks the pull-in limit")
+    sc.signals[0] = TrackSignal(code_of(17), 1, code_phase=100.0, amplitude=64.0)
+    sc.commit(0, periods=0x0F0A)
+    job = {"link": 0, "log2n": 10, "folds": 4, "log2k": 0, "nth": 2, "handoff": 1, "step": 2048, "win_start": 0,
+           "span": 2048, "ref_time": 0, "center_fcw": 0, "step_fcw": step + 1, "bins": 1, "excl": 16,
+           "peak_thr": 0, "conf_thr": 1000, "budget": 0}
+    sc.write(IRQ_STATUS, 0x1FF)
+    sc.write_job(job)
+    sc.submit(0x102 | (15 << 4), "step above the limit, reason 15")
+    sc.read(IRQ_STATUS, 1 << IRQ_REJECTED, 1 << IRQ_REJECTED, "interrupt 3 rejected")
+    job["step_fcw"] = step
+    sc.write_job(job)
+    sc.submit(0x101, "step at the limit accepted")
+    sc.abort(0)
+
+
+def test_job_during_handoff(sc, args):
+    sc.say("jobs for a link while its job is queued, active and handing off")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[3] = TrackSignal(code_of(17), 1, code_phase=23456.2, fcw=0.0001, amplitude=64.0)
+    sc.commit(3)
+    info, _ = sc.acquire(3, wait_pass=False)
+    # The job is queued or active: reason 9 (the shadow registers still hold it)
+    sc.submit(0x102 | (9 << 4), "second job while queued or active, reason 9")
+    sc.stream()
+    sc.poll(trk_reg(3, TRK_STATUS), HANDOFF, 7, 600000, "link 3 in handoff")
+    sc.submit(0x102 | (14 << 4), "job during the handoff pass, reason 14")
+    sc.read(IRQ_STATUS, 1 << IRQ_REJECTED, 1 << IRQ_REJECTED, "interrupt 3")
+    info["confirmed"] = sc.time
+    sc.event("handoff", info)
+    state = sc.state(3)
+    sc.poll(trk_reg(3, TRK_STATUS), state, 7, 200000, "link 3 handoff pass ends in state %d" % state)
+    sc.rotation([3], 3000, 4, strobe_every=1)
+    sc.stream()
+
+
+def test_tracked_reject(sc, args):
+    sc.say("a job for a tracked link, then stop and the same job")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[1] = TrackSignal(code_of(17), 1, code_phase=42.42, fcw=0.0, amplitude=64.0)
+    sc.commit(1)
+    info, _ = sc.acquire(1)
+    sc.rotation([1], 3000, 4, strobe_every=1)
+    sc.stream()
+    sc.write(IRQ_STATUS, 0x1FF)
+    sc.submit(0x102 | (14 << 4), "job for a tracked link, reason 14")
+    sc.read(IRQ_STATUS, 1 << IRQ_REJECTED, 1 << IRQ_REJECTED, "interrupt 3")
+    sc.write(TRK_CMD, 2 | (1 << 4))
+    sc.event("stop", (1, sc.time))
+    sc.read(trk_reg(1, TRK_STATUS), OFF, 7, "TRK_STATUS off after stop")
+    sc.read(TRK_TRACKED, 0, 2, "TRK_TRACKED clear after stop")
+    # Strobes after the stop give no record of link 1
+    sc.idle(2000)
+    sc.strobe_at(sc.count - 700, tag="stopped")
+    sc.stream()
+    sc.submit(0x101, "same job after stop, accepted")
+    sc.abort(1)
+
+
+def test_reset_mid_track(sc, args):
+    sc.say("reset during live tracking, access in the first cycle after it, then a new handoff")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[0] = TrackSignal(code_of(17), 1, code_phase=555.5, fcw=0.00025, amplitude=64.0)
+    sc.commit(0)
+    sc.acquire(0)
+    sc.rotation([0], 3000, 4, strobe_every=1)
+    # The reset comes in the middle of this slot, after its first dump
+    sc.slot(0, 1300, last=False)
+    sc.reset(6, TRK_TRACKED, 0, 0xFF, "TRK_TRACKED in the first cycle after reset")
+    sc.read(trk_reg(0, TRK_STATUS), 0, MASK32, "TRK_STATUS after reset")
+    sc.read(trk_reg(0, TRK_GAINS), 0x01050202, MASK32, "TRK_GAINS reset value")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS after reset")
+    sc.read(IRQ_STATUS, 0, MASK32, "IRQ_STATUS after reset")
+    # The sample counter restarts, so the signal gets a new time base
+    sc.signals[0] = TrackSignal(code_of(17), 1, code_phase=70000.75, fcw=-0.00015, amplitude=64.0)
+    sc.slot(0, 2000)
+    sc.idle(100)
+    sc.strobe_at(sc.count - 50, tag="after reset")
+    sc.stream()
+    sc.say("new acquisition and handoff after the reset")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.commit(0)
+    sc.acquire(0)
+    sc.rotation([0], 3000, 4, strobe_every=1)
+    sc.stream()
+
+
+TESTS = {
+    "handoff_track": test_handoff_track,
+    "ranging": test_ranging,
+    "doppler": test_doppler,
+    "handoff_live": test_handoff_live,
+    "slot_switch": test_slot_switch,
+    "lock_loss": test_lock_loss,
+    "data_flip": test_data_flip,
+    "pullin_limit": test_pullin_limit,
+    "job_during_handoff": test_job_during_handoff,
+    "tracked_reject": test_tracked_reject,
+    "reset_mid_track": test_reset_mid_track,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    options, rest = parser.parse_known_args()
+    args = parse_plusargs(rest)
+    name = args.get("test", "handoff_track")
+    if name not in TESTS:
+        raise SystemExit("unknown test " + name)
+    sc = Scenario(name, options.seed)
+    TESTS[name](sc, args)
+    sc.finish(options.out)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

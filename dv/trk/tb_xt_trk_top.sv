@@ -1,0 +1,250 @@
+// Top-level tracking testbench
+module tb_xt_trk_top;
+  import xt_tb_pkg::*;
+  import xt_trk_tb_pkg::*;
+
+  localparam bit [11:0] REG_JOB_CMD_ADDR = 12'h234;
+  localparam bit [11:0] REG_JOB_RESULT_ADDR = 12'h238;
+
+  `include "xt_tb_dut.svh"
+
+xt_scoreboard sb;
+  xt_axil_driver axil;
+  xt_record_monitor records;
+  xt_trk_stream stream;
+  xt_trk_expect expect_model;
+  string test_name;
+  string cases;
+  int seed;
+  longint max_cycles;
+
+  // Stop a test that runs too long
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    repeat (max_cycles) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", max_cycles);
+    $finish;
+  end
+
+  // Report progress
+  initial begin
+    forever begin
+      repeat (100000) @(posedge clk);
+      if (stream != null)
+        $display(
+            "cycle %0d: beat %0d of %0d, %0d strobes, %0d records",
+            vif.cycle,
+            stream.pos,
+            stream.beats.size(),
+            stream.strobes_sent,
+            records.records.size()
+        );
+    end
+  end
+
+  // Every ready and valid output low in reset
+  always @(posedge clk) begin
+    if (sb != null && vif.rst_n === 1'b0) begin
+      sb.check(!vif.awready && !vif.wready && !vif.arready && !vif.bvalid && !vif.rvalid,
+               "register port readies and valids low in reset");
+      sb.check(!vif.irq, "irq low in reset");
+    end
+  end
+
+  // Text after the first count words of a line, without the newline
+  function automatic string words_after(string line, int count);
+    int i = 0;
+    for (int w = 0; w < count; w++) begin
+      while (i < line.len() && (line[i] == " " || line[i] == "\t")) i++;
+      while (i < line.len() && line[i] != " " && line[i] != "\t" && line[i] != "\n") i++;
+    end
+    while (i < line.len() && line[i] == " ") i++;
+    if (i >= line.len()) return "";
+    if (line[line.len()-1] == "\n") return line.substr(i, line.len() - 2);
+    return line.substr(i, line.len() - 1);
+  endfunction
+
+  task automatic reg_write(bit [11:0] addr, bit [31:0] data);
+    bit [1:0] resp;
+    longint cycle;
+    axil.write(addr, data, 4'hF, resp, cycle);
+    sb.check(resp == RESP_OKAY, $sformatf("write 0x%03h answered OKAY", addr));
+  endtask
+
+  task automatic reg_read(bit [11:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    longint cycle;
+    axil.read(addr, data, resp, cycle);
+    sb.check(resp == RESP_OKAY, $sformatf("read 0x%03h answered OKAY", addr));
+  endtask
+
+  // Read until the masked value matches or the cycle limit passes
+  task automatic poll(bit [11:0] addr, bit [31:0] value, bit [31:0] mask, longint limit,
+                      string what);
+    bit [31:0] data;
+    longint start = vif.cycle;
+    do reg_read(addr, data); while ((data & mask) != value && vif.cycle - start < limit);
+    sb.check(
+        (data & mask) == value, $sformatf(
+        "%s: 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, addr, data, value, mask
+        ));
+    $display("[%0d] %s after %0d cycles", vif.cycle, what, vif.cycle - start);
+  endtask
+
+  task automatic wait_stream();
+    while (stream.pos < stream.limit) @(posedge clk);
+  endtask
+
+  // Reset alone with the stream stopped, then one read in the first cycle after it
+  task automatic reset_and_read(int cycles, bit [11:0] addr, bit [31:0] value, bit [31:0] mask,
+                                string what);
+    bit [31:0] data;
+    bit [1:0] resp;
+    longint cycle;
+    int valid_delay = axil.valid_delay_max;
+    int ready_delay = axil.ready_delay_max;
+    sb.check(stream.pos == stream.limit, "stream stopped at the reset");
+    $display("[%0d] reset during tracking", vif.cycle);
+    vif.rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    axil.idle();
+    axil.valid_delay_max = 0;
+    axil.ready_delay_max = 0;
+    vif.rst_n <= 1'b1;
+    expect_model.epoch_break[records.records.size()] = 1;
+    fork
+      axil.read(addr, data, resp, cycle);
+      begin
+        @(posedge clk);
+        sb.check(vif.arready === 1'b1, "arready in the first cycle after reset");
+      end
+    join
+    sb.check(resp == RESP_OKAY, {what, " response"});
+    sb.check((data & mask) == value, $sformatf("%s: 0x%08h", what, data));
+    axil.valid_delay_max = valid_delay;
+    axil.ready_delay_max = ready_delay;
+  endtask
+
+  // Run the register and stream commands of the case
+  task automatic run_script(string path);
+    int fd = $fopen(path, "r");
+    string line, command, what;
+    bit [31:0] addr, data, value, mask;
+    longint count, limit;
+    int lines = 0;
+    if (fd == 0) begin
+      sb.check(0, {"cannot open ", path});
+      return;
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s", command) != 1) continue;
+      lines++;
+      case (command)
+        "M": $display("[%0d] %s", vif.cycle, words_after(line, 1));
+        "W": begin
+          void'($sscanf(line, "W %h %h", addr, data));
+          reg_write(12'(addr), data);
+        end
+        "R": begin
+          void'($sscanf(line, "R %h %h %h", addr, value, mask));
+          reg_read(12'(addr), data);
+          sb.check((data & mask) == value, $sformatf(
+                   "%s: 0x%03h reads 0x%08h, expected 0x%08h under 0x%08h",
+                   words_after(
+                       line, 4
+                   ),
+                   addr,
+                   data,
+                   value,
+                   mask
+                   ));
+        end
+        "P": begin
+          void'($sscanf(line, "P %h %h %h %h", addr, value, mask, limit));
+          poll(12'(addr), value, mask, limit, words_after(line, 5));
+        end
+        "U": begin
+          void'($sscanf(line, "U %h", value));
+          reg_write(REG_JOB_CMD_ADDR, 32'h1);
+          reg_read(REG_JOB_RESULT_ADDR, data);
+          sb.check_eq(data, value, {"JOB_RESULT of ", words_after(line, 2)});
+          $display("[%0d] submitted %s: JOB_RESULT 0x%03h", vif.cycle, words_after(line, 2), data);
+        end
+        "S": begin
+          void'($sscanf(line, "S %h", count));
+          stream.limit += int'(count);
+          wait_stream();
+        end
+        "B": begin
+          void'($sscanf(line, "B %h", count));
+          stream.limit += int'(count);
+        end
+        "J": wait_stream();
+        "K": sb.check(stream.pos < stream.limit, words_after(line, 1));
+        "C": begin
+          void'($sscanf(line, "C %h", count));
+          repeat (count) @(posedge clk);
+        end
+        "Q": begin
+          longint start = vif.cycle;
+          void'($sscanf(line, "Q %h %h", count, limit));
+          while (records.records.size() < count && vif.cycle - start < limit) @(posedge clk);
+          sb.check(records.records.size() >= count, $sformatf(
+                   "%0d records within %0d cycles", count, limit));
+        end
+        "X": begin
+          void'($sscanf(line, "X %h %h %h %h", count, addr, value, mask));
+          reset_and_read(int'(count), 12'(addr), value, mask, words_after(line, 5));
+        end
+        "I": begin
+          void'($sscanf(line, "I %h", value));
+          sb.check(vif.irq === value[0], words_after(line, 2));
+        end
+        "E": begin
+          $display("[%0d] checking %0d records", vif.cycle, records.records.size());
+          expect_model.check_all(records.records);
+        end
+        default: sb.check(0, {"unknown script command ", command});
+      endcase
+    end
+    $fclose(fd);
+    $display("%0d script lines run, %0d strobes sent", lines, stream.strobes_sent);
+  endtask
+
+  initial begin
+    vif.rst_n = 1'b0;
+    vif.time_strobe = 1'b0;
+    vif.meas_tready = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "handoff_track";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cases=%s", cases)) cases = ".";
+    void'($urandom(seed));
+    sb = new(test_name);
+    axil = new(vif, sb);
+    records = new(vif, sb);
+    stream = new(vif, sb);
+    expect_model = new(sb);
+    axil.valid_delay_max = 2;
+    axil.ready_delay_max = 2;
+    axil.idle();
+    $display("test %s, seed %0d", test_name, seed);
+    sb.check(stream.load({cases, "/stream.hex"}), "stream file read");
+    sb.check(stream.load_strobes({cases, "/strobes.txt"}), "strobe file read");
+    sb.check(expect_model.load({cases, "/expected.txt"}), "expected records read");
+    $display("%0d beats, %0d strobes, %0d expected measurement records", stream.beats.size(),
+             stream.strobe_gap.size(), expect_model.meas_time.size());
+    fork
+      records.run();
+      stream.run();
+    join_none
+    repeat (10) @(posedge clk);
+    vif.rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    run_script({cases, "/script.txt"});
+    repeat (10) @(posedge clk);
+    sb.report();
+    $finish;
+  end
+endmodule
