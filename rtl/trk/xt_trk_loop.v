@@ -1,0 +1,658 @@
+// Dump queue and loop processor
+`include "xt_defs.vh"
+
+module xt_trk_loop (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // dumps of both lanes
+    input  wire [                1:0] s_dump_valid,
+    input  wire [   2*`XT_DUMP_W-1:0] s_dump,
+    output wire [                7:0] pending,
+    // context store
+    output wire [                2:0] ctx_rd_link,
+    input  wire [      `XT_CTX_W-1:0] ctx_rd_data,
+    output wire                       ctx_wr_valid,
+    output wire [                2:0] ctx_wr_link,
+    output wire [      `XT_CTX_W-1:0] ctx_wr_data,
+    // committed settings
+    input  wire [8*`XT_TRK_CFG_W-1:0] trk_cfg,
+    // answer to the lane
+    output wire                       m_upd_valid,
+    output wire                       m_upd_lane,
+    output wire [      `XT_UPD_W-1:0] m_upd,
+    output wire                       lost_pulse
+);
+
+  localparam LINKS = 8;
+  localparam LINK_W = 3;
+  localparam DUMP_W = `XT_DUMP_W;
+  localparam CTX_W = `XT_CTX_W;
+  localparam CFG_W = `XT_TRK_CFG_W;
+  localparam DEPTH = `XT_TRK_DUMP_QUEUE;
+  localparam SLOT_W = 2;
+  localparam RATE_W = `XT_TRK_RATE_W;
+  localparam STATE_W = `XT_TSTATE_W;
+  localparam ALU_W = 38;
+  localparam SHIFT_W = 5;
+  localparam MAG_W = 35;
+  localparam ANGLE_W = 16;
+  localparam PHASE_ERR_W = 15;
+  localparam Q_W = 17;
+  localparam QUOT_W = 16;
+  localparam DIV_W = 36;
+  localparam LOG_W = 10;
+  localparam FILTER_SHIFT = 3;
+  localparam [3:0] LOG2T_MIN = `XT_TRK_LOG2T_MIN;
+
+  // Processing steps
+  localparam STEP_W = 5;
+  localparam [STEP_W-1:0] ST_IDLE = 5'd0;
+  localparam [STEP_W-1:0] ST_READ = 5'd1;
+  localparam [STEP_W-1:0] ST_LATCH = 5'd2;
+  localparam [STEP_W-1:0] ST_CORDIC = 5'd3;
+  localparam [STEP_W-1:0] ST_DPHI = 5'd4;
+  localparam [STEP_W-1:0] ST_PLL_P = 5'd5;
+  localparam [STEP_W-1:0] ST_PLL_F = 5'd6;
+  localparam [STEP_W-1:0] ST_FCW = 5'd7;
+  localparam [STEP_W-1:0] ST_MULTIPLY = 5'd8;
+  localparam [STEP_W-1:0] ST_IND_DIFF = 5'd9;
+  localparam [STEP_W-1:0] ST_IND = 5'd10;
+  localparam [STEP_W-1:0] ST_SIG_DIFF = 5'd11;
+  localparam [STEP_W-1:0] ST_SIG = 5'd12;
+  localparam [STEP_W-1:0] ST_SIG_ABS = 5'd13;
+  localparam [STEP_W-1:0] ST_DEV_DIFF = 5'd14;
+  localparam [STEP_W-1:0] ST_DEV = 5'd15;
+  localparam [STEP_W-1:0] ST_LOG = 5'd16;
+  localparam [STEP_W-1:0] ST_CN0_LOG = 5'd17;
+  localparam [STEP_W-1:0] ST_CN0 = 5'd18;
+  localparam [STEP_W-1:0] ST_LOCK = 5'd19;
+  localparam [STEP_W-1:0] ST_EL_SUM = 5'd20;
+  localparam [STEP_W-1:0] ST_SUM = 5'd21;
+  localparam [STEP_W-1:0] ST_EL_DIFF = 5'd22;
+  localparam [STEP_W-1:0] ST_EL_ABS = 5'd23;
+  localparam [STEP_W-1:0] ST_DIVIDE = 5'd24;
+  localparam [STEP_W-1:0] ST_SIGN = 5'd25;
+  localparam [STEP_W-1:0] ST_RATE_AID = 5'd26;
+  localparam [STEP_W-1:0] ST_RATE_DLL = 5'd27;
+  localparam [STEP_W-1:0] ST_STATE = 5'd28;
+  localparam [STEP_W-1:0] ST_WRITE = 5'd29;
+
+  // Vectors of the CORDIC
+  localparam [1:0] VEC_PROMPT = 2'd0;
+  localparam [1:0] VEC_EARLY = 2'd1;
+  localparam [1:0] VEC_LATE = 2'd2;
+
+  // Dump queue
+  reg [DUMP_W-1:0] entry_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] used_reg;
+  reg [SLOT_W-1:0] head_reg;
+  reg [SLOT_W-1:0] tail_reg;
+
+  // Processor
+  reg [STEP_W-1:0] step_reg;
+  reg phase_reg;
+  reg [1:0] count_reg;
+  reg [1:0] vector_reg;
+  reg late_ready_reg;
+  reg aid_ready_reg;
+  reg [LINK_W-1:0] link_reg;
+  reg [CTX_W-1:0] ctx_reg;
+  reg [CFG_W-1:0] cfg_reg;
+  reg [ANGLE_W-1:0] angle_reg;
+  reg [MAG_W-1:0] prompt_reg;
+  reg [MAG_W-1:0] early_reg;
+  reg [MAG_W-1:0] late_reg;
+  reg signed [ALU_W-1:0] sum_reg;
+  reg signed [ALU_W-1:0] diff_reg;
+  reg signed [ALU_W-1:0] tmp_reg;
+  reg signed [ALU_W-1:0] sdiff_reg;
+  reg signed [Q_W-1:0] q_reg;
+  reg signed [PHASE_ERR_W-1:0] dphi_reg;
+  reg [LOG_W-1:0] log_sig_reg;
+  reg [LOG_W-1:0] log_dev_reg;
+  reg fell_reg;
+  reg pass_fell_reg;
+  reg lost_reg;
+  reg [3:0] log2t_reg;
+
+  // Shared adder
+  reg signed [ALU_W-1:0] opa_reg;
+  reg signed [ALU_W-1:0] opb_reg;
+  reg sub_reg;
+
+  // Head of the queue
+  wire [DUMP_W-1:0] head = entry_reg[head_reg];
+  wire head_ready = used_reg[head_reg];
+  wire [LINK_W-1:0] head_link = head[`XT_DUMP_LINK];
+  wire head_lane = head[`XT_DUMP_LANE];
+  wire head_full = head[`XT_DUMP_FULL];
+  wire head_last = head[`XT_DUMP_LAST];
+  wire [3:0] head_log2t = head[`XT_DUMP_LOG2T];
+
+  // Accept dumps in arrival order, lane 0 first
+  wire [DUMP_W-1:0] dump0 = s_dump[0+:DUMP_W];
+  wire [DUMP_W-1:0] dump1 = s_dump[DUMP_W+:DUMP_W];
+  wire [SLOT_W-1:0] slot0 = tail_reg;
+  wire take0 = s_dump_valid[0] && !used_reg[slot0];
+  wire [SLOT_W-1:0] slot1 = tail_reg + {1'b0, take0};
+  wire take1 = s_dump_valid[1] && !used_reg[slot1];
+  wire pop = (step_reg == ST_WRITE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg <= {DEPTH{1'b0}};
+      head_reg <= {SLOT_W{1'b0}};
+      tail_reg <= {SLOT_W{1'b0}};
+    end else begin
+      if (pop) begin
+        used_reg[head_reg] <= 1'b0;
+        head_reg <= head_reg + 1'b1;
+      end
+      if (take0) used_reg[slot0] <= 1'b1;
+      if (take1) used_reg[slot1] <= 1'b1;
+      tail_reg <= tail_reg + {1'b0, take0} + {1'b0, take1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take0) entry_reg[slot0] <= dump0;
+    if (take1) entry_reg[slot1] <= dump1;
+  end
+
+  // Mark links with a dump queued, arriving or in process
+  reg [LINKS-1:0] pending_links;
+  integer e;
+  always @(*) begin
+    pending_links = {LINKS{1'b0}};
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (used_reg[e]) pending_links[entry_reg[e][`XT_DUMP_LINK]] = 1'b1;
+    end
+    if (s_dump_valid[0]) pending_links[dump0[`XT_DUMP_LINK]] = 1'b1;
+    if (s_dump_valid[1]) pending_links[dump1[`XT_DUMP_LINK]] = 1'b1;
+  end
+
+  assign pending = pending_links;
+
+  // Context and settings fields
+  wire [3:0] log2t = head_log2t;
+  wire [3:0] cfg_kd = cfg_reg[`XT_TCFG_KD];
+  wire [3:0] cfg_kp = cfg_reg[`XT_TCFG_KP];
+  wire [3:0] cfg_ki = cfg_reg[`XT_TCFG_KI];
+  wire [3:0] cfg_kf = cfg_reg[`XT_TCFG_KF];
+  wire [31:0] cfg_aid = cfg_reg[`XT_TCFG_AID];
+  wire [15:0] cfg_pll_thr = cfg_reg[`XT_TCFG_PLL_THR];
+  wire [15:0] cfg_cn0_thr = cfg_reg[`XT_TCFG_CN0_THR];
+  wire [7:0] cfg_lock_count = cfg_reg[`XT_TCFG_LOCK_COUNT];
+  wire [STATE_W-1:0] old_state = ctx_reg[`XT_CTX_STATE];
+  wire angle_valid = ctx_reg[`XT_CTX_ANGLE_VALID];
+  wire sig_valid = ctx_reg[`XT_CTX_SIG_VALID];
+  wire [1:0] log2k = ctx_reg[`XT_CTX_LOG2K];
+  wire [31:0] pll_int = ctx_reg[`XT_CTX_PLL_INT];
+  wire [16:0] unused_head_count = head[`XT_DUMP_COUNT];
+  wire [RATE_W-1:0] nominal_rate = {2'b01, 32'd0} >> log2k;
+
+  // Discriminator terms
+  wire signed [PHASE_ERR_W-1:0] phi = angle_reg[PHASE_ERR_W-1:0];
+  wire [PHASE_ERR_W:0] phi_magnitude = phi[PHASE_ERR_W-1] ?
+      -{phi[PHASE_ERR_W-1], phi} : {1'b0, phi};
+  wire signed [ALU_W-1:0] phi_scaled = {
+    {(ALU_W - PHASE_ERR_W - 16) {phi[PHASE_ERR_W-1]}}, phi, 16'd0
+  };
+  wire signed [ALU_W-1:0] dphi_scaled = {
+    {(ALU_W - PHASE_ERR_W - 16) {dphi_reg[PHASE_ERR_W-1]}}, dphi_reg, 16'd0
+  };
+  wire signed [ALU_W-1:0] q_scaled = {{(ALU_W - Q_W - 17) {q_reg[Q_W-1]}}, q_reg, 17'd0};
+  wire pull_in = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL);
+  wire use_fll = pull_in && angle_valid;
+
+  // Run the early and late vectors behind the prompt one while the filters proceed
+  wire cordic_done;
+  wire multiply_done;
+  wire [MAG_W-1:0] cordic_magnitude;
+  wire [ANGLE_W-1:0] cordic_angle;
+  wire cordic_start = ((step_reg == ST_CORDIC) && !phase_reg) ||
+      (cordic_done && vector_reg != VEC_LATE);
+  reg [31:0] cordic_x;
+  reg [31:0] cordic_y;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vector_reg <= VEC_PROMPT;
+      late_ready_reg <= 1'b0;
+      aid_ready_reg <= 1'b0;
+    end else begin
+      if (step_reg == ST_LATCH) begin
+        vector_reg <= VEC_PROMPT;
+        late_ready_reg <= 1'b0;
+        aid_ready_reg <= 1'b0;
+      end else begin
+        if (cordic_done && vector_reg != VEC_LATE) vector_reg <= vector_reg + 1'b1;
+        if (cordic_done && vector_reg == VEC_LATE) late_ready_reg <= 1'b1;
+        if (multiply_done) aid_ready_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Feed the next vector in the cycle the previous one finishes
+  wire [1:0] vector_input = cordic_done ? vector_reg + 1'b1 : vector_reg;
+
+  always @(*) begin
+    case (vector_input)
+      VEC_PROMPT: begin
+        cordic_x = head[`XT_DUMP_PI];
+        cordic_y = head[`XT_DUMP_PQ];
+      end
+      VEC_EARLY: begin
+        cordic_x = head[`XT_DUMP_EI];
+        cordic_y = head[`XT_DUMP_EQ];
+      end
+      default: begin
+        cordic_x = head[`XT_DUMP_LI];
+        cordic_y = head[`XT_DUMP_LQ];
+      end
+    endcase
+  end
+
+  xt_trk_cordic u_cordic (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (cordic_start),
+      .s_x        (cordic_x),
+      .s_y        (cordic_y),
+      .done       (cordic_done),
+      .m_magnitude(cordic_magnitude),
+      .m_angle    (cordic_angle)
+  );
+
+  wire divide_start = (step_reg == ST_DIVIDE) && !phase_reg;
+  wire divide_done;
+  wire [QUOT_W-1:0] quotient;
+
+  xt_trk_divide #(
+      .VALUE_W   (DIV_W),
+      .QUOTIENT_W(QUOT_W)
+  ) u_divide (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (divide_start),
+      .s_numerator  (tmp_reg[DIV_W-1:0]),
+      .s_denominator(sum_reg[DIV_W-1:0]),
+      .done         (divide_done),
+      .m_quotient   (quotient)
+  );
+
+  wire multiply_start = (step_reg == ST_MULTIPLY);
+  wire [32:0] aid;
+
+  xt_trk_multiply u_multiply (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (multiply_start),
+      .s_signed  (ctx_reg[`XT_CTX_FCW]),
+      .s_unsigned(cfg_aid),
+      .done      (multiply_done),
+      .m_high    (aid)
+  );
+
+  wire [LOG_W-1:0] log_value;
+
+  xt_trk_log2 #(
+      .VALUE_W(36)
+  ) u_log2 (
+      .clk    (clk),
+      .s_value(count_reg == 2'd0 ? ctx_reg[`XT_CTX_SIG] : ctx_reg[`XT_CTX_DEV]),
+      .m_log  (log_value)
+  );
+
+  // Hold a step until its inputs are there
+  wire unit_done = (step_reg == ST_CORDIC) ? cordic_done : divide_done;
+  wire step_ready = (step_reg == ST_EL_SUM) ? late_ready_reg :
+      (step_reg == ST_RATE_AID) ? aid_ready_reg : 1'b1;
+
+  // Select the adder operands of each step
+  reg alu_step;
+  reg signed [ALU_W-1:0] alu_a;
+  reg signed [ALU_W-1:0] alu_b;
+  reg [SHIFT_W-1:0] alu_shift;
+  reg alu_sub;
+
+  always @(*) begin
+    alu_step  = 1'b1;
+    alu_a     = {ALU_W{1'b0}};
+    alu_b     = {ALU_W{1'b0}};
+    alu_shift = {SHIFT_W{1'b0}};
+    alu_sub   = 1'b0;
+    case (step_reg)
+      ST_EL_SUM: begin
+        alu_a = {3'd0, early_reg};
+        alu_b = {3'd0, late_reg};
+      end
+      ST_SUM: begin
+        alu_a = sum_reg;
+        alu_b = {3'd0, prompt_reg};
+      end
+      ST_EL_DIFF: begin
+        alu_a   = {3'd0, early_reg};
+        alu_b   = {3'd0, late_reg};
+        alu_sub = 1'b1;
+      end
+      ST_EL_ABS: begin
+        alu_b   = diff_reg;
+        alu_sub = diff_reg[ALU_W-1];
+      end
+      ST_SIGN: begin
+        alu_b   = {{(ALU_W - QUOT_W) {1'b0}}, quotient};
+        alu_sub = diff_reg[ALU_W-1];
+      end
+      ST_DPHI: begin
+        alu_a   = {{(ALU_W - ANGLE_W) {1'b0}}, angle_reg};
+        alu_b   = {{(ALU_W - ANGLE_W) {1'b0}}, ctx_reg[`XT_CTX_ANGLE]};
+        alu_sub = 1'b1;
+      end
+      ST_PLL_P: begin
+        alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+        alu_b     = phi_scaled;
+        alu_shift = {1'b0, log2t} + {1'b0, cfg_ki};
+      end
+      ST_PLL_F: begin
+        alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+        alu_b     = use_fll ? dphi_scaled : {ALU_W{1'b0}};
+        alu_shift = {1'b0, log2t} + {1'b0, cfg_kf};
+      end
+      ST_FCW: begin
+        alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+        alu_b     = phi_scaled;
+        alu_shift = {1'b0, log2t} + {1'b0, cfg_kp};
+      end
+      ST_RATE_AID: begin
+        alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
+        alu_b = {{(ALU_W - 33) {aid[32]}}, aid};
+      end
+      ST_RATE_DLL: begin
+        alu_a     = {{(ALU_W - RATE_W) {1'b0}}, ctx_reg[`XT_CTX_RATE]};
+        alu_b     = q_scaled;
+        alu_shift = {1'b0, log2t} + {1'b0, cfg_kd};
+      end
+      ST_IND_DIFF: begin
+        alu_a   = {{(ALU_W - PHASE_ERR_W - 1) {1'b0}}, phi_magnitude};
+        alu_b   = {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
+        alu_sub = 1'b1;
+      end
+      ST_IND: begin
+        alu_a     = {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
+        alu_b     = tmp_reg;
+        alu_shift = FILTER_SHIFT;
+      end
+      ST_SIG_DIFF: begin
+        alu_a   = {3'd0, prompt_reg};
+        alu_b   = {2'd0, ctx_reg[`XT_CTX_SIG]};
+        alu_sub = 1'b1;
+      end
+      ST_SIG: begin
+        alu_a     = sig_valid ? {2'd0, ctx_reg[`XT_CTX_SIG]} : {3'd0, prompt_reg};
+        alu_b     = sig_valid ? sdiff_reg : {ALU_W{1'b0}};
+        alu_shift = FILTER_SHIFT;
+      end
+      ST_SIG_ABS: begin
+        alu_b   = sdiff_reg;
+        alu_sub = sdiff_reg[ALU_W-1];
+      end
+      ST_DEV_DIFF: begin
+        alu_a   = tmp_reg;
+        alu_b   = {2'd0, ctx_reg[`XT_CTX_DEV]};
+        alu_sub = 1'b1;
+      end
+      ST_DEV: begin
+        alu_a     = sig_valid ? {2'd0, ctx_reg[`XT_CTX_DEV]} : {ALU_W{1'b0}};
+        alu_b     = sig_valid ? tmp_reg : {ALU_W{1'b0}};
+        alu_shift = FILTER_SHIFT;
+      end
+      ST_CN0_LOG: begin
+        alu_a   = {{(ALU_W - LOG_W - 1) {1'b0}}, log_sig_reg, 1'b0};
+        alu_b   = {{(ALU_W - LOG_W - 1) {1'b0}}, log_dev_reg, 1'b0};
+        alu_sub = 1'b1;
+      end
+      ST_CN0: begin
+        alu_a   = tmp_reg;
+        alu_b   = {{(ALU_W - 8) {1'b0}}, log2t, 4'd0};
+        alu_sub = 1'b1;
+      end
+      default: alu_step = 1'b0;
+    endcase
+  end
+
+  // Register the shifted and inverted operands, then add in the next cycle
+  always @(posedge clk) begin
+    if (alu_step && !phase_reg && step_ready) begin
+      opa_reg <= alu_a;
+      opb_reg <= alu_sub ? ~(alu_b >>> alu_shift) : (alu_b >>> alu_shift);
+      sub_reg <= alu_sub;
+    end
+  end
+
+  wire signed [ALU_W-1:0] alu_result = opa_reg + opb_reg + {{(ALU_W - 1) {1'b0}}, sub_reg};
+  wire alu_write = alu_step && phase_reg;
+
+  // Update the lock detectors
+  wire carrier_in_lock = ctx_reg[`XT_CTX_IND] < cfg_pll_thr;
+  wire code_in_lock = $signed(ctx_reg[`XT_CTX_CN0]) >= $signed(cfg_cn0_thr);
+  wire carrier_lock_next;
+  wire [7:0] carrier_count_next;
+  wire carrier_fell;
+  wire code_lock_next;
+  wire [7:0] code_count_next;
+  wire code_fell;
+
+  xt_trk_lock u_carrier_lock (
+      .lock      (ctx_reg[`XT_CTX_CLOCK]),
+      .count     (ctx_reg[`XT_CTX_CCOUNT]),
+      .in_lock   (carrier_in_lock),
+      .limit     (cfg_lock_count),
+      .lock_next (carrier_lock_next),
+      .count_next(carrier_count_next),
+      .fell      (carrier_fell)
+  );
+
+  xt_trk_lock u_code_lock (
+      .lock      (ctx_reg[`XT_CTX_KLOCK]),
+      .count     (ctx_reg[`XT_CTX_KCOUNT]),
+      .in_lock   (code_in_lock),
+      .limit     (cfg_lock_count),
+      .lock_next (code_lock_next),
+      .count_next(code_count_next),
+      .fell      (code_fell)
+  );
+
+  wire unused_carrier_fell = carrier_fell;
+
+  // Follow the locks with the state
+  wire carrier_lock = ctx_reg[`XT_CTX_CLOCK];
+  wire pass_end = head_last && head_lane;
+  reg [STATE_W-1:0] state_next;
+  reg lost_next;
+
+  always @(*) begin
+    state_next = old_state;
+    lost_next  = 1'b0;
+    case (old_state)
+      `XT_TSTATE_HANDOFF: begin
+        if (pass_end) begin
+          if (pass_fell_reg || fell_reg) begin
+            state_next = `XT_TSTATE_LOST;
+            lost_next  = 1'b1;
+          end else if (carrier_lock) begin
+            state_next = `XT_TSTATE_TRACK;
+          end else begin
+            state_next = `XT_TSTATE_PULL;
+          end
+        end
+      end
+      `XT_TSTATE_PULL, `XT_TSTATE_TRACK: begin
+        if (!head_full) begin
+          state_next = old_state;
+        end else if (fell_reg) begin
+          state_next = `XT_TSTATE_LOST;
+          lost_next  = 1'b1;
+        end else if (old_state == `XT_TSTATE_PULL && carrier_lock) begin
+          state_next = `XT_TSTATE_TRACK;
+        end else if (old_state == `XT_TSTATE_TRACK && !carrier_lock) begin
+          state_next = `XT_TSTATE_PULL;
+        end
+      end
+      default: state_next = old_state;
+    endcase
+  end
+
+  // Give the period of the new state
+  wire [3:0] period_raw = (state_next == `XT_TSTATE_TRACK) ?
+      cfg_reg[`XT_TCFG_LOG2T] : cfg_reg[`XT_TCFG_LOG2TP];
+  wire [3:0] period_log2 = (period_raw < LOG2T_MIN) ? LOG2T_MIN : period_raw;
+
+  // Step through the dump
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg  <= ST_IDLE;
+      phase_reg <= 1'b0;
+      count_reg <= 2'd0;
+      link_reg  <= {LINK_W{1'b0}};
+    end else begin
+      case (step_reg)
+        ST_IDLE: begin
+          phase_reg <= 1'b0;
+          count_reg <= 2'd0;
+          if (head_ready) begin
+            step_reg <= ST_READ;
+            link_reg <= head_link;
+          end
+        end
+        ST_READ: step_reg <= ST_LATCH;
+        ST_LATCH: step_reg <= head_full ? ST_CORDIC : ST_STATE;
+        ST_CORDIC, ST_DIVIDE: begin
+          if (!phase_reg) begin
+            phase_reg <= 1'b1;
+          end else if (unit_done) begin
+            phase_reg <= 1'b0;
+            step_reg  <= step_reg + 1'b1;
+          end
+        end
+        ST_MULTIPLY: step_reg <= ST_IND_DIFF;
+        ST_LOG: begin
+          count_reg <= count_reg + 1'b1;
+          if (count_reg == 2'd3) step_reg <= ST_CN0_LOG;
+        end
+        ST_LOCK: step_reg <= ST_EL_SUM;
+        ST_STATE: step_reg <= ST_WRITE;
+        ST_WRITE: step_reg <= ST_IDLE;
+        default: begin
+          if (phase_reg || step_ready) phase_reg <= !phase_reg;
+          if (phase_reg) step_reg <= step_reg + 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Keep the CORDIC, quotient and logarithm results
+  always @(posedge clk) begin
+    if (cordic_done) begin
+      case (vector_reg)
+        VEC_PROMPT: begin
+          angle_reg  <= cordic_angle;
+          prompt_reg <= cordic_magnitude;
+        end
+        VEC_EARLY: early_reg <= cordic_magnitude;
+        default:   late_reg <= cordic_magnitude;
+      endcase
+    end
+    if (step_reg == ST_LOG && count_reg == 2'd2) log_sig_reg <= log_value;
+    if (step_reg == ST_LOG && count_reg == 2'd3) log_dev_reg <= log_value;
+  end
+
+  // Write the adder result
+  always @(posedge clk) begin
+    if (alu_write) begin
+      case (step_reg)
+        ST_EL_SUM, ST_SUM: sum_reg <= alu_result;
+        ST_EL_DIFF: diff_reg <= alu_result;
+        ST_SIGN: q_reg <= alu_result[Q_W-1:0];
+        ST_DPHI: dphi_reg <= alu_result[PHASE_ERR_W-1:0];
+        ST_SIG_DIFF: sdiff_reg <= alu_result;
+        ST_EL_ABS, ST_IND_DIFF, ST_SIG_ABS, ST_DEV_DIFF, ST_CN0_LOG: tmp_reg <= alu_result;
+        default: ;
+      endcase
+    end
+  end
+
+  // Update the context in place
+  always @(posedge clk) begin
+    if (step_reg == ST_LATCH) begin
+      ctx_reg <= ctx_rd_data;
+      cfg_reg <= trk_cfg[link_reg*CFG_W+:CFG_W];
+    end
+    if (alu_write) begin
+      case (step_reg)
+        ST_PLL_P, ST_PLL_F: ctx_reg[`XT_CTX_PLL_INT] <= alu_result[31:0];
+        ST_FCW: ctx_reg[`XT_CTX_FCW] <= alu_result[31:0];
+        ST_RATE_AID, ST_RATE_DLL: ctx_reg[`XT_CTX_RATE] <= alu_result[RATE_W-1:0];
+        ST_IND: ctx_reg[`XT_CTX_IND] <= alu_result[15:0];
+        ST_SIG: ctx_reg[`XT_CTX_SIG] <= alu_result[35:0];
+        ST_DEV: ctx_reg[`XT_CTX_DEV] <= alu_result[35:0];
+        ST_CN0: ctx_reg[`XT_CTX_CN0] <= alu_result[15:0];
+        default: ;
+      endcase
+    end
+    if (step_reg == ST_LOCK) begin
+      ctx_reg[`XT_CTX_CLOCK]  <= carrier_lock_next;
+      ctx_reg[`XT_CTX_CCOUNT] <= carrier_count_next;
+      ctx_reg[`XT_CTX_KLOCK]  <= code_lock_next;
+      ctx_reg[`XT_CTX_KCOUNT] <= code_count_next;
+    end
+    if (step_reg == ST_STATE) begin
+      ctx_reg[`XT_CTX_CHIP] <= head[`XT_DUMP_CHIP];
+      ctx_reg[`XT_CTX_FRAC] <= head[`XT_DUMP_FRAC];
+      ctx_reg[`XT_CTX_CPHASE] <= head[`XT_DUMP_CPHASE];
+      ctx_reg[`XT_CTX_TIME] <= head[`XT_DUMP_TIME];
+      ctx_reg[`XT_CTX_STATE] <= state_next;
+      ctx_reg[`XT_CTX_ANGLE_VALID] <= head_full;
+      if (head_full) begin
+        ctx_reg[`XT_CTX_ANGLE] <= angle_reg;
+        ctx_reg[`XT_CTX_SIG_VALID] <= 1'b1;
+      end
+      if (!head_lane) ctx_reg[`XT_CTX_COARSE] <= 1'b0;
+    end
+  end
+
+  // Remember a code lock loss until the handoff pass ends, one pass runs at a time
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_fell_reg <= 1'b0;
+    end else if (step_reg == ST_STATE && head_lane) begin
+      if (pass_end) pass_fell_reg <= 1'b0;
+      else if (fell_reg) pass_fell_reg <= 1'b1;
+    end
+  end
+
+  // Hold the outcome for the write
+  always @(posedge clk) begin
+    if (step_reg == ST_LATCH) fell_reg <= 1'b0;
+    if (step_reg == ST_LOCK) fell_reg <= code_fell;
+    if (step_reg == ST_STATE) begin
+      lost_reg  <= lost_next;
+      log2t_reg <= period_log2;
+    end
+  end
+
+  // Write the context and answer a full dump
+  // The step register still shows the write in the first cycle of a reset, so the pulses are
+  // held low by the reset itself and nothing leaves the processor while it is in reset.
+  wire write_now = (step_reg == ST_WRITE) && rst_n;
+
+  assign ctx_rd_link = link_reg;
+  assign ctx_wr_valid = write_now;
+  assign ctx_wr_link = link_reg;
+  assign ctx_wr_data = ctx_reg;
+  assign m_upd_valid = write_now && head_full;
+  assign m_upd_lane = head_lane;
+  assign m_upd = {log2t_reg, ctx_reg[`XT_CTX_FCW], ctx_reg[`XT_CTX_RATE], link_reg};
+  assign lost_pulse = write_now && lost_reg;
+
+endmodule
