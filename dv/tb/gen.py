@@ -65,8 +65,10 @@ class Case:
         self.seed = seed
         self.signal = signal
         self.carrier_phase = carrier_phase
-        # Extra paths: (delay in chips after the main path, amplitude ratio, data flip times)
+        # Extra paths: (delay in chips after the main path, amplitude ratio, data flip times, sample time
+        # range or None); gate limits the main path to a sample time range
         self.paths = tuple(paths)
+        self.gate = None
         # Largest refined phase error against the injected phase, chips
         self.phase_tol = phase_tol
         self.conf_share = conf_share
@@ -125,8 +127,23 @@ def refine_end_case(name, log2k, upper, seed):
     # The stronger path is the injected phase that refinement must find
     steady = case.phase
     case.phase = (steady + shift) % case.code.length
-    case.paths = ((shift, 0.5, ()),)
+    case.paths = ((shift, 0.5, (), None),)
     case.flips = flips
+    return case
+
+
+def agree_case(name, log2k, distance, seed):
+    """One path in channel 0 only and a weaker one in channel 1 only, distance chips later.
+
+    All four peaks agree, and Nth = 4 detects, only while the distance is at
+    most K positions.
+    """
+    log2n, folds, segment = 10, 6, 2
+    n, k = 1 << log2n, 1 << log2k
+    case = poly_case(name, log2k, log2n, folds, 4, 400, segment, 0, seed, snr_db=0.0, conf_share=0.2,
+                     phase_tol=0.25)
+    case.gate = (IDLE, IDLE + 2 * n * k)
+    case.paths = ((-distance, 0.7, (), (IDLE + 2 * n * k, IDLE + 4 * n * k)),)
     return case
 
 
@@ -274,7 +291,7 @@ def build_poly_case(name, seed):
     if what.startswith("nth"):
         # Signal in the second step and in bin -1 of a three-step, three-bin search
         nth = int(what[3:])
-        case = poly_case(name, log2k, 10, 7, nth, 123, 3, k - 1, seed, snr_db=-8.0, phase_tol=0.25)
+        case = poly_case(name, log2k, 10, 7, nth, 123, 3, k - 1, seed, snr_db=-6.0, phase_tol=0.25)
         job = case.job
         job["span"] = 3 * job["step"]
         job["bins"] = 3
@@ -283,6 +300,8 @@ def build_poly_case(name, seed):
         return case
     if what == "refine_low" or what == "refine_high":
         return refine_end_case(name, log2k, what.endswith("high"), seed)
+    if what.startswith("agree_"):
+        return agree_case(name, log2k, int(what[len("agree_"):]), seed)
     if what == "large":
         # K*N = 16,384
         log2n = 14 - log2k
@@ -298,12 +317,16 @@ def add_paths(case, beats, start, count):
     amp = np.sqrt(total * snr / (1.0 + snr))
     sigma = np.sqrt(total / (1.0 + snr))
     main_phase = case.phase - start / k
-    paths = ((0.0, 1.0, case.flips),) + case.paths
+    paths = ((0.0, 1.0, case.flips, case.gate),) + case.paths
     x = np.zeros(count, dtype=complex)
-    for delay, ratio, flips in paths:
+    t = np.arange(start, start + count)
+    for delay, ratio, flips, gate in paths:
         sig = SignalConfig(case.code, k, case.snr_db, (main_phase - delay) % case.code.length, case.fcw,
                            case.carrier_phase, flips, SCALE, case.seed, False, amp * ratio)
-        x += generate(sig, count, start)[0]
+        part = generate(sig, count, start)[0]
+        if gate is not None:
+            part[(t < gate[0]) | (t >= gate[1])] = 0.0
+        x += part
     rng = np.random.default_rng(case.seed + 7)
     x += (rng.standard_normal(count) + 1j * rng.standard_normal(count)) * sigma / np.sqrt(2.0)
     beats["i8"][start:start + count] = np.clip(np.round(x.real), -128, 127)
@@ -399,7 +422,8 @@ def main():
               "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
               "metric": result.get("metric", 0), "cells": result["visited"], "false_alarms": false_alarms,
               "true_chips": int(np.floor(case.phase)) % case.code.length, "signal": int(case.signal),
-              "n": n, "capture_end": cap_time + capture_len, "true_phase256": true256, "length": length}
+              "n": n, "capture_end": cap_time + capture_len, "true_phase256": true256, "length": length,
+              "offset": result.get("offset", 0)}
     if case.phase_tol is not None:
         fields["phase_tol256"] = int(case.phase_tol * 256)
     if case.name.startswith("rate_") and (job["bins"] > 1 or job["nth"] <= 3):

@@ -639,8 +639,10 @@ xt_env env;
         longint got = longint'(rec[2][32:8]) * 256 + longint'(rec[2][7:0]);
         longint diff = ((got - expected["true_phase256"]) % period + period + period / 2) % period
             - period / 2;
-        $display("refined phase %0.4f chips, injected %0.4f chips, error %0.4f chips",
-                 real'(got) / 256.0, real'(expected["true_phase256"]) / 256.0, real'(diff) / 256.0);
+        $display(
+            "refined phase %0.4f chips, injected %0.4f chips, error %0.4f chips, offset %0d in the model",
+            real'(got) / 256.0, real'(expected["true_phase256"]) / 256.0, real'(diff) / 256.0,
+            expected["offset"]);
         if (expected.exists("phase_tol256"))
           env.sb.check(
               diff >= -expected["phase_tol256"] && diff <= expected["phase_tol256"], $sformatf(
