@@ -59,6 +59,7 @@ module xt_trk_handoff (
 
   localparam LINK_W = `XT_LINK_W;
   localparam TIME_W = `XT_TIME_W;
+  localparam HALF_W = `XT_TIME_W / 2;
   localparam CODE_W = `XT_CODE_W;
   localparam RATE_W = `XT_TRK_RATE_W;
   localparam STATE_W = `XT_TSTATE_W;
@@ -117,6 +118,7 @@ module xt_trk_handoff (
 
   // Pass phases and state
   reg [TIME_W-1:0] target_reg;
+  reg low_zero_reg;
   reg [CODE_W-1:0] chip_reg;
   reg [31:0] frac_reg;
   reg [31:0] cphase_reg;
@@ -189,9 +191,18 @@ module xt_trk_handoff (
     if (state_reg == H_RATE) rate_reg <= nominal_rate + {aid_term[MUL_W-1], aid_term};
   end
 
-  // Start one sample before the capture
+  // Step back one sample. The borrow of the lower half is found a cycle
+  // ahead, so no 48-bit carry chain falls in one cycle.
+  wire [TIME_W-1:0] capture_time = cmd_reg[`XT_HO_TIME];
+
   always @(posedge clk) begin
-    if (state_reg == H_RATE) target_reg <= cmd_reg[`XT_HO_TIME] - {{(TIME_W - 1) {1'b0}}, 1'b1};
+    if (state_reg == H_MUL) low_zero_reg <= (capture_time[HALF_W-1:0] == {HALF_W{1'b0}});
+    if (state_reg == H_RATE) begin
+      target_reg <= {
+        capture_time[TIME_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, low_zero_reg},
+        capture_time[HALF_W-1:0] - {{(HALF_W - 1) {1'b0}}, 1'b1}
+      };
+    end
   end
 
   // Rewrite the context with the aided rate

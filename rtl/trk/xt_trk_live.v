@@ -62,6 +62,7 @@ module xt_trk_live (
 
   localparam LINK_W = `XT_LINK_W;
   localparam TIME_W = `XT_TIME_W;
+  localparam HALF_W = `XT_TIME_W / 2;
   localparam CODE_W = `XT_CODE_W;
   localparam STATE_W = `XT_TSTATE_W;
   localparam CFG_W = `XT_TRK_CFG_W;
@@ -95,6 +96,7 @@ module xt_trk_live (
   reg [LINK_W-1:0] link_reg;
   reg [TIME_W-1:0] time_reg;
   reg [TIME_W-1:0] target_reg;
+  reg low_zero_reg;
   reg [`XT_CTX_W-1:0] ctx_reg;
   reg [CODE_W-1:0] chip_reg;
   reg [31:0] frac_reg;
@@ -146,8 +148,19 @@ module xt_trk_live (
     if (start) begin
       link_reg <= s_link;
       time_reg <= s_time;
+      low_zero_reg <= (s_time[HALF_W-1:0] == {HALF_W{1'b0}});
     end
-    if (state_reg == L_PENDING) target_reg <= time_reg - {{(TIME_W - 1) {1'b0}}, 1'b1};
+  end
+
+  // Step back one sample. The borrow of the lower half is found a cycle
+  // ahead, so no 48-bit carry chain falls in one cycle.
+  always @(posedge clk) begin
+    if (state_reg == L_PENDING) begin
+      target_reg <= {
+        time_reg[TIME_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, low_zero_reg},
+        time_reg[HALF_W-1:0] - {{(HALF_W - 1) {1'b0}}, 1'b1}
+      };
+    end
   end
 
   // Read the context once the loop holds no dump of the link
