@@ -104,8 +104,8 @@ module xt_trk_loop (
   reg [MAG_W-1:0] late_reg;
   reg signed [ALU_W-1:0] sum_reg;
   reg signed [ALU_W-1:0] diff_reg;
-  reg signed [ALU_W-1:0] tmp_reg;
-  reg signed [ALU_W-1:0] sdiff_reg;
+  reg signed [ALU_W-1:0] scratch_reg;
+  reg signed [ALU_W-1:0] sig_diff_reg;
   reg signed [Q_W-1:0] q_reg;
   reg signed [PHASE_ERR_W-1:0] dphi_reg;
   reg [LOG_W-1:0] log_sig_reg;
@@ -116,8 +116,8 @@ module xt_trk_loop (
   reg [3:0] log2t_reg;
 
   // Shared adder
-  reg signed [ALU_W-1:0] opa_reg;
-  reg signed [ALU_W-1:0] opb_reg;
+  reg signed [ALU_W-1:0] operand_a_reg;
+  reg signed [ALU_W-1:0] operand_b_reg;
   reg sub_reg;
 
   // Head of the queue
@@ -275,7 +275,7 @@ module xt_trk_loop (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (divide_start),
-      .s_numerator  (tmp_reg[DIV_W-1:0]),
+      .s_numerator  (scratch_reg[DIV_W-1:0]),
       .s_denominator(sum_reg[DIV_W-1:0]),
       .done         (divide_done),
       .m_quotient   (quotient)
@@ -380,7 +380,7 @@ module xt_trk_loop (
       end
       ST_IND: begin
         alu_a     = {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
-        alu_b     = tmp_reg;
+        alu_b     = scratch_reg;
         alu_shift = FILTER_SHIFT;
       end
       ST_SIG_DIFF: begin
@@ -390,21 +390,21 @@ module xt_trk_loop (
       end
       ST_SIG: begin
         alu_a     = sig_valid ? {2'd0, ctx_reg[`XT_CTX_SIG]} : {3'd0, prompt_reg};
-        alu_b     = sig_valid ? sdiff_reg : {ALU_W{1'b0}};
+        alu_b     = sig_valid ? sig_diff_reg : {ALU_W{1'b0}};
         alu_shift = FILTER_SHIFT;
       end
       ST_SIG_ABS: begin
-        alu_b   = sdiff_reg;
-        alu_sub = sdiff_reg[ALU_W-1];
+        alu_b   = sig_diff_reg;
+        alu_sub = sig_diff_reg[ALU_W-1];
       end
       ST_DEV_DIFF: begin
-        alu_a   = tmp_reg;
+        alu_a   = scratch_reg;
         alu_b   = {2'd0, ctx_reg[`XT_CTX_DEV]};
         alu_sub = 1'b1;
       end
       ST_DEV: begin
         alu_a     = sig_valid ? {2'd0, ctx_reg[`XT_CTX_DEV]} : {ALU_W{1'b0}};
-        alu_b     = sig_valid ? tmp_reg : {ALU_W{1'b0}};
+        alu_b     = sig_valid ? scratch_reg : {ALU_W{1'b0}};
         alu_shift = FILTER_SHIFT;
       end
       ST_CN0_LOG: begin
@@ -413,7 +413,7 @@ module xt_trk_loop (
         alu_sub = 1'b1;
       end
       ST_CN0: begin
-        alu_a   = tmp_reg;
+        alu_a   = scratch_reg;
         alu_b   = {{(ALU_W - 8) {1'b0}}, log2t, 4'd0};
         alu_sub = 1'b1;
       end
@@ -424,13 +424,13 @@ module xt_trk_loop (
   // Register the shifted and inverted operands, then add in the next cycle
   always @(posedge clk) begin
     if (alu_step && !phase_reg && step_ready) begin
-      opa_reg <= alu_a;
-      opb_reg <= alu_sub ? ~(alu_b >>> alu_shift) : (alu_b >>> alu_shift);
+      operand_a_reg <= alu_a;
+      operand_b_reg <= alu_sub ? ~(alu_b >>> alu_shift) : (alu_b >>> alu_shift);
       sub_reg <= alu_sub;
     end
   end
 
-  wire signed [ALU_W-1:0] alu_result = opa_reg + opb_reg + {{(ALU_W - 1) {1'b0}}, sub_reg};
+  wire signed [ALU_W-1:0] alu_result = operand_a_reg + operand_b_reg + {{(ALU_W - 1) {1'b0}}, sub_reg};
   wire alu_write = alu_step && phase_reg;
 
   // Update the lock detectors
@@ -551,7 +551,7 @@ module xt_trk_loop (
     end
   end
 
-  // Keep the CORDIC, quotient and logarithm results
+  // Keep the CORDIC and logarithm results
   always @(posedge clk) begin
     if (cordic_done) begin
       case (vector_reg)
@@ -575,8 +575,8 @@ module xt_trk_loop (
         ST_EL_DIFF: diff_reg <= alu_result;
         ST_SIGN: q_reg <= alu_result[Q_W-1:0];
         ST_DPHI: dphi_reg <= alu_result[PHASE_ERR_W-1:0];
-        ST_SIG_DIFF: sdiff_reg <= alu_result;
-        ST_EL_ABS, ST_IND_DIFF, ST_SIG_ABS, ST_DEV_DIFF, ST_CN0_LOG: tmp_reg <= alu_result;
+        ST_SIG_DIFF: sig_diff_reg <= alu_result;
+        ST_EL_ABS, ST_IND_DIFF, ST_SIG_ABS, ST_DEV_DIFF, ST_CN0_LOG: scratch_reg <= alu_result;
         default: ;
       endcase
     end
