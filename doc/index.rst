@@ -15,9 +15,9 @@ xt user guide
    units/xt_peak
    units/xt_verify
    units/xt_seq
+   units/xt_trk
    units/xt_csr
    verification
    coverage
    formal
    design_review
-   tracking

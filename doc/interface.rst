@@ -624,12 +624,12 @@ result, including an error, updates them.
      - RW
      - 0x00000A0A
      - ``[3:0]`` ``t``, the integration period is ``2^t`` samples, ``[11:8]``
-       ``t_pull``, the pull-in period is ``2^t_pull`` samples (10 to 16;
-       smaller values act as 10, larger as 16)
+       ``t_pull``, the pull-in period is ``2^t_pull`` samples (10 to 15;
+       smaller values act as 10)
    * - +0x04
      - ``TRK_GAINS``
      - RW
-     - 0x01520202
+     - 0x01050202
      - ``[3:0]`` ``kd``, ``[11:8]`` ``kp``, ``[19:16]`` ``ki``, ``[27:24]``
        ``kf``, each a right shift (0 to 15)
    * - +0x08

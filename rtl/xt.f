@@ -8,6 +8,7 @@ rtl/mem/xt_mem_xbar.v
 rtl/mem/xt_mem.v
 rtl/csr/xt_csr_axil.v
 rtl/csr/xt_csr_rec_fifo.v
+rtl/csr/xt_csr_trk.v
 rtl/csr/xt_csr.v
 rtl/codegen/xt_codegen_gen.v
 rtl/codegen/xt_codegen_jump.v
@@ -46,4 +47,20 @@ rtl/seq/xt_seq_banks.v
 rtl/seq/xt_seq_sched.v
 rtl/seq/xt_seq.v
 rtl/seq/xt_frame_mux.v
+rtl/trk/xt_trk_fifo.v
+rtl/trk/xt_trk_lane_acc.v
+rtl/trk/xt_trk_lane.v
+rtl/trk/xt_trk_cordic.v
+rtl/trk/xt_trk_divide.v
+rtl/trk/xt_trk_multiply.v
+rtl/trk/xt_trk_log2.v
+rtl/trk/xt_trk_lock.v
+rtl/trk/xt_trk_loop.v
+rtl/trk/xt_trk_ctx.v
+rtl/trk/xt_trk_modl.v
+rtl/trk/xt_trk_prop.v
+rtl/trk/xt_trk_strobe.v
+rtl/trk/xt_trk_live.v
+rtl/trk/xt_trk_handoff.v
+rtl/trk/xt_trk.v
 rtl/top/xt_top.v

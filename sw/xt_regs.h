@@ -14,6 +14,10 @@
 #define XT_BANK_ERROR              0x020u
 #define XT_RECORD_DROPS            0x024u
 #define XT_CAPTURE_DROPS           0x028u
+#define XT_TRK_DROPS               0x02Cu
+#define XT_TRK_OVERLAPS            0x030u
+#define XT_TRK_CMD                 0x034u
+#define XT_TRK_TRACKED             0x038u
 
 #define XT_ID_VALUE                0x58540001u
 
@@ -40,7 +44,8 @@
 #define XT_IRQ_RECORD_DROP         5
 #define XT_IRQ_BANK_ERROR          6
 #define XT_IRQ_CAPTURE_DROP        7
-#define XT_IRQ_MASK                0x000000FFu
+#define XT_IRQ_TRK_DROP            8
+#define XT_IRQ_MASK                0x000001FFu
 
 /* Code configuration of link l */
 #define XT_CODE_BASE(l)            (0x100u + 0x10u * (unsigned)(l))
@@ -128,6 +133,8 @@
 #define XT_REASON_SPAN             11u
 #define XT_REASON_CODE             12u
 #define XT_REASON_EXCL             13u
+#define XT_REASON_TRACKED          14u
+#define XT_REASON_PULL_IN          15u
 
 /* Results of link l */
 #define XT_RES_BASE(l)             (0x400u + 0x20u * (unsigned)(l))
@@ -146,6 +153,8 @@
 #define XT_RES_STATE_NS_MASK       0x00000700u
 #define XT_RES_STATE_SEGMENT_SHIFT 16
 #define XT_RES_STATE_SEGMENT_MASK  0x00FF0000u
+#define XT_RES_STATE_REASON_SHIFT  28
+#define XT_RES_STATE_REASON_MASK   0xF0000000u
 #define XT_RES_CHIPS_MASK          0x01FFFFFFu
 #define XT_RES_FRAC_MASK           0x000000FFu
 #define XT_RES_BIN_MASK            0x000000FFu
@@ -159,6 +168,62 @@
 #define XT_JSTATE_NOT_FOUND        4u
 #define XT_JSTATE_ABORTED          5u
 #define XT_JSTATE_ERROR            6u
+#define XT_JSTATE_REJECTED         7u
+
+/* Tracking commands */
+#define XT_TRK_CMD_COMMIT_SHIFT    0
+#define XT_TRK_CMD_COMMIT_MASK     0x00000001u
+#define XT_TRK_CMD_STOP_SHIFT      1
+#define XT_TRK_CMD_STOP_MASK       0x00000002u
+#define XT_TRK_CMD_LINK_SHIFT      4
+#define XT_TRK_CMD_LINK_MASK       0x00000070u
+
+/* Tracking settings and status of link l, staged until XT_TRK_CMD commits them */
+#define XT_TRK_BASE(l)             (0x600u + 0x20u * (unsigned)(l))
+#define XT_TRK_PERIODS(l)          (XT_TRK_BASE(l) + 0x00u)
+#define XT_TRK_GAINS(l)            (XT_TRK_BASE(l) + 0x04u)
+#define XT_TRK_AID(l)              (XT_TRK_BASE(l) + 0x08u)
+#define XT_TRK_PLL_THR(l)          (XT_TRK_BASE(l) + 0x0Cu)
+#define XT_TRK_CN0_THR(l)          (XT_TRK_BASE(l) + 0x10u)
+#define XT_TRK_LOCK_COUNT(l)       (XT_TRK_BASE(l) + 0x14u)
+#define XT_TRK_STATUS(l)           (XT_TRK_BASE(l) + 0x18u)
+
+#define XT_TRK_PERIODS_T_SHIFT     0
+#define XT_TRK_PERIODS_T_MASK      0x0000000Fu
+#define XT_TRK_PERIODS_PULL_SHIFT  8
+#define XT_TRK_PERIODS_PULL_MASK   0x00000F00u
+#define XT_TRK_GAINS_KD_SHIFT      0
+#define XT_TRK_GAINS_KP_SHIFT      8
+#define XT_TRK_GAINS_KI_SHIFT      16
+#define XT_TRK_GAINS_KF_SHIFT      24
+#define XT_TRK_GAINS_MASK          0x0F0F0F0Fu
+#define XT_TRK_PLL_THR_MASK        0x0000FFFFu
+#define XT_TRK_CN0_THR_MASK        0x0000FFFFu
+#define XT_TRK_LOCK_COUNT_MASK     0x000000FFu
+
+#define XT_TRK_PERIODS_RESET       0x00000A0Au
+#define XT_TRK_GAINS_RESET         0x01050202u
+#define XT_TRK_PLL_THR_RESET       0x00000800u
+#define XT_TRK_CN0_THR_RESET       0x0000FF80u
+#define XT_TRK_LOCK_COUNT_RESET    8u
+
+#define XT_TRK_STATUS_STATE_SHIFT  0
+#define XT_TRK_STATUS_STATE_MASK   0x00000007u
+#define XT_TRK_STATUS_CODE_LOCK_SHIFT 4
+#define XT_TRK_STATUS_CODE_LOCK_MASK  0x00000010u
+#define XT_TRK_STATUS_CARRIER_LOCK_SHIFT 5
+#define XT_TRK_STATUS_CARRIER_LOCK_MASK  0x00000020u
+#define XT_TRK_STATUS_COARSE_SHIFT 6
+#define XT_TRK_STATUS_COARSE_MASK  0x00000040u
+#define XT_TRK_STATUS_CN0_SHIFT    16
+#define XT_TRK_STATUS_CN0_MASK     0xFFFF0000u
+
+/* Tracking states */
+#define XT_TSTATE_OFF              0u
+#define XT_TSTATE_HANDOFF          1u
+#define XT_TSTATE_PULL             2u
+#define XT_TSTATE_TRACK            3u
+#define XT_TSTATE_LOST             4u
 
 /* Acquisition record, four 64-bit beats */
 #define XT_REC_BEATS               4
@@ -187,5 +252,30 @@
 #define XT_REC3_CYCLES_MASK        0xFFFFFFFF00000000ull
 #define XT_REC3_METRIC_SHIFT       0
 #define XT_REC3_METRIC_MASK        0x00000000FFFFFFFFull
+
+/* Measurement record, four 64-bit beats */
+#define XT_REC_TYPE_TRK            0x54u
+#define XT_MREC0_STATE_SHIFT       50
+#define XT_MREC0_STATE_MASK        0x001C000000000000ull
+#define XT_MREC0_OVERLAP_SHIFT     49
+#define XT_MREC0_OVERLAP_MASK      0x0002000000000000ull
+#define XT_MREC0_COARSE_SHIFT      48
+#define XT_MREC0_COARSE_MASK       0x0001000000000000ull
+#define XT_MREC1_CHIPS_SHIFT       32
+#define XT_MREC1_CHIPS_MASK        0x01FFFFFF00000000ull
+#define XT_MREC1_FRAC_SHIFT        0
+#define XT_MREC1_FRAC_MASK         0x00000000FFFFFFFFull
+#define XT_MREC2_CPHASE_SHIFT      32
+#define XT_MREC2_CPHASE_MASK       0xFFFFFFFF00000000ull
+#define XT_MREC2_FCW_SHIFT         0
+#define XT_MREC2_FCW_MASK          0x00000000FFFFFFFFull
+#define XT_MREC3_RATE_SHIFT        30
+#define XT_MREC3_RATE_MASK         0xFFFFFFFFC0000000ull
+#define XT_MREC3_CODE_LOCK_SHIFT   17
+#define XT_MREC3_CODE_LOCK_MASK    0x0000000000020000ull
+#define XT_MREC3_CARRIER_LOCK_SHIFT 16
+#define XT_MREC3_CARRIER_LOCK_MASK 0x0000000000010000ull
+#define XT_MREC3_CN0_SHIFT         0
+#define XT_MREC3_CN0_MASK          0x000000000000FFFFull
 
 #endif /* XT_REGS_H */

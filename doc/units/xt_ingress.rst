@@ -110,8 +110,8 @@ Ports
      - Tracker beat valid, one per accepted beat
    * - ``m_trk_sample``
      - out
-     - 8
-     - ``{Q[3:0], I[3:0]}`` requantized
+     - 16
+     - ``{Q[7:0], I[7:0]}`` as received, before requantization
    * - ``m_trk_link``
      - out
      - 3

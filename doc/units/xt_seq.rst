@@ -208,6 +208,18 @@ state becomes queued.
      - ``CODE_DEGREE`` outside 5 to 25, or ``CODE_LENGTH`` zero
    * - 13
      - ``JOB_EXCL`` of N or more
+   * - 14
+     - the link is tracked (``trk_tracked``)
+   * - 15
+     - handoff asked and ``JOB_STEP_FCW`` above ``2^31 >> t_pull``, with
+       ``t_pull`` the committed pull-in period of the link (``trk_pull_log2``,
+       10 when below 10)
+
+A queued job is checked once more when it would activate. If its link has
+become tracked, the job ends at once with state 7 and reason 14 in the
+result, and the next queued job is considered. At the ports this cannot
+happen, because a link with a queued job cannot be handed off, so the unit
+testbench drives ``trk_tracked`` to reach it.
 
 Coverage
 ~~~~~~~~
@@ -604,8 +616,11 @@ input, pulses ``m_flush`` to all sources, waits until every frame has left
 the engine and every X and H frame has been written, and pulses
 ``verify_grant``. Cell results that arrive after the candidate are ignored.
 ``s_vdone_valid`` with ``s_vdone_confirmed`` ends the job as detected.
-Tracking handoff (``JOB_CTRL[24]``) is not acted on, because the tracker is
-not built, so the capture is released like any other outcome. A false alarm
+A detection whose job asks for tracking handoff (``JOB_CTRL[24]``) pulses
+``ho_valid`` with the handoff command together with the result, and the
+capture banks pass from the wipe port to the tracker port instead of being
+released. They stay there until the tracker pulses ``ho_done`` after its
+pass, so a queued job waits for them as for any bank that is not free. A false alarm
 marks the candidate's cell visited, and the search resumes at the next cell
 by issuing the X frames of its bin again. Every pass therefore visits each
 cell exactly once.

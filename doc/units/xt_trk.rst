@@ -173,7 +173,11 @@ sample::
     P(n+1)     = P(n) + rate          (chip wraps from L-1 to 0)
     theta(n+1) = theta(n) + fcw (mod 2^32)
 
-The carrier phase of sample ``n`` is ``theta(n)``.
+The carrier phase of sample ``n`` is ``theta(n)``. The rate and ``fcw``
+of a period are those in force when its first sample is taken, and
+``P(n+1)`` is formed with the rate of sample ``n``'s period. A new rate
+therefore moves the phase from the second sample of its period on, and the
+phases in a dump are those of the sample after its last one.
 
 Replica
 ~~~~~~~
@@ -221,7 +225,8 @@ and carries the six means::
 
     m = (sum + 2^(t-1)) >>> t         (signed, [32])
 
-A dump of fewer samples is short. Every dump also carries the link, the
+A dump of fewer samples is short. A slot or pass that ends on a period
+boundary ends with that full dump and no short one. Every dump also carries the link, the
 lane, the number of samples, the sample time after its last sample, and the
 phases ``P`` and ``theta`` of the sample after its last one.
 
@@ -267,22 +272,31 @@ an angle ``z`` (cycles times ``2^16``, mod ``2^16``) and a magnitude ``r``
 with ``A(i) = round(65536 * atan(2^-i) / (2 pi))``: 8192, 4836, 2555, 1297,
 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0.
 
-It runs on the prompt (angle ``a`` and magnitude ``mp``), the early
-(``me``) and the late (``ml``) means.
+It runs on the prompt mean and gives its angle ``a`` and magnitude ``mp``.
 
 Discriminators
 ~~~~~~~~~~~~~~
 
-::
+The code discriminator projects the early-minus-late difference on the
+prompt. A magnitude discriminator would follow the sign of the code's
+partial autocorrelation when the error is below about ``1/sqrt(T)`` chip,
+and could not range to 1/256 chip at ``K = 1``. All six means are first
+shifted right by the smallest common ``s`` that brings each of them into
+``-2^15 .. 2^15-1``::
+
+    ei = EI >>> s, eq = EQ >>> s, pi = PI >>> s, ...      (signed, [16])
+    num = (ei - li) * pi + (eq - lq) * pq                 (signed, [35])
+    den = (ei + pi + li) * pi + (eq + pq + lq) * pq       (signed, [36])
+    q   = 0                                     when den <= 0
+    q   = sign(num) * min(32767, trunc(32768 * |num| / den))   otherwise
 
     fold(v)  = ((v + 16384) mod 32768) - 16384       (signed, [16])
     phi      = fold(a)                     Costas phase error
     dphi     = fold(a - angle)             only when angle_valid
-    q        = trunc(32768 * (me - ml) / (me + mp + ml))      q = 0 if the sum is 0
 
-``trunc`` rounds toward zero, and ``q`` is formed by a shift-and-subtract
-quotient of 15 bits on the magnitudes. ``q / 32768`` is the code phase
-error in chips.
+``trunc`` rounds toward zero, and the quotient is formed by shift and
+subtract, 15 bits. ``q / 32768`` is the code phase error in chips. Both
+products change sign together under a data transition, so ``q`` does not.
 
 Loop filters
 ~~~~~~~~~~~~
@@ -329,10 +343,12 @@ The state then follows the locks, in this order:
 * state 2 and carrier lock set: state 3;
 * state 3 and carrier lock clear: state 2 (FLL fallback).
 
-In state 1 the locks are updated but the state stays 1. The last dump of
-the pass, full or short, then moves the link to state 3 if carrier lock is
-set and to state 2 otherwise, unless code lock fell in the pass. The
-period of the next periods follows the new state.
+In state 1 the locks are updated but the state stays 1 and no interrupt
+fires. The last dump of the pass, full or short, then moves the link to
+state 4 with interrupt 4 if code lock is clear, to state 3 if carrier lock
+is set, and to state 2 otherwise. The period of the next periods follows
+the new state. The FLL term is added in states 1 and 2, and the lock
+comparisons use ``ind`` and ``cn0`` after this dump's update.
 
 Handoff
 -------
@@ -341,7 +357,7 @@ The sequencer starts a pass after a detection whose job asks for handoff.
 It moves the capture banks to the tracker port and passes the link, ``N``,
 ``K``, the code configuration, the detected code phase (chips and 1/256
 fraction), the bin's carrier word and the capture timestamp. The pass
-context is::
+context, with the committed ``AID`` of the link when the pass starts, is::
 
     chip = chips, frac = fraction << 24, fcw = pll_int = bin word,
     cphase = 0, dll = 0, time = capture timestamp,
@@ -382,7 +398,8 @@ Measurements
 ------------
 
 ``time_strobe`` latches the sample counter in the cycle in which it is high,
-which is the sample time of the next beat. For every link in state 2 or 3,
+which is the sample time of the next beat (of the beat accepted in that
+cycle, if there is one). For every link in state 2 or 3,
 in link order, the propagator moves the context, as it stands when the link
 is taken, to the strobe time, and a measurement record is formed and sent
 to the record FIFO. A strobe that arrives while the records of the previous

@@ -83,7 +83,7 @@ module xt_seq_sva (
   a_res_state :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid |-> res[`XT_RES_STATE] >= `XT_JSTATE_DETECTED &&
-                   res[`XT_RES_STATE] <= `XT_JSTATE_ERROR);
+                   res[`XT_RES_STATE] <= `XT_JSTATE_REJECTED);
 
   // A visited cell is the cursor cell
   a_cell_order :

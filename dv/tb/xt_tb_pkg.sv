@@ -33,6 +33,11 @@ package xt_tb_pkg;
   localparam bit [11:0] REG_JOB_CMD = 12'h234;
   localparam bit [11:0] REG_JOB_RESULT = 12'h238;
   localparam bit [11:0] REG_RES_BASE = 12'h400;
+  localparam bit [11:0] REG_TRK_DROPS = 12'h02C;
+  localparam bit [11:0] REG_TRK_OVERLAPS = 12'h030;
+  localparam bit [11:0] REG_TRK_CMD = 12'h034;
+  localparam bit [11:0] REG_TRK_TRACKED = 12'h038;
+  localparam bit [11:0] REG_TRK_BASE = 12'h600;
 
   typedef enum int {
     ACC_RO,
@@ -102,8 +107,8 @@ package xt_tb_pkg;
     function new();
       add(REG_ID, "ID", ACC_RO, 32'hFFFF_FFFF, 32'h5854_0001);
       add(REG_STATUS, "STATUS", ACC_RO, 32'h0000_01FF, 0, 1);
-      add(REG_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 32'h0000_00FF, 0, 1);
-      add(REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 32'h0000_00FF, 0);
+      add(REG_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 32'h0000_01FF, 0, 1);
+      add(REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 32'h0000_01FF, 0);
       add(REG_REQUANT, "REQUANT", ACC_RW, 32'h0000_0007, 0);
       add(REG_SAT_COUNT, "SAT_COUNT", ACC_RC, 32'hFFFF_FFFF, 0, 1);
       add(REG_TIME_LO, "TIME_LO", ACC_RO, 32'hFFFF_FFFF, 0, 1);
@@ -111,6 +116,20 @@ package xt_tb_pkg;
       add(REG_BANK_ERROR, "BANK_ERROR", ACC_W1C, 32'h0000_003E, 0, 1);
       add(REG_RECORD_DROPS, "RECORD_DROPS", ACC_RC, 32'hFFFF_FFFF, 0, 1);
       add(REG_CAPTURE_DROPS, "CAPTURE_DROPS", ACC_RC, 32'hFFFF_FFFF, 0, 1);
+      add(REG_TRK_DROPS, "TRK_DROPS", ACC_RC, 32'hFFFF_FFFF, 0, 1);
+      add(REG_TRK_OVERLAPS, "TRK_OVERLAPS", ACC_RC, 32'hFFFF_FFFF, 0, 1);
+      add(REG_TRK_CMD, "TRK_CMD", ACC_WO, 32'h0000_0073, 0);
+      add(REG_TRK_TRACKED, "TRK_TRACKED", ACC_RO, 32'h0000_00FF, 0, 1);
+      for (int link = 0; link < 8; link++) begin
+        bit [11:0] base = REG_TRK_BASE + 12'(link * 32);
+        add(base + 0, $sformatf("TRK_PERIODS%0d", link), ACC_RW, 32'h0000_0F0F, 32'h0000_0A0A);
+        add(base + 4, $sformatf("TRK_GAINS%0d", link), ACC_RW, 32'h0F0F_0F0F, 32'h0105_0202);
+        add(base + 8, $sformatf("TRK_AID%0d", link), ACC_RW, 32'hFFFF_FFFF, 0);
+        add(base + 12, $sformatf("TRK_PLL_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_0800);
+        add(base + 16, $sformatf("TRK_CN0_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_FF80);
+        add(base + 20, $sformatf("TRK_LOCK_COUNT%0d", link), ACC_RW, 32'h0000_00FF, 8);
+        add(base + 24, $sformatf("TRK_STATUS%0d", link), ACC_RO, 32'hFFFF_0077, 0, 1);
+      end
       for (int link = 0; link < 8; link++) begin
         bit [11:0] base = REG_CODE_BASE + 12'(link * 16);
         add(base + 0, $sformatf("CODE_TAPS%0d", link), ACC_RW, 32'h01FF_FFFF, 32'h0001_0004);
@@ -135,7 +154,7 @@ package xt_tb_pkg;
       add(REG_JOB_RESULT, "JOB_RESULT", ACC_RO, 32'h0000_01F3, 0, 1);
       for (int link = 0; link < 8; link++) begin
         bit [11:0] base = REG_RES_BASE + 12'(link * 32);
-        add(base + 0, $sformatf("RES_STATE%0d", link), ACC_RO, 32'h00FF_0707, 0, 1);
+        add(base + 0, $sformatf("RES_STATE%0d", link), ACC_RO, 32'hF0FF_0707, 0, 1);
         add(base + 4, $sformatf("RES_CHIPS%0d", link), ACC_RO, 32'h01FF_FFFF, 0, 1);
         add(base + 8, $sformatf("RES_FRAC%0d", link), ACC_RO, 32'h0000_00FF, 0, 1);
         add(base + 12, $sformatf("RES_FCW%0d", link), ACC_RO, 32'hFFFF_FFFF, 0, 1);

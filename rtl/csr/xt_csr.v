@@ -2,50 +2,62 @@
 `include "xt_defs.vh"
 
 module xt_csr (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                s_axil_awvalid,
-    output wire                                s_axil_awready,
-    input  wire [                        11:0] s_axil_awaddr,
-    input  wire [                         2:0] s_axil_awprot,
-    input  wire                                s_axil_wvalid,
-    output wire                                s_axil_wready,
-    input  wire [                        31:0] s_axil_wdata,
-    input  wire [                         3:0] s_axil_wstrb,
-    output wire                                s_axil_bvalid,
-    input  wire                                s_axil_bready,
-    output wire [                         1:0] s_axil_bresp,
-    input  wire                                s_axil_arvalid,
-    output wire                                s_axil_arready,
-    input  wire [                        11:0] s_axil_araddr,
-    input  wire [                         2:0] s_axil_arprot,
-    output wire                                s_axil_rvalid,
-    input  wire                                s_axil_rready,
-    output wire [                        31:0] s_axil_rdata,
-    output wire [                         1:0] s_axil_rresp,
-    output wire                                m_axis_meas_tvalid,
-    input  wire                                m_axis_meas_tready,
-    output wire [               `XT_REC_W-1:0] m_axis_meas_tdata,
-    output wire                                m_axis_meas_tlast,
-    output wire                                irq,
-    output wire [`XT_LINKS*`XT_CODE_CFG_W-1:0] code_cfg_all,
-    output wire [                         2:0] requant_shift,
-    output wire                                job_submit,
-    output wire [               `XT_JOB_W-1:0] job,
-    output wire                                job_abort,
-    output wire [              `XT_LINK_W-1:0] job_abort_link,
-    output wire                                bank_err_clear,
-    input  wire                                job_answer,
-    input  wire                                job_accept,
-    input  wire [            `XT_REASON_W-1:0] job_reason,
-    input  wire [  `XT_LINKS*`XT_JSTATE_W-1:0] link_state,
-    input  wire                                engine_busy,
-    input  wire                                res_valid,
-    input  wire [               `XT_RES_W-1:0] res,
-    input  wire [              `XT_TIME_W-1:0] sample_time,
-    input  wire                                sat_event,
-    input  wire                                cap_drop,
-    input  wire [                         5:0] mem_err_pulse
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire                                  s_axil_awvalid,
+    output wire                                  s_axil_awready,
+    input  wire [                          11:0] s_axil_awaddr,
+    input  wire [                           2:0] s_axil_awprot,
+    input  wire                                  s_axil_wvalid,
+    output wire                                  s_axil_wready,
+    input  wire [                          31:0] s_axil_wdata,
+    input  wire [                           3:0] s_axil_wstrb,
+    output wire                                  s_axil_bvalid,
+    input  wire                                  s_axil_bready,
+    output wire [                           1:0] s_axil_bresp,
+    input  wire                                  s_axil_arvalid,
+    output wire                                  s_axil_arready,
+    input  wire [                          11:0] s_axil_araddr,
+    input  wire [                           2:0] s_axil_arprot,
+    output wire                                  s_axil_rvalid,
+    input  wire                                  s_axil_rready,
+    output wire [                          31:0] s_axil_rdata,
+    output wire [                           1:0] s_axil_rresp,
+    output wire                                  m_axis_meas_tvalid,
+    input  wire                                  m_axis_meas_tready,
+    output wire [                 `XT_REC_W-1:0] m_axis_meas_tdata,
+    output wire                                  m_axis_meas_tlast,
+    output wire                                  irq,
+    output wire [  `XT_LINKS*`XT_CODE_CFG_W-1:0] code_cfg_all,
+    output wire [                           2:0] requant_shift,
+    output wire                                  job_submit,
+    output wire [                 `XT_JOB_W-1:0] job,
+    output wire                                  job_abort,
+    output wire [                `XT_LINK_W-1:0] job_abort_link,
+    output wire                                  bank_err_clear,
+    input  wire                                  job_answer,
+    input  wire                                  job_accept,
+    input  wire [              `XT_REASON_W-1:0] job_reason,
+    input  wire [    `XT_LINKS*`XT_JSTATE_W-1:0] link_state,
+    input  wire                                  engine_busy,
+    input  wire                                  res_valid,
+    input  wire [                 `XT_RES_W-1:0] res,
+    input  wire [                `XT_TIME_W-1:0] sample_time,
+    input  wire                                  sat_event,
+    input  wire                                  cap_drop,
+    input  wire [                           5:0] mem_err_pulse,
+    input  wire [    `XT_LINKS*`XT_TSTATE_W-1:0] trk_state,
+    input  wire [`XT_LINKS*`XT_TRK_STATUS_W-1:0] trk_status,
+    input  wire                                  trk_drop,
+    input  wire                                  trk_overlap,
+    input  wire                                  trk_lost,
+    input  wire                                  s_trk_rec_valid,
+    output wire                                  s_trk_rec_ready,
+    input  wire [   `XT_REC_BEATS*`XT_REC_W-1:0] s_trk_rec_data,
+    output wire [   `XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
+    output wire                                  trk_stop_valid,
+    output wire [                `XT_LINK_W-1:0] trk_stop_link,
+    output wire [                 `XT_LINKS-1:0] trk_tracked
 );
 
   localparam WORD_W = 10;
@@ -164,6 +176,7 @@ module xt_csr (
   reg     [                7:0] res_bin_reg     [       0:LINKS-1];
   reg     [     `XT_TIME_W-1:0] res_time_reg    [       0:LINKS-1];
   reg     [         DATA_W-1:0] res_cycles_reg  [       0:LINKS-1];
+  reg     [   `XT_REASON_W-1:0] res_reason_reg  [       0:LINKS-1];
 
   // Decoded writes
   wire                          wr_irq_status;
@@ -185,6 +198,11 @@ module xt_csr (
   wire                          rec_ready;
   wire                          rec_drop;
   wire    [REC_BEATS*REC_W-1:0] rec_data;
+  wire    [REC_BEATS*REC_W-1:0] acq_rec_data;
+  wire                          rec_valid;
+  wire                          trk_rd_hit;
+  wire                          trk_wr_hit;
+  wire    [         DATA_W-1:0] trk_rd_data;
   wire    [          LINKS-1:0] link_busy;
 
   // Read decode
@@ -199,7 +217,7 @@ module xt_csr (
   // Protection bits are not used
   wire [5:0] unused_prot = {s_axil_awprot, s_axil_arprot};
   wire unused_port_none = mem_err_pulse[0];
-  wire [`XT_RES_W-1:`XT_RES_W-22] unused_res_rsvd = res[`XT_RES_W-1:`XT_RES_W-22];
+  wire [`XT_RES_W-1:`XT_RES_W-18] unused_res_rsvd = res[`XT_RES_W-1:`XT_RES_W-18];
 
   xt_csr_axil #(
       .ADDR_W(12),
@@ -237,8 +255,29 @@ module xt_csr (
   );
 
   // Decode the map
-  assign reg_wr_err = !mapped(reg_wr_addr);
-  assign reg_rd_err = !mapped(reg_rd_addr);
+  assign reg_wr_err = !mapped(reg_wr_addr) && !trk_wr_hit;
+  assign reg_rd_err = !mapped(reg_rd_addr) && !trk_rd_hit;
+
+  // Tracking registers
+  xt_csr_trk u_trk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr           (wr),
+      .wr_addr      (reg_wr_addr),
+      .wr_data      (reg_wr_data),
+      .rd_addr      (reg_rd_addr),
+      .rd_data      (trk_rd_data),
+      .rd_hit       (trk_rd_hit),
+      .wr_hit       (trk_wr_hit),
+      .link_state   (trk_state),
+      .link_status  (trk_status),
+      .drop_pulse   (trk_drop),
+      .overlap_pulse(trk_overlap),
+      .trk_cfg      (trk_cfg),
+      .stop_valid   (trk_stop_valid),
+      .stop_link    (trk_stop_link),
+      .tracked      (trk_tracked)
+  );
 
   // Writes with a partial strobe change nothing
   assign wr = reg_wr_en && reg_wr_full;
@@ -258,16 +297,21 @@ module xt_csr (
   assign res_link = res[`XT_RES_LINK];
   assign res_state = res[`XT_RES_STATE];
   assign answer = job_answer && wait_reg;
-  assign rec_drop = res_valid && !rec_ready;
+  // Acquisition records go first, a measurement record waits for a free cycle
+  assign rec_valid = res_valid || s_trk_rec_valid;
+  assign rec_data = res_valid ? acq_rec_data : s_trk_rec_data;
+  assign s_trk_rec_ready = !res_valid;
+  assign rec_drop = rec_valid && !rec_ready;
   assign irq_set[`XT_IRQ_ACQ_DONE] = res_valid && (res_state == `XT_JSTATE_DETECTED);
   assign irq_set[`XT_IRQ_NOT_FOUND] = res_valid && (res_state == `XT_JSTATE_NOT_FOUND);
   assign irq_set[`XT_IRQ_ABORTED] = res_valid && (res_state == `XT_JSTATE_ABORTED);
-  assign irq_set[`XT_IRQ_REJECTED] = answer && !job_accept;
-  assign irq_set[`XT_IRQ_LOCK_LOST] = 1'b0;
+  assign irq_set[`XT_IRQ_REJECTED] = (answer && !job_accept) ||
+      (res_valid && (res_state == `XT_JSTATE_REJECTED));
+  assign irq_set[`XT_IRQ_LOCK_LOST] = trk_lost;
   assign irq_set[`XT_IRQ_RECORD_DROP] = rec_drop;
   assign irq_set[`XT_IRQ_BANK_ERROR] = |mem_err_pulse[PORTS-1:1];
   assign irq_set[`XT_IRQ_CAPTURE_DROP] = cap_drop;
-  assign irq_set[`XT_IRQ_TRK_DROP] = 1'b0;
+  assign irq_set[`XT_IRQ_TRK_DROP] = trk_drop;
 
   // Global registers
   always @(*) begin
@@ -433,8 +477,10 @@ module xt_csr (
         res_bin_reg[n] <= 8'd0;
         res_time_reg[n] <= {`XT_TIME_W{1'b0}};
         res_cycles_reg[n] <= {DATA_W{1'b0}};
+        res_reason_reg[n] <= `XT_REASON_NONE;
       end
     end else if (res_valid) begin
+      res_reason_reg[res_link] <= res[`XT_RES_REASON];
       res_state_reg[res_link] <= res_state;
       res_ns_reg[res_link] <= res[`XT_RES_NS];
       res_segment_reg[res_link] <= res[`XT_RES_SEGMENT];
@@ -448,7 +494,7 @@ module xt_csr (
   end
 
   // Format the acquisition record, beat 0 in the low word
-  assign rec_data = {
+  assign acq_rec_data = {
     res[`XT_RES_CYCLES],
     res[`XT_RES_METRIC],
     31'd0,
@@ -474,7 +520,7 @@ module xt_csr (
   ) u_rec_fifo (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_rec_valid  (res_valid),
+      .s_rec_valid  (rec_valid),
       .s_rec_ready  (rec_ready),
       .s_rec_data   (rec_data),
       .m_axis_tvalid(m_axis_meas_tvalid),
@@ -514,6 +560,7 @@ module xt_csr (
           reg_rd_data[2:0]   = rd_res_state;
           reg_rd_data[10:8]  = res_ns_reg[rd_res_link];
           reg_rd_data[23:16] = res_segment_reg[rd_res_link];
+          reg_rd_data[31:28] = res_reason_reg[rd_res_link];
         end
         3'd1: reg_rd_data[CODE_W-1:0] = res_chips_reg[rd_res_link];
         3'd2: reg_rd_data[7:0] = res_frac_reg[rd_res_link];
@@ -523,6 +570,8 @@ module xt_csr (
         3'd6: reg_rd_data[15:0] = res_time_reg[rd_res_link][`XT_TIME_W-1:32];
         default: reg_rd_data = res_cycles_reg[rd_res_link];
       endcase
+    end else if (trk_rd_hit) begin
+      reg_rd_data = trk_rd_data;
     end else if ((reg_rd_addr[WORD_W-1:4] == ADDR_JOB_CTRL[WORD_W-1:4]) &&
                  (reg_rd_addr[3:0] < SHADOWS)) begin
       reg_rd_data = shadow_reg[reg_rd_addr[3:0]];

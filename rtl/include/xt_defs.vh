@@ -182,7 +182,8 @@
 `define XT_RES_TIME       137:90
 `define XT_RES_CYCLES     169:138
 `define XT_RES_METRIC     201:170
-`define XT_RES_RSVD       223:202
+`define XT_RES_REASON     205:202
+`define XT_RES_RSVD       223:206
 
 // Interrupt sources
 `define XT_IRQ_W              9
@@ -207,7 +208,7 @@
 `define XT_TRK_LOOP_LATENCY 512
 `define XT_TRK_PROP_LATENCY 96
 `define XT_TRK_LOG2T_MIN  10
-`define XT_TRK_LOG2T_MAX  16
+`define XT_TRK_LOG2T_MAX  15
 `define XT_TRK_ACC_W      48
 `define XT_TRK_MEAN_W     32
 `define XT_TRK_RATE_W     34
@@ -263,6 +264,7 @@
 `define XT_TRK_CFG_W      96
 `define XT_TCFG_LOG2T        3:0
 `define XT_TCFG_LOG2TP       7:4
+`define XT_TCFG_LOG2TP_LSB   4
 `define XT_TCFG_KD           11:8
 `define XT_TCFG_KP           15:12
 `define XT_TCFG_KI           19:16

@@ -29,7 +29,7 @@ module xt_ingress (
     output reg                           sat_event,
     // Tracker stream
     output reg                           m_trk_valid,
-    output reg  [                   7:0] m_trk_sample,
+    output reg  [`XT_SAMPLE_TDATA_W-1:0] m_trk_sample,
     output reg  [        `XT_LINK_W-1:0] m_trk_link,
     output reg                           m_trk_active,
     output reg                           m_trk_first,
@@ -161,14 +161,15 @@ module xt_ingress (
   );
 
   // Requantized stage
-  reg                  s3_valid_reg;
-  reg [           7:0] s3_sample_reg;
-  reg                  s3_sat_reg;
-  reg                  s3_active_reg;
-  reg [`XT_LINK_W-1:0] s3_link_reg;
-  reg                  s3_first_reg;
-  reg                  s3_last_reg;
-  reg [`XT_TIME_W-1:0] s3_time_reg;
+  reg                          s3_valid_reg;
+  reg [                   7:0] s3_sample_reg;
+  reg [`XT_SAMPLE_TDATA_W-1:0] s3_raw_reg;
+  reg                          s3_sat_reg;
+  reg                          s3_active_reg;
+  reg [        `XT_LINK_W-1:0] s3_link_reg;
+  reg                          s3_first_reg;
+  reg                          s3_last_reg;
+  reg [        `XT_TIME_W-1:0] s3_time_reg;
 
   always @(posedge clk) begin
     if (!rst_n) s3_valid_reg <= 1'b0;
@@ -177,6 +178,7 @@ module xt_ingress (
 
   always @(posedge clk) begin
     s3_sample_reg <= {quant_q, quant_i};
+    s3_raw_reg    <= s2_data_reg;
     s3_sat_reg    <= sat_i || sat_q;
     s3_active_reg <= s2_active_reg;
     s3_link_reg   <= s2_link_reg;
@@ -191,7 +193,7 @@ module xt_ingress (
   always @(posedge clk) begin
     if (!rst_n) begin
       m_trk_valid  <= 1'b0;
-      m_trk_sample <= 8'd0;
+      m_trk_sample <= {`XT_SAMPLE_TDATA_W{1'b0}};
       m_trk_link   <= {`XT_LINK_W{1'b0}};
       m_trk_active <= 1'b0;
       m_trk_first  <= 1'b0;
@@ -202,7 +204,7 @@ module xt_ingress (
       sat_event    <= 1'b0;
     end else begin
       m_trk_valid  <= s3_beat;
-      m_trk_sample <= s3_beat ? s3_sample_reg : 8'd0;
+      m_trk_sample <= s3_beat ? s3_raw_reg : {`XT_SAMPLE_TDATA_W{1'b0}};
       m_trk_link   <= s3_beat ? s3_link_reg : {`XT_LINK_W{1'b0}};
       m_trk_active <= s3_beat && s3_active_reg;
       m_trk_first  <= s3_beat && s3_first_reg;

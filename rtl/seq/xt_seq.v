@@ -10,6 +10,11 @@ module xt_seq (
     input  wire                                job_abort,
     input  wire [              `XT_LINK_W-1:0] job_abort_link,
     input  wire [`XT_LINKS*`XT_CODE_CFG_W-1:0] code_cfg_all,
+    input  wire [               `XT_LINKS-1:0] trk_tracked,
+    input  wire [             4*`XT_LINKS-1:0] trk_pull_log2,
+    output reg                                 ho_valid,
+    output reg  [                `XT_HO_W-1:0] ho_cmd,
+    input  wire                                ho_done,
     output wire                                job_answer,
     output wire                                job_accept,
     output wire [            `XT_REASON_W-1:0] job_reason,
@@ -91,6 +96,7 @@ module xt_seq (
   localparam USE_NONE = 2'd0;
   localparam USE_INGRESS = 2'd1;
   localparam USE_WIPE = 2'd2;
+  localparam USE_TRACKER = 2'd3;
 
   reg [3:0] state_reg;
   reg [2:0] outcome_reg;
@@ -110,6 +116,7 @@ module xt_seq (
   reg [`XT_RES_W-1:0] detect_reg;
   reg cursor_set_reg;
   reg prefill_reg;
+  reg ho_hold_reg;
 
   // Job fields
   wire [`XT_LINK_W-1:0] link = job_reg[`XT_JOB_LINK];
@@ -145,6 +152,8 @@ module xt_seq (
       .job_submit(job_submit),
       .job(job),
       .code_cfg_all(code_cfg_all),
+      .trk_tracked(trk_tracked),
+      .trk_pull_log2(trk_pull_log2),
       .job_answer(job_answer),
       .job_accept(job_accept),
       .job_reason(job_reason),
@@ -327,7 +336,7 @@ module xt_seq (
       .log2k(log2k),
       .kept(kept),
       .slots(slots),
-      .capture_use(capture_use_reg),
+      .capture_use(ho_hold_reg ? USE_TRACKER : capture_use_reg),
       .buffers_on(buffers_on_reg),
       .clear(state_reg == S_ARM),
       .go_valid(x_go_valid),
@@ -349,7 +358,7 @@ module xt_seq (
   );
 
   wire unused_cursor = ^{cursor_bin_index, cursor_fcw, cursor_base, mem_err_pulse[5],
-                         mem_err_pulse[0], job_reg[`XT_JOB_RSVD], job_reg[`XT_JOB_HANDOFF], walk_done, s_cell_step, s_cell_bin, cursor_bin, cursor_step};
+                         mem_err_pulse[0], job_reg[`XT_JOB_RSVD], walk_done, s_cell_step, s_cell_bin, cursor_bin, cursor_step};
 
   // Job events
   wire busy_job = (state_reg != S_IDLE);
@@ -360,8 +369,9 @@ module xt_seq (
   wire overridable = (outcome_reg == OUT_VERIFY) || (outcome_reg == OUT_PARK) ||
       (outcome_reg == OUT_DROP);
   wire cursor_settled = !cursor_busy && !cursor_init && !cursor_load && !cursor_advance;
+  // A state written this cycle is not yet in pick_valid, so an aborted job could be picked
   assign can_pick = (state_reg == S_IDLE) && pick_valid && drained && banks_free &&
-      !abort_queued_reg && !job_abort;
+      !abort_queued_reg && !job_abort && !set_state;
 
   // Queue an abort of a waiting job
   wire [`XT_JSTATE_W-1:0] abort_state = link_state[job_abort_link*`XT_JSTATE_W+:`XT_JSTATE_W];
@@ -405,7 +415,12 @@ module xt_seq (
       detect_reg <= {`XT_RES_W{1'b0}};
       abort_queued_reg <= 1'b0;
       abort_link_reg <= {`XT_LINK_W{1'b0}};
+      ho_valid <= 1'b0;
+      ho_hold_reg <= 1'b0;
+      ho_cmd <= {`XT_HO_W{1'b0}};
     end else begin
+      ho_valid <= 1'b0;
+      if (ho_done) ho_hold_reg <= 1'b0;
       cap_abort <= 1'b0;
       verify_grant <= 1'b0;
       verify_abort <= 1'b0;
@@ -441,7 +456,17 @@ module xt_seq (
 
       case (state_reg)
         S_IDLE: begin
-          if (can_pick) begin
+          if (can_pick && trk_tracked[pick_link]) begin
+            // Refuse a job whose link became tracked while it was queued
+            set_state <= 1'b1;
+            set_link <= pick_link;
+            set_value <= `XT_JSTATE_REJECTED;
+            res_valid <= 1'b1;
+            res <= {`XT_RES_W{1'b0}};
+            res[`XT_RES_LINK] <= pick_link;
+            res[`XT_RES_STATE] <= `XT_JSTATE_REJECTED;
+            res[`XT_RES_REASON] <= `XT_REASON_TRACKED;
+          end else if (can_pick) begin
             job_reg <= rd_job;
             cfg_reg <= rd_cfg;
             saved_reg <= rd_saved;
@@ -621,6 +646,20 @@ module xt_seq (
               res[`XT_RES_STATE] <= outcome_reg;
               res[`XT_RES_TIME] <= started_reg ? time_reg : {`XT_TIME_W{1'b0}};
               res[`XT_RES_CYCLES] <= started_reg ? cycles : 32'd0;
+            end
+
+            // Hand the capture to the tracker
+            if (outcome_reg == OUT_DETECTED && job_reg[`XT_JOB_HANDOFF]) begin
+              ho_valid <= 1'b1;
+              ho_hold_reg <= 1'b1;
+              ho_cmd[`XT_HO_LINK] <= link;
+              ho_cmd[`XT_HO_LOG2N] <= log2n;
+              ho_cmd[`XT_HO_LOG2K] <= log2k;
+              ho_cmd[`XT_HO_CHIPS] <= detect_reg[`XT_RES_CHIPS];
+              ho_cmd[`XT_HO_FRAC] <= detect_reg[`XT_RES_FRAC];
+              ho_cmd[`XT_HO_FCW] <= detect_reg[`XT_RES_FCW];
+              ho_cmd[`XT_HO_TIME] <= time_reg;
+              ho_cmd[`XT_HO_CFG] <= cfg_reg;
             end
           end
         end

@@ -40,6 +40,7 @@ module xt_seq_banks (
 
   localparam USE_INGRESS = 2'd1;
   localparam USE_WIPE = 2'd2;
+  localparam USE_TRACKER = 2'd3;
 
   localparam MAP_NONE = 2'd0;
   localparam MAP_CAPTURE = 2'd1;
@@ -174,6 +175,7 @@ module xt_seq_banks (
       if (map_kind[o] == MAP_CAPTURE) begin
         if (capture_use == USE_INGRESS) owner[o] = `XT_PORT_INGRESS;
         else if (capture_use == USE_WIPE) owner[o] = `XT_PORT_WIPE;
+        else if (capture_use == USE_TRACKER) owner[o] = `XT_PORT_TRACKER;
       end else if (map_kind[o] == MAP_BUFFER && buffers_on) begin
         owner[o] = engine_pad[map_index[o]] ? `XT_PORT_ENGINE : `XT_PORT_PRODUCT;
       end

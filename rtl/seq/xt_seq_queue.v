@@ -10,6 +10,8 @@ module xt_seq_queue #(
     input  wire                                job_submit,
     input  wire [               `XT_JOB_W-1:0] job,
     input  wire [`XT_LINKS*`XT_CODE_CFG_W-1:0] code_cfg_all,
+    input  wire [               `XT_LINKS-1:0] trk_tracked,
+    input  wire [             4*`XT_LINKS-1:0] trk_pull_log2,
     output reg                                 job_answer,
     output wire                                job_accept,
     output wire [            `XT_REASON_W-1:0] job_reason,
@@ -49,7 +51,7 @@ module xt_seq_queue #(
   reg [`XT_JOB_W-1:0] sub_job_reg;
   reg [`XT_CODE_CFG_W-1:0] sub_cfg_reg;
   reg [19:0] coverage_reg;
-  reg [13:0] bad_reg;
+  reg [14:0] bad_reg;
 
   // Submitted fields
   wire [`XT_LINK_W-1:0] sub_link = sub_job_reg[`XT_JOB_LINK];
@@ -79,9 +81,14 @@ module xt_seq_queue #(
 
   wire unused_segments = ^segments;
 
+  // Largest Doppler step whose product with the pull-in period stays at half a cycle
+  wire [3:0] pull_raw = trk_pull_log2[sub_link*4+:4];
+  wire [3:0] pull_log2 = (pull_raw < `XT_TRK_LOG2T_MIN) ? `XT_TRK_LOG2T_MIN : pull_raw;
+  wire [31:0] pull_limit = 32'h8000_0000 >> pull_log2;
+
   // Check every field
   wire [4:0] nk_log2 = {1'b0, sub_log2n} + {3'd0, sub_log2k};
-  wire [13:0] bad_next;
+  wire [14:0] bad_next;
   assign bad_next[0] = (sub_log2n < `XT_LOG2N_MIN) || (sub_log2n > `XT_LOG2N_MAX);
   assign bad_next[1] = (sub_f < `XT_F_MIN) || (sub_f > `XT_F_MAX);
   assign bad_next[2] = (sub_log2k > `XT_LOG2K_MAX) || (nk_log2 > `XT_LOG2NK_MAX);
@@ -96,14 +103,16 @@ module xt_seq_queue #(
   assign bad_next[11] = (sub_degree < `XT_DEG_MIN) || (sub_degree > `XT_DEG_MAX) ||
       (sub_length == {`XT_CODE_W{1'b0}});
   assign bad_next[12] = ({2'd0, sub_excl} >= (16'd1 << sub_log2n));
-  assign bad_next[13] = 1'b0;
+  assign bad_next[13] = trk_tracked[sub_link];
+  assign bad_next[14] = sub_job_reg[`XT_JOB_HANDOFF] && (sub_job_reg[`XT_JOB_STEP_FCW] > pull_limit);
+
 
   // Report the lowest failing reason
   reg [`XT_REASON_W-1:0] reason;
   integer r;
   always @(*) begin
     reason = `XT_REASON_NONE;
-    for (r = 12; r >= 0; r = r - 1) begin
+    for (r = 14; r >= 0; r = r - 1) begin
       if (bad_reg[r]) reason = r[3:0] + 4'd1;
     end
   end

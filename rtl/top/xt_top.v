@@ -80,14 +80,32 @@ module xt_top (
   wire [                     `XT_TIME_W-1:0] sample_time;
   wire                                       sat_event;
 
-  // Tracker sample stream, consumed once tracking is built
+  // Tracker sample stream
   wire                                       trk_valid;
-  wire [                                7:0] trk_sample;
+  wire [             `XT_SAMPLE_TDATA_W-1:0] trk_sample;
   wire [                     `XT_LINK_W-1:0] trk_link;
   wire                                       trk_active;
   wire                                       trk_first;
   wire                                       trk_last;
   wire [                     `XT_TIME_W-1:0] trk_time;
+
+  // Tracker control and status
+  wire [        `XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg;
+  wire [         `XT_LINKS*`XT_TSTATE_W-1:0] trk_state;
+  wire [     `XT_LINKS*`XT_TRK_STATUS_W-1:0] trk_status;
+  wire [                      `XT_LINKS-1:0] trk_tracked;
+  wire                                       trk_stop_valid;
+  wire [                     `XT_LINK_W-1:0] trk_stop_link;
+  wire                                       trk_drop;
+  wire                                       trk_overlap;
+  wire                                       trk_lost;
+  wire                                       trk_rec_valid;
+  wire                                       trk_rec_ready;
+  wire [        `XT_REC_BEATS*`XT_REC_W-1:0] trk_rec_data;
+  wire                                       ho_valid;
+  wire [                       `XT_HO_W-1:0] ho_cmd;
+  wire                                       ho_done;
+  wire [                    4*`XT_LINKS-1:0] trk_pull_log2;
 
   // Active job
   wire [                      `XT_JOB_W-1:0] job_active;
@@ -183,10 +201,8 @@ module xt_top (
   wire [                  `XT_FR_DATA_W-1:0] vs_data1;
   wire [                               15:0] vs_index;
 
-  // Tracker channel idle until tracking is built
-  assign ch_req[`XT_CH_TRACKER] = 1'b0;
+  // The tracker reads only
   assign ch_we[`XT_CH_TRACKER] = 1'b0;
-  assign ch_addr[`XT_CH_TRACKER*AW+:AW] = {AW{1'b0}};
   assign ch_wdata[`XT_CH_TRACKER*DW+:DW] = {DW{1'b0}};
 
   // Read-only channels write nothing
@@ -194,11 +210,6 @@ module xt_top (
   assign ch_wdata[`XT_CH_WIPE0*DW+:2*DW] = {2 * DW{1'b0}};
   assign ch_we[`XT_CH_PRODUCT0+:10] = 10'd0;
   assign ch_wdata[`XT_CH_PRODUCT0*DW+:10*DW] = {10 * DW{1'b0}};
-
-  // Tracker jump client idle until tracking is built
-  assign jreq_valid[`XT_JUMP_TRK] = 1'b0;
-  assign jreq_cfg[`XT_JUMP_TRK*`XT_CODE_CFG_W+:`XT_CODE_CFG_W] = {`XT_CODE_CFG_W{1'b0}};
-  assign jreq_phase[`XT_JUMP_TRK*`XT_CODE_W+:`XT_CODE_W] = {`XT_CODE_W{1'b0}};
 
   xt_ingress u_ingress (
       .clk(clk),
@@ -291,7 +302,65 @@ module xt_top (
       .sample_time(sample_time),
       .sat_event(sat_event),
       .cap_drop(cap_drop),
-      .mem_err_pulse(mem_err_pulse)
+      .mem_err_pulse(mem_err_pulse),
+      .trk_state(trk_state),
+      .trk_status(trk_status),
+      .trk_drop(trk_drop),
+      .trk_overlap(trk_overlap),
+      .trk_lost(trk_lost),
+      .s_trk_rec_valid(trk_rec_valid),
+      .s_trk_rec_ready(trk_rec_ready),
+      .s_trk_rec_data(trk_rec_data),
+      .trk_cfg(trk_cfg),
+      .trk_stop_valid(trk_stop_valid),
+      .trk_stop_link(trk_stop_link),
+      .trk_tracked(trk_tracked)
+  );
+
+  // Pull-in period of every link for the handoff check
+  genvar pull_link;
+  generate
+    for (pull_link = 0; pull_link < `XT_LINKS; pull_link = pull_link + 1) begin : g_pull
+      assign trk_pull_log2[pull_link*4+:4] =
+          trk_cfg[pull_link*`XT_TRK_CFG_W+`XT_TCFG_LOG2TP_LSB+:4];
+    end
+  endgenerate
+
+  xt_trk u_trk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_smp_valid(trk_valid),
+      .s_smp_data(trk_sample),
+      .s_smp_link(trk_link),
+      .s_smp_active(trk_active),
+      .s_smp_first(trk_first),
+      .s_smp_last(trk_last),
+      .s_smp_time(trk_time),
+      .sample_count(sample_time),
+      .time_strobe(time_strobe),
+      .s_ho_valid(ho_valid),
+      .s_ho_cmd(ho_cmd),
+      .ho_done(ho_done),
+      .mem_req(ch_req[`XT_CH_TRACKER]),
+      .mem_addr(ch_addr[`XT_CH_TRACKER*AW+:AW]),
+      .mem_rdata(ch_rdata[`XT_CH_TRACKER*DW+:DW]),
+      .m_jreq_valid(jreq_valid[`XT_JUMP_TRK]),
+      .m_jreq_ready(jreq_ready[`XT_JUMP_TRK]),
+      .m_jreq_cfg(jreq_cfg[`XT_JUMP_TRK*`XT_CODE_CFG_W+:`XT_CODE_CFG_W]),
+      .m_jreq_phase(jreq_phase[`XT_JUMP_TRK*`XT_CODE_W+:`XT_CODE_W]),
+      .jresp_valid(jresp_valid[`XT_JUMP_TRK]),
+      .jresp_state(jresp_state),
+      .trk_cfg(trk_cfg),
+      .stop_valid(trk_stop_valid),
+      .stop_link(trk_stop_link),
+      .link_state(trk_state),
+      .link_status(trk_status),
+      .m_rec_valid(trk_rec_valid),
+      .m_rec_ready(trk_rec_ready),
+      .m_rec_data(trk_rec_data),
+      .drop_pulse(trk_drop),
+      .overlap_pulse(trk_overlap),
+      .lost_pulse(trk_lost)
   );
 
   xt_seq u_seq (
@@ -302,6 +371,11 @@ module xt_top (
       .job_abort(job_abort),
       .job_abort_link(job_abort_link),
       .code_cfg_all(code_cfg_all),
+      .trk_tracked(trk_tracked),
+      .trk_pull_log2(trk_pull_log2),
+      .ho_valid(ho_valid),
+      .ho_cmd(ho_cmd),
+      .ho_done(ho_done),
       .job_answer(job_answer),
       .job_accept(job_accept),
       .job_reason(job_reason),

@@ -28,7 +28,7 @@ module ingress_formal (
   logic [`XT_TIME_W-1:0] sample_time;
   logic                  sat_event;
   logic                  m_trk_valid;
-  logic [           7:0] m_trk_sample;
+  logic [          15:0] m_trk_sample;
   logic [`XT_LINK_W-1:0] m_trk_link;
   logic                  m_trk_active;
   logic                  m_trk_first;

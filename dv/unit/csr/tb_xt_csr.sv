@@ -34,6 +34,11 @@ module tb_xt_csr;
   localparam int W_JOB_CMD = 'h08D;
   localparam int W_JOB_RESULT = 'h08E;
   localparam int W_RES = 'h100;
+  localparam int W_TRK_DROPS = 'h00B;
+  localparam int W_TRK_CMD = 'h00D;
+  localparam int W_TRK_TRACKED = 'h00E;
+  localparam int W_TRK = 'h180;
+  localparam int TRK_SETTINGS = 6;
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
@@ -179,6 +184,16 @@ module tb_xt_csr;
 
   always #5 clk = ~clk;
 
+  // Tracker side, idle in these tests
+  wire [`XT_LINKS*`XT_TSTATE_W-1:0] trk_state = '0;
+  wire [`XT_LINKS*`XT_TRK_STATUS_W-1:0] trk_status = '0;
+  wire [`XT_REC_BEATS*`XT_REC_W-1:0] trk_rec_data = '0;
+  wire trk_rec_ready;
+  wire [`XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg;
+  wire trk_stop_valid;
+  wire [`XT_LINK_W-1:0] trk_stop_link;
+  wire [`XT_LINKS-1:0] trk_tracked;
+
   xt_csr dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -223,7 +238,19 @@ module tb_xt_csr;
       .sample_time       (sample_time),
       .sat_event         (sat_event),
       .cap_drop          (cap_drop),
-      .mem_err_pulse     (mem_err_pulse)
+      .mem_err_pulse     (mem_err_pulse),
+      .trk_state         (trk_state),
+      .trk_status        (trk_status),
+      .trk_drop          (1'b0),
+      .trk_overlap       (1'b0),
+      .trk_lost          (1'b0),
+      .s_trk_rec_valid   (1'b0),
+      .s_trk_rec_ready   (trk_rec_ready),
+      .s_trk_rec_data    (trk_rec_data),
+      .trk_cfg           (trk_cfg),
+      .trk_stop_valid    (trk_stop_valid),
+      .trk_stop_link     (trk_stop_link),
+      .trk_tracked       (trk_tracked)
   );
 
   // Check helpers
@@ -250,7 +277,24 @@ module tb_xt_csr;
     rstv[W_ID] = 32'h5854_0001;
     for (int w = W_STATUS; w <= W_CAPTURE_DROPS; w++) kind[w] = K_DYN;
     kind[W_IRQ_ENABLE] = K_RW;
-    mask[W_IRQ_ENABLE] = 32'hFF;
+    mask[W_IRQ_ENABLE] = 32'h1FF;
+    for (int w = W_TRK_DROPS; w <= W_TRK_TRACKED; w++) kind[w] = K_DYN;
+    kind[W_TRK_CMD] = K_WO;
+    for (int l = 0; l < LINKS; l++) begin
+      for (int r = 0; r < TRK_SETTINGS; r++) kind[W_TRK+8*l+r] = K_RW;
+      kind[W_TRK+8*l+6] = K_DYN;
+      mask[W_TRK+8*l+0] = 32'h0000_0F0F;
+      mask[W_TRK+8*l+1] = 32'h0F0F_0F0F;
+      mask[W_TRK+8*l+2] = 32'hFFFF_FFFF;
+      mask[W_TRK+8*l+3] = 32'h0000_FFFF;
+      mask[W_TRK+8*l+4] = 32'h0000_FFFF;
+      mask[W_TRK+8*l+5] = 32'h0000_00FF;
+      rstv[W_TRK+8*l+0] = 32'h0000_0A0A;
+      rstv[W_TRK+8*l+1] = 32'h0105_0202;
+      rstv[W_TRK+8*l+3] = 32'h0000_0800;
+      rstv[W_TRK+8*l+4] = 32'h0000_FF80;
+      rstv[W_TRK+8*l+5] = 32'h0000_0008;
+    end
     kind[W_REQUANT] = K_RW;
     mask[W_REQUANT] = 32'h7;
     for (int l = 0; l < LINKS; l++) begin
@@ -279,8 +323,13 @@ module tb_xt_csr;
     for (int w = W_RES; w < W_RES + 8 * LINKS; w++) kind[w] = K_DYN;
   endfunction
 
+  // Committed tracking settings
+  bit [31:0] committed[LINKS][TRK_SETTINGS];
+
   function automatic void model_reset();
     for (int w = 0; w < WORDS; w++) mval[w] = rstv[w];
+    for (int l = 0; l < LINKS; l++)
+    for (int r = 0; r < TRK_SETTINGS; r++) committed[l][r] = rstv[W_TRK+8*l+r];
     exp_irq = '0;
     exp_bank = '0;
     exp_sat = '0;
@@ -328,6 +377,22 @@ module tb_xt_csr;
       check_eq(cfg[`XT_CODE_LENGTH], mval[W_CODE+4*l+3], $sformatf("code_cfg length link %0d", l));
     end
     check_eq(requant_shift, mval[W_REQUANT], "requant_shift");
+    for (int l = 0; l < LINKS; l++) begin
+      bit [`XT_TRK_CFG_W-1:0] c = trk_cfg[`XT_TRK_CFG_W*l+:`XT_TRK_CFG_W];
+      bit [3:0] t = committed[l][0][3:0];
+      bit [3:0] tp = committed[l][0][11:8];
+      check_eq(c[`XT_TCFG_LOG2T], (t < 10) ? 10 : t, $sformatf("trk_cfg period link %0d", l));
+      check_eq(c[`XT_TCFG_LOG2TP], (tp < 10) ? 10 : tp, $sformatf("trk_cfg pull-in link %0d", l));
+      check_eq(c[`XT_TCFG_KD], committed[l][1][3:0], $sformatf("trk_cfg kd link %0d", l));
+      check_eq(c[`XT_TCFG_KP], committed[l][1][11:8], $sformatf("trk_cfg kp link %0d", l));
+      check_eq(c[`XT_TCFG_KI], committed[l][1][19:16], $sformatf("trk_cfg ki link %0d", l));
+      check_eq(c[`XT_TCFG_KF], committed[l][1][27:24], $sformatf("trk_cfg kf link %0d", l));
+      check_eq(c[`XT_TCFG_AID], committed[l][2], $sformatf("trk_cfg aid link %0d", l));
+      check_eq(c[`XT_TCFG_PLL_THR], committed[l][3][15:0], $sformatf("trk_cfg pll link %0d", l));
+      check_eq(c[`XT_TCFG_CN0_THR], committed[l][4][15:0], $sformatf("trk_cfg cn0 link %0d", l));
+      check_eq(c[`XT_TCFG_LOCK_COUNT], (committed[l][5][7:0] == 0) ? 1 : committed[l][5][7:0],
+               $sformatf("trk_cfg lock count link %0d", l));
+    end
     check(job == expected_job(), "job bus follows the shadow registers");
   endfunction
 
@@ -367,6 +432,8 @@ module tb_xt_csr;
       if (w == W_CAPTURE_DROPS) exp_capd = 0;
       if (w == W_RECORD_DROPS) exp_recd = 0;
       if (w == W_JOB_CMD && data[0]) exp_job_result = 0;
+      if (w == W_TRK_CMD && data[0])
+        for (int r = 0; r < TRK_SETTINGS; r++) committed[data[6:4]][r] = mval[W_TRK+8*data[6:4]+r];
     end
     wr_done_count++;
     last_wr_cycle = cycle;
@@ -930,7 +997,7 @@ module tb_xt_csr;
       bit [`XT_RES_W-1:0] r = last_res[l];
       bit [2:0] live = link_state[3*l+:3];
       bit [2:0] st = (live == 1 || live == 2) ? live : r[`XT_RES_STATE];
-      read_expect(W_RES + 8 * l + 0, {8'd0, r[`XT_RES_SEGMENT], 5'd0, r[`XT_RES_NS], 5'd0, st},
+      read_expect(W_RES + 8 * l + 0, {r[`XT_RES_REASON], 4'd0, r[`XT_RES_SEGMENT], 5'd0, r[`XT_RES_NS], 5'd0, st},
                   $sformatf("RES_STATE link %0d", l));
       read_expect(W_RES + 8 * l + 1, r[`XT_RES_CHIPS], $sformatf("RES_CHIPS link %0d", l));
       read_expect(W_RES + 8 * l + 2, r[`XT_RES_FRAC], $sformatf("RES_FRAC link %0d", l));

@@ -34,7 +34,7 @@ module tb_xt_ingress;
   wire [TW-1:0] sample_time;
   wire sat_event;
   wire m_trk_valid;
-  wire [7:0] m_trk_sample;
+  wire [15:0] m_trk_sample;
   wire [2:0] m_trk_link;
   wire m_trk_active;
   wire m_trk_first;
@@ -85,7 +85,7 @@ module tb_xt_ingress;
   // Expected outputs of one cycle
   typedef struct {
     bit trk_valid;
-    bit [7:0] trk_sample;
+    bit [15:0] trk_sample;
     bit [2:0] trk_link;
     bit trk_active;
     bit trk_first;
@@ -340,7 +340,7 @@ module tb_xt_ingress;
     entry_q = requant_table[model_shift*256+tdata[15:8]];
     sample = {entry_q[3:0], entry_i[3:0]};
     expected[slot].trk_valid = 1;
-    expected[slot].trk_sample = sample;
+    expected[slot].trk_sample = tdata;
     expected[slot].trk_link = link;
     expected[slot].trk_active = active;
     expected[slot].trk_first = first;

@@ -75,6 +75,13 @@ module tb_xt_seq;
   logic [7:0] cell_bin_hold = 0;
   logic [3*128-1:0] src_desc = '0;
 
+  // Tracker side, idle in these tests
+  logic [`XT_LINKS-1:0] trk_tracked = '0;
+  logic [4*`XT_LINKS-1:0] trk_pull_log2 = '0;
+  logic ho_done = 1'b0;
+  wire ho_valid;
+  wire [`XT_HO_W-1:0] ho_cmd;
+
   xt_seq dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -83,6 +90,11 @@ module tb_xt_seq;
       .job_abort(job_abort),
       .job_abort_link(job_abort_link),
       .code_cfg_all(code_cfg_all),
+      .trk_tracked(trk_tracked),
+      .trk_pull_log2(trk_pull_log2),
+      .ho_valid(ho_valid),
+      .ho_cmd(ho_cmd),
+      .ho_done(ho_done),
       .job_answer(job_answer),
       .job_accept(job_accept),
       .job_reason(job_reason),
@@ -766,8 +778,10 @@ module tb_xt_seq;
       last_res <= res;
       results  <= results + 1;
       res_time <= now;
+      $display("result at cycle %0d: link %0d state %0d", now, res[`XT_RES_LINK], res[`XT_RES_STATE]);
       checks++;
-      if (res[`XT_RES_STATE] != `XT_JSTATE_ABORTED || res[`XT_RES_CYCLES] != 0) begin
+      if ((res[`XT_RES_STATE] != `XT_JSTATE_ABORTED && res[`XT_RES_STATE] != `XT_JSTATE_REJECTED) ||
+          res[`XT_RES_CYCLES] != 0) begin
         if (res[`XT_RES_TIME] != last_cap_time[47:0]) fail("result time is not the capture time");
         if (res[`XT_RES_CYCLES] + 3 < 32'(now - last_cap_start) ||
             res[`XT_RES_CYCLES] > 32'(now - last_cap_start))
@@ -948,6 +962,94 @@ module tb_xt_seq;
     $display(
         "job on link %0d: %0d frames, %0d cells visited, S = %0d, kept %0d, %0d replicas during the last capture",
         link, go_count, ledger.size(), j_s, j_kept, pre_count);
+  endtask
+
+
+  // Handoff, tracked links and the pull-in limit
+  task automatic test_tracking();
+    logic [`XT_JOB_W-1:0] v;
+    logic [`XT_HO_W-1:0] cmd;
+    int cap_words;
+
+    // Pull-in limit at the reset pull-in period (2^10): 2^21 passes, one more fails
+    v = make_job(1, 10, 6, 0, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 'h0020_0000, 3, 16, 256, 0);
+    v[`XT_JOB_HANDOFF] = 1'b1;
+    v[`XT_JOB_STEP_FCW] = 32'h0020_0001;
+    submit(v, 15);
+    trk_pull_log2[1*4+:4] = 4'd11;
+    submit(v, 15);
+    v[`XT_JOB_STEP_FCW] = 32'h0010_0000;
+    v[`XT_JOB_LINK] = 3'd2;
+    submit(v, 0);
+    abort_link(2);
+    wait_result(2, `XT_JSTATE_ABORTED);
+
+    // The aborted job must not start afterwards
+    repeat (3 * slot_len) begin
+      @(negedge clk);
+      if (cap_arm && cap_link == 3'd2) begin
+        fail("a job aborted while queued was armed");
+        break;
+      end
+    end
+    checks++;
+    if (link_state[2*3+:3] != `XT_JSTATE_ABORTED) fail("aborted job left its state");
+
+    // A tracked link refuses jobs
+    trk_tracked[5] = 1'b1;
+    v[`XT_JOB_LINK] = 3'd5;
+    v[`XT_JOB_HANDOFF] = 1'b0;
+    submit(v, 14);
+    trk_tracked[5] = 1'b0;
+
+    // Detection with handoff: the capture goes to the tracker port with the command
+    cand_bin = 0;
+    cand_step = 1;
+    cand_times = 1;
+    cand_confirm = 1;
+    v = make_job(1, 10, 6, 0, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 'h0010_0000, 3, 16, 256, 0);
+    v[`XT_JOB_HANDOFF] = 1'b1;
+    take_job(v);
+    reset_models();
+    submit(v, 0);
+
+    // Queue a job for link 4 behind it, then let link 4 become tracked
+    v[`XT_JOB_LINK] = 3'd4;
+    v[`XT_JOB_HANDOFF] = 1'b0;
+    submit(v, 0);
+    fork
+      begin
+        while (!ho_valid) @(negedge clk);
+        cmd = ho_cmd;
+      end
+      wait_result(1, `XT_JSTATE_DETECTED);
+    join
+    checks++;
+    if (cmd[`XT_HO_LINK] != 3'd1 || cmd[`XT_HO_LOG2N] != 4'd10 || cmd[`XT_HO_LOG2K] != 2'd0 ||
+        cmd[`XT_HO_CHIPS] != last_res[`XT_RES_CHIPS] || cmd[`XT_HO_FRAC] != last_res[`XT_RES_FRAC] ||
+        cmd[`XT_HO_FCW] != last_res[`XT_RES_FCW] || cmd[`XT_HO_TIME] != last_res[`XT_RES_TIME] ||
+        cmd[`XT_HO_CFG] != code_cfg_all[80*1+:80])
+      fail("handoff command fields differ from the result");
+    trk_tracked[4] = 1'b1;
+    cap_words = 4 * (1 << 10) / 4;
+    repeat (4) @(negedge clk);
+    checks++;
+    if (!owner_is(0, cap_words / 2, `XT_PORT_TRACKER)) fail("capture banks not with the tracker");
+    repeat (2000) @(negedge clk);
+    checks++;
+    if (link_state[4*3+:3] != `XT_JSTATE_QUEUED) fail("job activated while the tracker held the capture");
+    if (!owner_is(0, cap_words / 2, `XT_PORT_TRACKER)) fail("capture released before ho_done");
+
+    // Release: the queued job of the now tracked link is refused at activation
+    @(negedge clk);
+    ho_done = 1'b1;
+    @(negedge clk);
+    ho_done = 1'b0;
+    wait_result(4, `XT_JSTATE_REJECTED);
+    checks++;
+    if (last_res[`XT_RES_REASON] != `XT_REASON_TRACKED) fail("refusal without reason 14");
+    repeat (10) @(negedge clk);
+    if (bank_owner != '0) fail("banks kept after the handoff pass");
   endtask
 
   // Test bodies
@@ -1189,6 +1291,7 @@ module tb_xt_seq;
 
     case (test_name)
       "reject": test_reject();
+      "tracking": test_tracking();
       "order_k1_kept": begin
         run_search(1, 10, 6, 0, 2, 4096, 16000, 3, 1, `XT_JSTATE_NOT_FOUND);
         check_ledger(j_s * j_bins);

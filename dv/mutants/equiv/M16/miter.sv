@@ -26,8 +26,21 @@ module miter (
     input wire [`XT_TIME_W-1:0] sample_time,
     input wire sat_event,
     input wire cap_drop,
-    input wire [5:0] mem_err_pulse
+    input wire [5:0] mem_err_pulse,
+    input wire [`XT_LINKS*`XT_TSTATE_W-1:0] trk_state,
+    input wire [`XT_LINKS*`XT_TRK_STATUS_W-1:0] trk_status,
+    input wire trk_drop,
+    input wire trk_overlap,
+    input wire trk_lost,
+    input wire s_trk_rec_valid,
+    input wire [`XT_REC_BEATS*`XT_REC_W-1:0] s_trk_rec_data
 );
+
+  wire s_trk_rec_ready[0:1];
+  wire [`XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg[0:1];
+  wire trk_stop_valid[0:1];
+  wire [`XT_LINK_W-1:0] trk_stop_link[0:1];
+  wire [`XT_LINKS-1:0] trk_tracked[0:1];
 
   wire s_axil_awready[0:1];
   wire s_axil_wready[0:1];
@@ -93,7 +106,19 @@ module miter (
       .sample_time(sample_time),
       .sat_event(sat_event),
       .cap_drop(cap_drop),
-      .mem_err_pulse(mem_err_pulse)
+      .mem_err_pulse(mem_err_pulse),
+      .trk_state(trk_state),
+      .trk_status(trk_status),
+      .trk_drop(trk_drop),
+      .trk_overlap(trk_overlap),
+      .trk_lost(trk_lost),
+      .s_trk_rec_valid(s_trk_rec_valid),
+      .s_trk_rec_ready(s_trk_rec_ready[0]),
+      .s_trk_rec_data(s_trk_rec_data),
+      .trk_cfg(trk_cfg[0]),
+      .trk_stop_valid(trk_stop_valid[0]),
+      .trk_stop_link(trk_stop_link[0]),
+      .trk_tracked(trk_tracked[0])
   );
 
   xt_csr_gate gate (
@@ -140,7 +165,19 @@ module miter (
       .sample_time(sample_time),
       .sat_event(sat_event),
       .cap_drop(cap_drop),
-      .mem_err_pulse(mem_err_pulse)
+      .mem_err_pulse(mem_err_pulse),
+      .trk_state(trk_state),
+      .trk_status(trk_status),
+      .trk_drop(trk_drop),
+      .trk_overlap(trk_overlap),
+      .trk_lost(trk_lost),
+      .s_trk_rec_valid(s_trk_rec_valid),
+      .s_trk_rec_ready(s_trk_rec_ready[1]),
+      .s_trk_rec_data(s_trk_rec_data),
+      .trk_cfg(trk_cfg[1]),
+      .trk_stop_valid(trk_stop_valid[1]),
+      .trk_stop_link(trk_stop_link[1]),
+      .trk_tracked(trk_tracked[1])
   );
 
   // Mark the first step
@@ -297,6 +334,146 @@ module miter (
       (gold.shadow_reg[13] == gate.shadow_reg[13]) &&
       (gold.shadow_reg[14] == gate.shadow_reg[14]) &&
       (gold.shadow_reg[15] == gate.shadow_reg[15]) &&
+      (gold.res_reason_reg[0] == gate.res_reason_reg[0]) &&
+      (gold.res_reason_reg[1] == gate.res_reason_reg[1]) &&
+      (gold.res_reason_reg[2] == gate.res_reason_reg[2]) &&
+      (gold.res_reason_reg[3] == gate.res_reason_reg[3]) &&
+      (gold.res_reason_reg[4] == gate.res_reason_reg[4]) &&
+      (gold.res_reason_reg[5] == gate.res_reason_reg[5]) &&
+      (gold.res_reason_reg[6] == gate.res_reason_reg[6]) &&
+      (gold.res_reason_reg[7] == gate.res_reason_reg[7]) &&
+      (gold.u_trk.staged_reg[0] == gate.u_trk.staged_reg[0]) &&
+      (gold.u_trk.staged_reg[1] == gate.u_trk.staged_reg[1]) &&
+      (gold.u_trk.staged_reg[2] == gate.u_trk.staged_reg[2]) &&
+      (gold.u_trk.staged_reg[3] == gate.u_trk.staged_reg[3]) &&
+      (gold.u_trk.staged_reg[4] == gate.u_trk.staged_reg[4]) &&
+      (gold.u_trk.staged_reg[5] == gate.u_trk.staged_reg[5]) &&
+      (gold.u_trk.staged_reg[6] == gate.u_trk.staged_reg[6]) &&
+      (gold.u_trk.staged_reg[7] == gate.u_trk.staged_reg[7]) &&
+      (gold.u_trk.staged_reg[8] == gate.u_trk.staged_reg[8]) &&
+      (gold.u_trk.staged_reg[9] == gate.u_trk.staged_reg[9]) &&
+      (gold.u_trk.staged_reg[10] == gate.u_trk.staged_reg[10]) &&
+      (gold.u_trk.staged_reg[11] == gate.u_trk.staged_reg[11]) &&
+      (gold.u_trk.staged_reg[12] == gate.u_trk.staged_reg[12]) &&
+      (gold.u_trk.staged_reg[13] == gate.u_trk.staged_reg[13]) &&
+      (gold.u_trk.staged_reg[14] == gate.u_trk.staged_reg[14]) &&
+      (gold.u_trk.staged_reg[15] == gate.u_trk.staged_reg[15]) &&
+      (gold.u_trk.staged_reg[16] == gate.u_trk.staged_reg[16]) &&
+      (gold.u_trk.staged_reg[17] == gate.u_trk.staged_reg[17]) &&
+      (gold.u_trk.staged_reg[18] == gate.u_trk.staged_reg[18]) &&
+      (gold.u_trk.staged_reg[19] == gate.u_trk.staged_reg[19]) &&
+      (gold.u_trk.staged_reg[20] == gate.u_trk.staged_reg[20]) &&
+      (gold.u_trk.staged_reg[21] == gate.u_trk.staged_reg[21]) &&
+      (gold.u_trk.staged_reg[22] == gate.u_trk.staged_reg[22]) &&
+      (gold.u_trk.staged_reg[23] == gate.u_trk.staged_reg[23]) &&
+      (gold.u_trk.staged_reg[24] == gate.u_trk.staged_reg[24]) &&
+      (gold.u_trk.staged_reg[25] == gate.u_trk.staged_reg[25]) &&
+      (gold.u_trk.staged_reg[26] == gate.u_trk.staged_reg[26]) &&
+      (gold.u_trk.staged_reg[27] == gate.u_trk.staged_reg[27]) &&
+      (gold.u_trk.staged_reg[28] == gate.u_trk.staged_reg[28]) &&
+      (gold.u_trk.staged_reg[29] == gate.u_trk.staged_reg[29]) &&
+      (gold.u_trk.staged_reg[30] == gate.u_trk.staged_reg[30]) &&
+      (gold.u_trk.staged_reg[31] == gate.u_trk.staged_reg[31]) &&
+      (gold.u_trk.staged_reg[32] == gate.u_trk.staged_reg[32]) &&
+      (gold.u_trk.staged_reg[33] == gate.u_trk.staged_reg[33]) &&
+      (gold.u_trk.staged_reg[34] == gate.u_trk.staged_reg[34]) &&
+      (gold.u_trk.staged_reg[35] == gate.u_trk.staged_reg[35]) &&
+      (gold.u_trk.staged_reg[36] == gate.u_trk.staged_reg[36]) &&
+      (gold.u_trk.staged_reg[37] == gate.u_trk.staged_reg[37]) &&
+      (gold.u_trk.staged_reg[38] == gate.u_trk.staged_reg[38]) &&
+      (gold.u_trk.staged_reg[39] == gate.u_trk.staged_reg[39]) &&
+      (gold.u_trk.staged_reg[40] == gate.u_trk.staged_reg[40]) &&
+      (gold.u_trk.staged_reg[41] == gate.u_trk.staged_reg[41]) &&
+      (gold.u_trk.staged_reg[42] == gate.u_trk.staged_reg[42]) &&
+      (gold.u_trk.staged_reg[43] == gate.u_trk.staged_reg[43]) &&
+      (gold.u_trk.staged_reg[44] == gate.u_trk.staged_reg[44]) &&
+      (gold.u_trk.staged_reg[45] == gate.u_trk.staged_reg[45]) &&
+      (gold.u_trk.staged_reg[46] == gate.u_trk.staged_reg[46]) &&
+      (gold.u_trk.staged_reg[47] == gate.u_trk.staged_reg[47]) &&
+      (gold.u_trk.staged_reg[48] == gate.u_trk.staged_reg[48]) &&
+      (gold.u_trk.staged_reg[49] == gate.u_trk.staged_reg[49]) &&
+      (gold.u_trk.staged_reg[50] == gate.u_trk.staged_reg[50]) &&
+      (gold.u_trk.staged_reg[51] == gate.u_trk.staged_reg[51]) &&
+      (gold.u_trk.staged_reg[52] == gate.u_trk.staged_reg[52]) &&
+      (gold.u_trk.staged_reg[53] == gate.u_trk.staged_reg[53]) &&
+      (gold.u_trk.staged_reg[54] == gate.u_trk.staged_reg[54]) &&
+      (gold.u_trk.staged_reg[55] == gate.u_trk.staged_reg[55]) &&
+      (gold.u_trk.staged_reg[56] == gate.u_trk.staged_reg[56]) &&
+      (gold.u_trk.staged_reg[57] == gate.u_trk.staged_reg[57]) &&
+      (gold.u_trk.staged_reg[58] == gate.u_trk.staged_reg[58]) &&
+      (gold.u_trk.staged_reg[59] == gate.u_trk.staged_reg[59]) &&
+      (gold.u_trk.staged_reg[60] == gate.u_trk.staged_reg[60]) &&
+      (gold.u_trk.staged_reg[61] == gate.u_trk.staged_reg[61]) &&
+      (gold.u_trk.staged_reg[62] == gate.u_trk.staged_reg[62]) &&
+      (gold.u_trk.staged_reg[63] == gate.u_trk.staged_reg[63]) &&
+      (gold.u_trk.committed_reg[0] == gate.u_trk.committed_reg[0]) &&
+      (gold.u_trk.committed_reg[1] == gate.u_trk.committed_reg[1]) &&
+      (gold.u_trk.committed_reg[2] == gate.u_trk.committed_reg[2]) &&
+      (gold.u_trk.committed_reg[3] == gate.u_trk.committed_reg[3]) &&
+      (gold.u_trk.committed_reg[4] == gate.u_trk.committed_reg[4]) &&
+      (gold.u_trk.committed_reg[5] == gate.u_trk.committed_reg[5]) &&
+      (gold.u_trk.committed_reg[6] == gate.u_trk.committed_reg[6]) &&
+      (gold.u_trk.committed_reg[7] == gate.u_trk.committed_reg[7]) &&
+      (gold.u_trk.committed_reg[8] == gate.u_trk.committed_reg[8]) &&
+      (gold.u_trk.committed_reg[9] == gate.u_trk.committed_reg[9]) &&
+      (gold.u_trk.committed_reg[10] == gate.u_trk.committed_reg[10]) &&
+      (gold.u_trk.committed_reg[11] == gate.u_trk.committed_reg[11]) &&
+      (gold.u_trk.committed_reg[12] == gate.u_trk.committed_reg[12]) &&
+      (gold.u_trk.committed_reg[13] == gate.u_trk.committed_reg[13]) &&
+      (gold.u_trk.committed_reg[14] == gate.u_trk.committed_reg[14]) &&
+      (gold.u_trk.committed_reg[15] == gate.u_trk.committed_reg[15]) &&
+      (gold.u_trk.committed_reg[16] == gate.u_trk.committed_reg[16]) &&
+      (gold.u_trk.committed_reg[17] == gate.u_trk.committed_reg[17]) &&
+      (gold.u_trk.committed_reg[18] == gate.u_trk.committed_reg[18]) &&
+      (gold.u_trk.committed_reg[19] == gate.u_trk.committed_reg[19]) &&
+      (gold.u_trk.committed_reg[20] == gate.u_trk.committed_reg[20]) &&
+      (gold.u_trk.committed_reg[21] == gate.u_trk.committed_reg[21]) &&
+      (gold.u_trk.committed_reg[22] == gate.u_trk.committed_reg[22]) &&
+      (gold.u_trk.committed_reg[23] == gate.u_trk.committed_reg[23]) &&
+      (gold.u_trk.committed_reg[24] == gate.u_trk.committed_reg[24]) &&
+      (gold.u_trk.committed_reg[25] == gate.u_trk.committed_reg[25]) &&
+      (gold.u_trk.committed_reg[26] == gate.u_trk.committed_reg[26]) &&
+      (gold.u_trk.committed_reg[27] == gate.u_trk.committed_reg[27]) &&
+      (gold.u_trk.committed_reg[28] == gate.u_trk.committed_reg[28]) &&
+      (gold.u_trk.committed_reg[29] == gate.u_trk.committed_reg[29]) &&
+      (gold.u_trk.committed_reg[30] == gate.u_trk.committed_reg[30]) &&
+      (gold.u_trk.committed_reg[31] == gate.u_trk.committed_reg[31]) &&
+      (gold.u_trk.committed_reg[32] == gate.u_trk.committed_reg[32]) &&
+      (gold.u_trk.committed_reg[33] == gate.u_trk.committed_reg[33]) &&
+      (gold.u_trk.committed_reg[34] == gate.u_trk.committed_reg[34]) &&
+      (gold.u_trk.committed_reg[35] == gate.u_trk.committed_reg[35]) &&
+      (gold.u_trk.committed_reg[36] == gate.u_trk.committed_reg[36]) &&
+      (gold.u_trk.committed_reg[37] == gate.u_trk.committed_reg[37]) &&
+      (gold.u_trk.committed_reg[38] == gate.u_trk.committed_reg[38]) &&
+      (gold.u_trk.committed_reg[39] == gate.u_trk.committed_reg[39]) &&
+      (gold.u_trk.committed_reg[40] == gate.u_trk.committed_reg[40]) &&
+      (gold.u_trk.committed_reg[41] == gate.u_trk.committed_reg[41]) &&
+      (gold.u_trk.committed_reg[42] == gate.u_trk.committed_reg[42]) &&
+      (gold.u_trk.committed_reg[43] == gate.u_trk.committed_reg[43]) &&
+      (gold.u_trk.committed_reg[44] == gate.u_trk.committed_reg[44]) &&
+      (gold.u_trk.committed_reg[45] == gate.u_trk.committed_reg[45]) &&
+      (gold.u_trk.committed_reg[46] == gate.u_trk.committed_reg[46]) &&
+      (gold.u_trk.committed_reg[47] == gate.u_trk.committed_reg[47]) &&
+      (gold.u_trk.committed_reg[48] == gate.u_trk.committed_reg[48]) &&
+      (gold.u_trk.committed_reg[49] == gate.u_trk.committed_reg[49]) &&
+      (gold.u_trk.committed_reg[50] == gate.u_trk.committed_reg[50]) &&
+      (gold.u_trk.committed_reg[51] == gate.u_trk.committed_reg[51]) &&
+      (gold.u_trk.committed_reg[52] == gate.u_trk.committed_reg[52]) &&
+      (gold.u_trk.committed_reg[53] == gate.u_trk.committed_reg[53]) &&
+      (gold.u_trk.committed_reg[54] == gate.u_trk.committed_reg[54]) &&
+      (gold.u_trk.committed_reg[55] == gate.u_trk.committed_reg[55]) &&
+      (gold.u_trk.committed_reg[56] == gate.u_trk.committed_reg[56]) &&
+      (gold.u_trk.committed_reg[57] == gate.u_trk.committed_reg[57]) &&
+      (gold.u_trk.committed_reg[58] == gate.u_trk.committed_reg[58]) &&
+      (gold.u_trk.committed_reg[59] == gate.u_trk.committed_reg[59]) &&
+      (gold.u_trk.committed_reg[60] == gate.u_trk.committed_reg[60]) &&
+      (gold.u_trk.committed_reg[61] == gate.u_trk.committed_reg[61]) &&
+      (gold.u_trk.committed_reg[62] == gate.u_trk.committed_reg[62]) &&
+      (gold.u_trk.committed_reg[63] == gate.u_trk.committed_reg[63]) &&
+      (gold.u_trk.drops_reg == gate.u_trk.drops_reg) &&
+      (gold.u_trk.overlaps_reg == gate.u_trk.overlaps_reg) &&
+      (gold.u_trk.stop_valid == gate.u_trk.stop_valid) &&
+      (gold.u_trk.stop_link == gate.u_trk.stop_link) &&
       (gold.u_axil.aw_full_reg == gate.u_axil.aw_full_reg) &&
       (gold.u_axil.aw_addr_reg == gate.u_axil.aw_addr_reg) &&
       (gold.u_axil.w_full_reg == gate.u_axil.w_full_reg) &&
@@ -332,7 +509,12 @@ module miter (
       (job[0] == job[1]) &&
       (job_abort[0] == job_abort[1]) &&
       (job_abort_link[0] == job_abort_link[1]) &&
-      (bank_err_clear[0] == bank_err_clear[1]);
+      (bank_err_clear[0] == bank_err_clear[1]) &&
+      (s_trk_rec_ready[0] == s_trk_rec_ready[1]) &&
+      (trk_cfg[0] == trk_cfg[1]) &&
+      (trk_stop_valid[0] == trk_stop_valid[1]) &&
+      (trk_stop_link[0] == trk_stop_link[1]) &&
+      (trk_tracked[0] == trk_tracked[1]);
 
   // Reset both copies from the same power-up state in the first step
   always @* begin

@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D VACUITY -I . xt_csr_axil.v xt_csr_rec_fifo.v xt_csr.v xt_csr_gate.v miter.sv --top miter
+read_slang -D VACUITY -I . xt_csr_axil.v xt_csr_rec_fifo.v xt_csr_trk.v xt_csr.v xt_csr_gate.v miter.sv --top miter
 prep -top miter
 flatten
 memory_map
@@ -18,6 +18,7 @@ setundef -zero
 rtl/include/xt_defs.vh
 rtl/csr/xt_csr_axil.v
 rtl/csr/xt_csr_rec_fifo.v
+rtl/csr/xt_csr_trk.v
 rtl/csr/xt_csr.v
 build/equiv/M16/xt_csr_gate.v
 dv/mutants/equiv/M16/miter.sv
