@@ -258,13 +258,17 @@ class Scenario:
             before = len(tracker.versions[link])
             tracker.handoff(link, payload["code"], payload["log2n"], payload["log2k"], payload["chips"],
                             payload["frac"], payload["fcw"], payload["cap_time"], payload["qi"], payload["qq"])
-            # The pass runs after the search, so its writes are placed between the capture end and the poll
+            # The pass runs after the search, so its writes lie between the capture end and the poll that
+            # saw its end; a strobe after that poll reads them with no latency
             for version in tracker.versions[link][before:]:
                 version.earliest = payload["earliest"]
-                version.dump_time = payload["confirmed"]
+                version.dump_time = payload["confirmed"] - WINDOW_BEFORE
         elif kind == "stop":
             link, time = payload
             tracker.stop(link, time)
+            # The stop is written while the stream waits, so every later strobe sees it
+            if tracker.versions[link]:
+                tracker.versions[link][-1].dump_time = time - WINDOW_BEFORE
         elif kind == "reset":
             fresh = Tracker()
             fresh.settings = [Settings() for _ in range(8)]

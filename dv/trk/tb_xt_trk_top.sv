@@ -91,8 +91,10 @@ xt_scoreboard sb;
     $display("[%0d] %s after %0d cycles", vif.cycle, what, vif.cycle - start);
   endtask
 
+  // Wait until the last beat given to the driver has been accepted
   task automatic wait_stream();
     while (stream.pos < stream.limit) @(posedge clk);
+    @(posedge clk);
   endtask
 
   // Reset alone with the stream stopped, then one read in the first cycle after it
