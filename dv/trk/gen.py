@@ -37,7 +37,7 @@ REQUANT_SHIFT = 4
 IDLE = 400
 GUARD = 16
 # A strobe reads a context written at most this many samples before it, or this many after it
-WINDOW_BEFORE = 1024
+WINDOW_BEFORE = 2048
 WINDOW_AFTER = 1024
 SETTLE_TOLERANCE = 1 << 24
 # Strobes closer than this could find the previous strobe's records still being formed
@@ -424,6 +424,7 @@ class Scenario:
         with open(os.path.join(out, "script.txt"), "w") as handle:
             # Let the last records drain before the check
             handle.write("\n".join(self.commands + ["C 7d0", "E"]) + "\n")
+        self.write_dumps(os.path.join(out, "dumps.txt"))
         with open(os.path.join(out, "expected.txt"), "w") as handle:
             for fields in self.acq_expect:
                 handle.write("acq %d %d %x %x %x %d %x %x %x %x\n" % fields)
@@ -438,6 +439,23 @@ class Scenario:
                 print("model ranging K %d: worst %.3f/256 chip over %d records, carrier word %d, code rate %d, "
                       "%d values outside the limits" % (k, max(errors), len(errors), self.worst_fcw, self.worst_rate,
                                                         self.model_misses))
+
+    def write_dumps(self, path):
+        """Every dump of the model with its terms and the context it wrote, for stage-by-stage comparison."""
+        with open(path, "w") as handle:
+            for epoch, (_, tracker) in enumerate(self.epochs):
+                for dump in tracker.dumps:
+                    terms = dump.get("terms", {})
+                    handle.write("epoch %d link %d %s time %d count %d t %d full %d means %s a %s mp %s phi %s "
+                                 "dphi %s q %s dll %s written %d state %d\n" % (
+                                     epoch, dump["link"], dump["lane"], dump["time"], dump["count"], dump["log2t"],
+                                     dump["full"], ",".join(str(m) for m in dump.get("means", ())),
+                                     terms.get("a"), terms.get("mp"), terms.get("phi"), terms.get("dphi"),
+                                     terms.get("q"), terms.get("dll"), dump["written"], dump["state_after"]))
+                for link in range(8):
+                    for version in tracker.versions[link]:
+                        handle.write("epoch %d link %d version %d %s time %d %r\n" % (
+                            epoch, link, version.order, version.source, version.ctx.time, version.ctx))
 
     def epoch_of(self, index):
         tracker = self.epochs[0][1]
@@ -650,7 +668,13 @@ def test_slot_switch(sc, args):
             # Two strobes in quick succession
             if sc.strobe_at(sc.count - 700, gap=3, tag="overlap", required=False) is None:
                 raise SystemExit("overlapping strobe pair left out")
+    # A slot that ends at an idle beat, without a last mark
+    sc.slot(3, 2500, last=False)
     sc.idle(2000)
+    sc.strobe_at(sc.count - 1000, tag="after unmarked end")
+    sc.slot(3, 2100)
+    sc.idle(2000)
+    sc.strobe_at(sc.count - 1000, tag="after slot")
     sc.stream()
     sc.wait(3000)
     sc.read(TRK_OVERLAPS, 1, MASK32, "TRK_OVERLAPS")
