@@ -389,8 +389,14 @@ def bin_order(count):
     return out
 
 
+def elapsed(cap_time, ref_time):
+    """cap_time - ref_time as a signed 48-bit value."""
+    e = (cap_time - ref_time) & ((1 << 48) - 1)
+    return e - (1 << 48) if e >= 1 << 47 else e
+
+
 def window_start(job, code, cap_time):
-    e = cap_time - job["ref_time"]
+    e = elapsed(cap_time, job["ref_time"])
     moved = abs(e) >> job["log2k"]
     sign = 1 if e >= 0 else -1
     return (job["win_start"] + sign * moved) % code.length

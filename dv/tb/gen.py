@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
-from xt_model import Acquisition, check_job, coverage, correlate, wipe_stream  # noqa: E402
+from xt_model import Acquisition, check_job, coverage, correlate, elapsed, wipe_stream  # noqa: E402
 from xt_signal import Segment, SignalConfig, generate, stream, write_stream  # noqa: E402
 
 IDLE = 400
@@ -69,6 +69,7 @@ class Case:
         # range or None); gate limits the main path to a sample time range
         self.paths = tuple(paths)
         self.gate = None
+        self.ref_time = 0
         # Largest refined phase error against the injected phase, chips
         self.phase_tol = phase_tol
         self.conf_share = conf_share
@@ -193,8 +194,11 @@ def random_full_case(seed, args):
     flips = (IDLE + int(rng.integers(0, 4 * n * k)),) if nth <= 2 and rng.random() < 0.3 else ()
     snr = float(rng.uniform(-3.0, 3.0))
     name = "random_k%d_nth%d_%d" % (k, nth, seed)
-    return Case(name, job, code, phase, snr_db=snr, fcw=cycles, window=window, seed=seed, flips=flips,
+    case = Case(name, job, code, phase, snr_db=snr, fcw=cycles, window=window, seed=seed, flips=flips,
                 carrier_phase=float(rng.uniform(0, 2 * np.pi)))
+    # Reference time before or after the capture, anywhere in the 48-bit sample count
+    case.ref_time = int(rng.choice([0, int(rng.integers(0, IDLE)), int(rng.integers(0, 1 << 48))]))
+    return case
 
 
 def random_case(seed):
@@ -360,8 +364,11 @@ def main():
     n, k = 1 << job["log2n"], 1 << job["log2k"]
     capture_len = 4 * n * k
     cap_time = IDLE
-    job["ref_time"] = 0
-    job["win_start"] = (case.window - (cap_time >> job["log2k"])) % case.code.length
+    # Move the window back from the capture time to the reference time
+    job["ref_time"] = case.ref_time
+    e = elapsed(cap_time, case.ref_time)
+    moved = abs(e) >> job["log2k"]
+    job["win_start"] = (case.window - (moved if e >= 0 else -moved)) % case.code.length
     sig = SignalConfig(case.code, k, case.snr_db, (case.phase - cap_time / k) % case.code.length, case.fcw,
                        case.carrier_phase, case.flips, SCALE, case.seed, case.noise)
     segments = [Segment(IDLE, 0, False), Segment(capture_len + 64, job["link"], True, True), Segment(32, 0, False)]
@@ -380,9 +387,9 @@ def main():
     print("case %s seed %d: N %d F %d K %d Nth %d L %d step %d span %d bins %d phase %d reason %d" % (
         case.name, options.seed, n, job["folds"], k, job["nth"], case.code.length, job["step"], job["span"],
         job["bins"], case.phase, reason))
-    print("job: taps 0x%x degree %d excl %d peak_thr %d center_fcw 0x%08x step_fcw 0x%08x conf_thr %d; "
+    print("job: ref_time %d win_start %d, taps 0x%x degree %d excl %d peak_thr %d center_fcw 0x%08x step_fcw 0x%08x conf_thr %d; "
           "signal: %.1f dB, %.6f cycles per sample, flips %s" % (
-              case.code.taps, case.code.degree, job["excl"], job["peak_thr"], job["center_fcw"], job["step_fcw"],
+              job["ref_time"], job["win_start"], case.code.taps, case.code.degree, job["excl"], job["peak_thr"], job["center_fcw"], job["step_fcw"],
               job["conf_thr"], case.snr_db, case.fcw, list(case.flips)))
     acq = Acquisition(job, case.code, qi, qq, cap_time)
     result = acq.run()
