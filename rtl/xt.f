@@ -52,6 +52,7 @@ rtl/trk/xt_trk_lane_acc.v
 rtl/trk/xt_trk_lane.v
 rtl/trk/xt_trk_cordic.v
 rtl/trk/xt_trk_divide.v
+rtl/trk/xt_trk_code_error.v
 rtl/trk/xt_trk_multiply.v
 rtl/trk/xt_trk_log2.v
 rtl/trk/xt_trk_lock.v

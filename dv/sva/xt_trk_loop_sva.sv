@@ -2,25 +2,29 @@
 `include "xt_defs.vh"
 
 module xt_trk_loop_sva (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire [             1:0] s_dump_valid,
-    input wire [2*`XT_DUMP_W-1:0] s_dump,
-    input wire [             7:0] pending,
-    input wire [             2:0] ctx_rd_link,
-    input wire                    ctx_wr_valid,
-    input wire [             2:0] ctx_wr_link,
-    input wire [   `XT_CTX_W-1:0] ctx_wr_data,
-    input wire                    m_upd_valid,
-    input wire                    m_upd_lane,
-    input wire [   `XT_UPD_W-1:0] m_upd,
-    input wire                    lost_pulse
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire [               1:0] s_dump_valid,
+    input wire [  2*`XT_DUMP_W-1:0] s_dump,
+    input wire [               7:0] pending,
+    input wire [               2:0] ctx_rd_link,
+    input wire                      ctx_wr_valid,
+    input wire [               2:0] ctx_wr_link,
+    input wire [     `XT_CTX_W-1:0] ctx_wr_data,
+    input wire                      m_upd_valid,
+    input wire                      m_upd_lane,
+    input wire [     `XT_UPD_W-1:0] m_upd,
+    input wire [8*`XT_TSTATE_W-1:0] link_state,
+    input wire                      lost_pulse,
+    input wire                      error_start,
+    input wire                      error_done
 );
 
   localparam DEPTH = `XT_TRK_DUMP_QUEUE;
   localparam SHADOW = 8;
   localparam LATENCY = `XT_TRK_LOOP_LATENCY;
   localparam PHASE_W = 137;
+  localparam ERROR_LATENCY = 40;
 
   // Shadow of the queue in arrival order
   reg [2:0] link_reg[0:SHADOW-1];
@@ -148,9 +152,49 @@ module xt_trk_loop_sva (
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !ctx_wr_valid && !m_upd_valid && !lost_pulse);
 
-  // Report a loss with the write that enters state 4
+  // Report a loss only for a write that entered state 4 and that the store took
+  reg wrote_lost_reg;
+  reg [2:0] wrote_link_reg;
+
+  always @(posedge clk) begin
+    wrote_lost_reg <= rst_n && ctx_wr_valid && ctx_wr_data[`XT_CTX_STATE] == `XT_TSTATE_LOST;
+    wrote_link_reg <= ctx_wr_link;
+  end
+
+  wire [`XT_TSTATE_W-1:0] wrote_state = link_state[wrote_link_reg*`XT_TSTATE_W+:`XT_TSTATE_W];
+
   a_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lost_pulse |-> ctx_wr_valid && ctx_wr_data[`XT_CTX_STATE] == `XT_TSTATE_LOST);
+      lost_pulse |-> wrote_lost_reg && wrote_state == `XT_TSTATE_LOST);
+
+  a_lost_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_pulse |=> !lost_pulse);
+
+  // Start the code discriminator once per full dump and hear back in time
+  reg error_busy_reg;
+  reg [5:0] error_age_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_busy_reg <= 1'b0;
+      error_age_reg  <= 6'd0;
+    end else begin
+      if (error_start) error_busy_reg <= 1'b1;
+      else if (error_done) error_busy_reg <= 1'b0;
+      error_age_reg <= error_busy_reg ? error_age_reg + 6'd1 : 6'd0;
+    end
+  end
+
+  a_error_start :
+  assert property (@(posedge clk) disable iff (!rst_n) error_start |-> !error_busy_reg);
+
+  a_error_done :
+  assert property (@(posedge clk) disable iff (!rst_n) error_done |-> error_busy_reg && !error_start);
+
+  a_error_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) error_age_reg < ERROR_LATENCY);
+
+  a_error_before_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) m_upd_valid |-> !error_busy_reg);
 
 endmodule

@@ -155,6 +155,7 @@ module xt_trk (
       .m_upd_valid(upd_valid),
       .m_upd_lane(upd_lane),
       .m_upd(upd),
+      .link_state(link_state),
       .lost_pulse(lost_pulse)
   );
 

@@ -1,7 +1,7 @@
-// Restoring fraction quotient
+// Saturating fraction quotient
 module xt_trk_divide #(
     parameter VALUE_W = 36,
-    parameter QUOTIENT_W = 16
+    parameter FRACTION_W = 15
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -9,21 +9,20 @@ module xt_trk_divide #(
     input  wire [   VALUE_W-1:0] s_numerator,
     input  wire [   VALUE_W-1:0] s_denominator,
     output reg                   done,
-    output wire [QUOTIENT_W-1:0] m_quotient
+    output wire [FRACTION_W-1:0] m_quotient
 );
 
   localparam REM_W = VALUE_W + 1;
   localparam COUNT_W = 5;
-  localparam [COUNT_W-1:0] LAST_STEP = QUOTIENT_W - 1;
+  localparam [COUNT_W-1:0] LAST_STEP = FRACTION_W;
 
   reg busy_reg;
   reg [COUNT_W-1:0] step_reg;
   reg [REM_W-1:0] remainder_reg;
   reg [VALUE_W-1:0] denominator_reg;
-  reg [QUOTIENT_W-1:0] quotient_reg;
-  reg zero_reg;
+  reg [FRACTION_W:0] quotient_reg;
 
-  // Sequence the quotient bits
+  // Sequence the integer bit and the fraction bits
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
@@ -44,7 +43,7 @@ module xt_trk_divide #(
     end
   end
 
-  // Take the integer bit first, then shift and subtract for each fraction bit
+  // Shift and subtract, one quotient bit per cycle
   // The remainder is kept already doubled, so no shift select sits before the subtract.
   wire [REM_W:0] trial = {1'b0, remainder_reg} - {2'b00, denominator_reg};
   wire fits = !trial[REM_W];
@@ -54,14 +53,13 @@ module xt_trk_divide #(
     if (start) begin
       remainder_reg   <= {1'b0, s_numerator};
       denominator_reg <= s_denominator;
-      zero_reg        <= (s_denominator == {VALUE_W{1'b0}});
     end else if (busy_reg) begin
       remainder_reg <= {kept, 1'b0};
-      quotient_reg  <= {quotient_reg[QUOTIENT_W-2:0], fits};
+      quotient_reg  <= {quotient_reg[FRACTION_W-1:0], fits};
     end
   end
 
-  // Give zero for a zero denominator
-  assign m_quotient = zero_reg ? {QUOTIENT_W{1'b0}} : quotient_reg;
+  // Saturate when the integer bit is set
+  assign m_quotient = quotient_reg[FRACTION_W] ? {FRACTION_W{1'b1}} : quotient_reg[FRACTION_W-1:0];
 
 endmodule

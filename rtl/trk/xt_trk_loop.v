@@ -20,6 +20,8 @@ module xt_trk_loop (
     output wire                       m_upd_valid,
     output wire                       m_upd_lane,
     output wire [      `XT_UPD_W-1:0] m_upd,
+    // lock loss, once the store has taken the write
+    input  wire [ 8*`XT_TSTATE_W-1:0] link_state,
     output wire                       lost_pulse
 );
 
@@ -37,9 +39,7 @@ module xt_trk_loop (
   localparam MAG_W = 35;
   localparam ANGLE_W = 16;
   localparam PHASE_ERR_W = 15;
-  localparam Q_W = 17;
-  localparam QUOT_W = 16;
-  localparam DIV_W = 36;
+  localparam Q_W = 16;
   localparam LOG_W = 10;
   localparam FILTER_SHIFT = 3;
   localparam [3:0] LOG2T_MIN = `XT_TRK_LOG2T_MIN;
@@ -66,21 +66,10 @@ module xt_trk_loop (
   localparam [STEP_W-1:0] ST_CN0_LOG = 5'd17;
   localparam [STEP_W-1:0] ST_CN0 = 5'd18;
   localparam [STEP_W-1:0] ST_LOCK = 5'd19;
-  localparam [STEP_W-1:0] ST_EL_SUM = 5'd20;
-  localparam [STEP_W-1:0] ST_SUM = 5'd21;
-  localparam [STEP_W-1:0] ST_EL_DIFF = 5'd22;
-  localparam [STEP_W-1:0] ST_EL_ABS = 5'd23;
-  localparam [STEP_W-1:0] ST_DIVIDE = 5'd24;
-  localparam [STEP_W-1:0] ST_SIGN = 5'd25;
-  localparam [STEP_W-1:0] ST_RATE_AID = 5'd26;
-  localparam [STEP_W-1:0] ST_RATE_DLL = 5'd27;
-  localparam [STEP_W-1:0] ST_STATE = 5'd28;
-  localparam [STEP_W-1:0] ST_WRITE = 5'd29;
-
-  // Vectors of the CORDIC
-  localparam [1:0] VEC_PROMPT = 2'd0;
-  localparam [1:0] VEC_EARLY = 2'd1;
-  localparam [1:0] VEC_LATE = 2'd2;
+  localparam [STEP_W-1:0] ST_RATE_AID = 5'd20;
+  localparam [STEP_W-1:0] ST_RATE_DLL = 5'd21;
+  localparam [STEP_W-1:0] ST_STATE = 5'd22;
+  localparam [STEP_W-1:0] ST_WRITE = 5'd23;
 
   // Dump queue
   reg [DUMP_W-1:0] entry_reg[0:DEPTH-1];
@@ -92,27 +81,21 @@ module xt_trk_loop (
   reg [STEP_W-1:0] step_reg;
   reg phase_reg;
   reg [1:0] count_reg;
-  reg [1:0] vector_reg;
-  reg late_ready_reg;
+  reg error_ready_reg;
   reg aid_ready_reg;
   reg [LINK_W-1:0] link_reg;
   reg [CTX_W-1:0] ctx_reg;
   reg [CFG_W-1:0] cfg_reg;
   reg [ANGLE_W-1:0] angle_reg;
   reg [MAG_W-1:0] prompt_reg;
-  reg [MAG_W-1:0] early_reg;
-  reg [MAG_W-1:0] late_reg;
-  reg signed [ALU_W-1:0] sum_reg;
-  reg signed [ALU_W-1:0] diff_reg;
   reg signed [ALU_W-1:0] scratch_reg;
   reg signed [ALU_W-1:0] sig_diff_reg;
-  reg signed [Q_W-1:0] q_reg;
   reg signed [PHASE_ERR_W-1:0] dphi_reg;
   reg [LOG_W-1:0] log_sig_reg;
   reg [LOG_W-1:0] log_dev_reg;
   reg fell_reg;
-  reg pass_fell_reg;
   reg lost_reg;
+  reg lost_check_reg;
   reg [3:0] log2t_reg;
 
   // Shared adder
@@ -192,6 +175,8 @@ module xt_trk_loop (
   wire [RATE_W-1:0] nominal_rate = {2'b01, 32'd0} >> log2k;
 
   // Discriminator terms
+  wire error_done;
+  wire [Q_W-1:0] code_error;
   wire signed [PHASE_ERR_W-1:0] phi = angle_reg[PHASE_ERR_W-1:0];
   wire [PHASE_ERR_W:0] phi_magnitude = phi[PHASE_ERR_W-1] ?
       -{phi[PHASE_ERR_W-1], phi} : {1'b0, phi};
@@ -201,85 +186,60 @@ module xt_trk_loop (
   wire signed [ALU_W-1:0] dphi_scaled = {
     {(ALU_W - PHASE_ERR_W - 16) {dphi_reg[PHASE_ERR_W-1]}}, dphi_reg, 16'd0
   };
-  wire signed [ALU_W-1:0] q_scaled = {{(ALU_W - Q_W - 17) {q_reg[Q_W-1]}}, q_reg, 17'd0};
+  wire signed [ALU_W-1:0] q_scaled = {{(ALU_W - Q_W - 17) {code_error[Q_W-1]}}, code_error, 17'd0};
   wire pull_in = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL);
   wire use_fll = pull_in && angle_valid;
 
-  // Run the early and late vectors behind the prompt one while the filters proceed
+  // Vector the prompt mean
+  wire cordic_start = (step_reg == ST_CORDIC) && !phase_reg;
   wire cordic_done;
-  wire multiply_done;
   wire [MAG_W-1:0] cordic_magnitude;
   wire [ANGLE_W-1:0] cordic_angle;
-  wire cordic_start = ((step_reg == ST_CORDIC) && !phase_reg) ||
-      (cordic_done && vector_reg != VEC_LATE);
-  reg [31:0] cordic_x;
-  reg [31:0] cordic_y;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      vector_reg <= VEC_PROMPT;
-      late_ready_reg <= 1'b0;
-      aid_ready_reg <= 1'b0;
-    end else begin
-      if (step_reg == ST_LATCH) begin
-        vector_reg <= VEC_PROMPT;
-        late_ready_reg <= 1'b0;
-        aid_ready_reg <= 1'b0;
-      end else begin
-        if (cordic_done && vector_reg != VEC_LATE) vector_reg <= vector_reg + 1'b1;
-        if (cordic_done && vector_reg == VEC_LATE) late_ready_reg <= 1'b1;
-        if (multiply_done) aid_ready_reg <= 1'b1;
-      end
-    end
-  end
-
-  // Feed the next vector in the cycle the previous one finishes
-  wire [1:0] vector_input = cordic_done ? vector_reg + 1'b1 : vector_reg;
-
-  always @(*) begin
-    case (vector_input)
-      VEC_PROMPT: begin
-        cordic_x = head[`XT_DUMP_PI];
-        cordic_y = head[`XT_DUMP_PQ];
-      end
-      VEC_EARLY: begin
-        cordic_x = head[`XT_DUMP_EI];
-        cordic_y = head[`XT_DUMP_EQ];
-      end
-      default: begin
-        cordic_x = head[`XT_DUMP_LI];
-        cordic_y = head[`XT_DUMP_LQ];
-      end
-    endcase
-  end
 
   xt_trk_cordic u_cordic (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (cordic_start),
-      .s_x        (cordic_x),
-      .s_y        (cordic_y),
+      .s_x        (head[`XT_DUMP_PI]),
+      .s_y        (head[`XT_DUMP_PQ]),
       .done       (cordic_done),
       .m_magnitude(cordic_magnitude),
       .m_angle    (cordic_angle)
   );
 
-  wire divide_start = (step_reg == ST_DIVIDE) && !phase_reg;
-  wire divide_done;
-  wire [QUOT_W-1:0] quotient;
+  // Project early minus late on the prompt alongside the filters
+  // The head entry holds until the write, which keeps the means steady for the discriminator.
+  wire error_start = (step_reg == ST_LATCH) && head_full;
 
-  xt_trk_divide #(
-      .VALUE_W   (DIV_W),
-      .QUOTIENT_W(QUOT_W)
-  ) u_divide (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (divide_start),
-      .s_numerator  (scratch_reg[DIV_W-1:0]),
-      .s_denominator(sum_reg[DIV_W-1:0]),
-      .done         (divide_done),
-      .m_quotient   (quotient)
+  xt_trk_code_error u_code_error (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (error_start),
+      .s_early_i (head[`XT_DUMP_EI]),
+      .s_early_q (head[`XT_DUMP_EQ]),
+      .s_prompt_i(head[`XT_DUMP_PI]),
+      .s_prompt_q(head[`XT_DUMP_PQ]),
+      .s_late_i  (head[`XT_DUMP_LI]),
+      .s_late_q  (head[`XT_DUMP_LQ]),
+      .done      (error_done),
+      .m_error   (code_error)
   );
+
+  // Note the discriminator and aiding results as they finish
+  wire multiply_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_ready_reg <= 1'b0;
+      aid_ready_reg   <= 1'b0;
+    end else if (step_reg == ST_LATCH) begin
+      error_ready_reg <= 1'b0;
+      aid_ready_reg   <= 1'b0;
+    end else begin
+      if (error_done) error_ready_reg <= 1'b1;
+      if (multiply_done) aid_ready_reg <= 1'b1;
+    end
+  end
 
   wire multiply_start = (step_reg == ST_MULTIPLY);
   wire [32:0] aid;
@@ -305,9 +265,8 @@ module xt_trk_loop (
   );
 
   // Hold a step until its inputs are there
-  wire unit_done = (step_reg == ST_CORDIC) ? cordic_done : divide_done;
-  wire step_ready = (step_reg == ST_EL_SUM) ? late_ready_reg :
-      (step_reg == ST_RATE_AID) ? aid_ready_reg : 1'b1;
+  wire step_ready = (step_reg == ST_RATE_AID) ? aid_ready_reg :
+      (step_reg == ST_RATE_DLL) ? error_ready_reg : 1'b1;
 
   // Select the adder operands of each step
   reg alu_step;
@@ -323,27 +282,6 @@ module xt_trk_loop (
     alu_shift = {SHIFT_W{1'b0}};
     alu_sub   = 1'b0;
     case (step_reg)
-      ST_EL_SUM: begin
-        alu_a = {3'd0, early_reg};
-        alu_b = {3'd0, late_reg};
-      end
-      ST_SUM: begin
-        alu_a = sum_reg;
-        alu_b = {3'd0, prompt_reg};
-      end
-      ST_EL_DIFF: begin
-        alu_a   = {3'd0, early_reg};
-        alu_b   = {3'd0, late_reg};
-        alu_sub = 1'b1;
-      end
-      ST_EL_ABS: begin
-        alu_b   = diff_reg;
-        alu_sub = diff_reg[ALU_W-1];
-      end
-      ST_SIGN: begin
-        alu_b   = {{(ALU_W - QUOT_W) {1'b0}}, quotient};
-        alu_sub = diff_reg[ALU_W-1];
-      end
       ST_DPHI: begin
         alu_a   = {{(ALU_W - ANGLE_W) {1'b0}}, angle_reg};
         alu_b   = {{(ALU_W - ANGLE_W) {1'b0}}, ctx_reg[`XT_CTX_ANGLE]};
@@ -466,42 +404,29 @@ module xt_trk_loop (
   wire unused_carrier_fell = carrier_fell;
 
   // Follow the locks with the state
+  // Every dump gets the same rules, including those of a link in state 0 or 4, whose write the
+  // store discards. Only a link in states 1 to 3 raises the loss.
   wire carrier_lock = ctx_reg[`XT_CTX_CLOCK];
+  wire code_lock = ctx_reg[`XT_CTX_KLOCK];
   wire pass_end = head_last && head_lane;
+  wire tracked = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL) ||
+      (old_state == `XT_TSTATE_TRACK);
   reg [STATE_W-1:0] state_next;
-  reg lost_next;
 
   always @(*) begin
     state_next = old_state;
-    lost_next  = 1'b0;
-    case (old_state)
-      `XT_TSTATE_HANDOFF: begin
-        if (pass_end) begin
-          if (pass_fell_reg || fell_reg) begin
-            state_next = `XT_TSTATE_LOST;
-            lost_next  = 1'b1;
-          end else if (carrier_lock) begin
-            state_next = `XT_TSTATE_TRACK;
-          end else begin
-            state_next = `XT_TSTATE_PULL;
-          end
-        end
-      end
-      `XT_TSTATE_PULL, `XT_TSTATE_TRACK: begin
-        if (!head_full) begin
-          state_next = old_state;
-        end else if (fell_reg) begin
-          state_next = `XT_TSTATE_LOST;
-          lost_next  = 1'b1;
-        end else if (old_state == `XT_TSTATE_PULL && carrier_lock) begin
-          state_next = `XT_TSTATE_TRACK;
-        end else if (old_state == `XT_TSTATE_TRACK && !carrier_lock) begin
-          state_next = `XT_TSTATE_PULL;
-        end
-      end
-      default: state_next = old_state;
-    endcase
+    if (pass_end) begin
+      if (!code_lock) state_next = `XT_TSTATE_LOST;
+      else if (carrier_lock) state_next = `XT_TSTATE_TRACK;
+      else state_next = `XT_TSTATE_PULL;
+    end else if (head_full && old_state != `XT_TSTATE_HANDOFF) begin
+      if (fell_reg) state_next = `XT_TSTATE_LOST;
+      else if (old_state == `XT_TSTATE_PULL && carrier_lock) state_next = `XT_TSTATE_TRACK;
+      else if (old_state == `XT_TSTATE_TRACK && !carrier_lock) state_next = `XT_TSTATE_PULL;
+    end
   end
+
+  wire lost_next = tracked && (state_next == `XT_TSTATE_LOST);
 
   // Give the period of the new state
   wire [3:0] period_raw = (state_next == `XT_TSTATE_TRACK) ?
@@ -527,10 +452,10 @@ module xt_trk_loop (
         end
         ST_READ: step_reg <= ST_LATCH;
         ST_LATCH: step_reg <= head_full ? ST_CORDIC : ST_STATE;
-        ST_CORDIC, ST_DIVIDE: begin
+        ST_CORDIC: begin
           if (!phase_reg) begin
             phase_reg <= 1'b1;
-          end else if (unit_done) begin
+          end else if (cordic_done) begin
             phase_reg <= 1'b0;
             step_reg  <= step_reg + 1'b1;
           end
@@ -540,7 +465,7 @@ module xt_trk_loop (
           count_reg <= count_reg + 1'b1;
           if (count_reg == 2'd3) step_reg <= ST_CN0_LOG;
         end
-        ST_LOCK: step_reg <= ST_EL_SUM;
+        ST_LOCK: step_reg <= ST_RATE_AID;
         ST_STATE: step_reg <= ST_WRITE;
         ST_WRITE: step_reg <= ST_IDLE;
         default: begin
@@ -554,14 +479,8 @@ module xt_trk_loop (
   // Keep the CORDIC and logarithm results
   always @(posedge clk) begin
     if (cordic_done) begin
-      case (vector_reg)
-        VEC_PROMPT: begin
-          angle_reg  <= cordic_angle;
-          prompt_reg <= cordic_magnitude;
-        end
-        VEC_EARLY: early_reg <= cordic_magnitude;
-        default:   late_reg <= cordic_magnitude;
-      endcase
+      angle_reg  <= cordic_angle;
+      prompt_reg <= cordic_magnitude;
     end
     if (step_reg == ST_LOG && count_reg == 2'd2) log_sig_reg <= log_value;
     if (step_reg == ST_LOG && count_reg == 2'd3) log_dev_reg <= log_value;
@@ -571,12 +490,9 @@ module xt_trk_loop (
   always @(posedge clk) begin
     if (alu_write) begin
       case (step_reg)
-        ST_EL_SUM, ST_SUM: sum_reg <= alu_result;
-        ST_EL_DIFF: diff_reg <= alu_result;
-        ST_SIGN: q_reg <= alu_result[Q_W-1:0];
         ST_DPHI: dphi_reg <= alu_result[PHASE_ERR_W-1:0];
         ST_SIG_DIFF: sig_diff_reg <= alu_result;
-        ST_EL_ABS, ST_IND_DIFF, ST_SIG_ABS, ST_DEV_DIFF, ST_CN0_LOG: scratch_reg <= alu_result;
+        ST_IND_DIFF, ST_SIG_ABS, ST_DEV_DIFF, ST_CN0_LOG: scratch_reg <= alu_result;
         default: ;
       endcase
     end
@@ -621,16 +537,6 @@ module xt_trk_loop (
     end
   end
 
-  // Remember a code lock loss until the handoff pass ends, one pass runs at a time
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pass_fell_reg <= 1'b0;
-    end else if (step_reg == ST_STATE && head_lane) begin
-      if (pass_end) pass_fell_reg <= 1'b0;
-      else if (fell_reg) pass_fell_reg <= 1'b1;
-    end
-  end
-
   // Hold the outcome for the write
   always @(posedge clk) begin
     if (step_reg == ST_LATCH) fell_reg <= 1'b0;
@@ -653,6 +559,17 @@ module xt_trk_loop (
   assign m_upd_valid = write_now && head_full;
   assign m_upd_lane = head_lane;
   assign m_upd = {log2t_reg, ctx_reg[`XT_CTX_FCW], ctx_reg[`XT_CTX_RATE], link_reg};
-  assign lost_pulse = write_now && lost_reg;
+
+  // Report a loss in the cycle after the write, once the store shows state 4
+  // A stop or a handoff in the write cycle wins over the write, and the store then shows state 0
+  // or 1. A link read in states 1 to 3 cannot be in state 4 before this write.
+  always @(posedge clk) begin
+    if (!rst_n) lost_check_reg <= 1'b0;
+    else lost_check_reg <= write_now && lost_reg;
+  end
+
+  wire [STATE_W-1:0] stored_state = link_state[link_reg*STATE_W+:STATE_W];
+
+  assign lost_pulse = lost_check_reg && rst_n && (stored_state == `XT_TSTATE_LOST);
 
 endmodule
