@@ -1,0 +1,582 @@
+#!/usr/bin/env python3
+"""Write the command stream, captures and expectations of a tracker unit test"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from xt_code import CodeConfig  # noqa: E402
+from xt_ingress import requantize  # noqa: E402
+from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, TRACK, Settings, Tracker, Version,  # noqa: E402
+                          handoff_context, measurement, propagate)
+from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
+
+MASK48 = (1 << 48) - 1
+REQUANT_SHIFT = 4
+# Cycles by which a live dump has surely been written, counted from the beat after its last sample
+WRITE_BOUND = 3000
+# Cycles after a strobe within which every link of it has been taken, without sink stalls
+READ_BOUND = 1500
+# Gen cycle count jumps at a wait for ho_done, whose length is unknown here
+BARRIER = 1 << 22
+# Code lock threshold below the dip that the step from the 4-bit pass to 8-bit live samples causes
+CN0_THR_HANDOFF = 0xFF00
+GAINS = 0x01050202
+
+CODES = {17: (3, 17), 18: (7, 18), 20: (3, 20)}
+
+
+def code_of(degree, init=1):
+    taps = sum(1 << (t - 1) for t in CODES[degree])
+    return CodeConfig(taps, degree, init, (1 << degree) - 1)
+
+
+def cfg_word(s):
+    """Committed settings of one link as the 96-bit trk_cfg field."""
+    return (s.t | (s.t_pull << 4) | (s.kd << 8) | (s.kp << 12) | (s.ki << 16) | (s.kf << 20) | (s.aid << 24)
+            | (s.pll_thr << 56) | ((s.cn0_thr & 0xFFFF) << 72) | (s.lock_count << 88))
+
+
+def status_word(ctx):
+    """{status, state} of one link as link_status and link_state show it."""
+    status = ctx.carrier_lock | (ctx.code_lock << 1) | (ctx.coarse << 2) | ((ctx.cn0 & 0xFFFF) << 3)
+    return (status << 3) | ctx.state
+
+
+def capture_words(qi, qq, log2n, log2k):
+    """Capture words by 17-bit address in the capture layout."""
+    n, k = 1 << log2n, 1 << log2k
+    words = {}
+    for s in range(4 * n * k):
+        c = s // (2 * n * k)
+        i = s % k
+        m = (s % (2 * n * k)) // k
+        b = c * k + i
+        address = ((1 << 16) if m >= n else 0) | (b * (n // 4) + (m % n) // 4)
+        byte = ((int(qq[s]) & 15) << 4) | (int(qi[s]) & 15)
+        words[address] = words.get(address, 0) | (byte << (8 * (m % 4)))
+    return words
+
+
+class Case:
+    """Command stream of one test with the tracker model run along it."""
+
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.lines = []
+        self.cycle = 0
+        self.time = 5_000_000_000 + int(self.rng.integers(0, 1 << 20))
+        self.prev = None
+        self.settings = [Settings(gains=GAINS) for _ in range(8)]
+        self.epochs = []
+        self.new_epoch()
+        self.signals = {}
+        self.captures = []
+        self.strobes = []
+        self.stalls = []
+        self.cycle_of_time = {}
+        self.passes = 0
+        self.expect_drops = 0
+        self.expect_backward = 0
+        self.beats = 0
+        for link in range(8):
+            self.commit(link)
+
+    def say(self, text):
+        print(text)
+        self.lines.append("m " + text)
+
+    def new_epoch(self):
+        tracker = Tracker()
+        tracker.settings = list(self.settings)
+        self.epochs.append(tracker)
+        self.versions_seen = [0] * 8
+
+    @property
+    def tracker(self):
+        return self.epochs[-1]
+
+    # Version timing in cycles
+
+    def stamp(self, earliest, sure=None):
+        """Give the versions written since the last call their cycle window."""
+        for link in range(8):
+            for version in self.tracker.versions[link][self.versions_seen[link]:]:
+                if sure is None:
+                    cycle = self.cycle_of_time[(version.dump_time - 1) & MASK48] + 1
+                    version.earliest = cycle
+                    version.dump_time = cycle
+                else:
+                    version.earliest = earliest
+                    version.dump_time = sure - WRITE_BOUND
+            self.versions_seen[link] = len(self.tracker.versions[link])
+
+    # Settings
+
+    def commit(self, link, **kw):
+        kw.setdefault("gains", GAINS)
+        settings = Settings(**kw)
+        self.settings[link] = settings
+        self.tracker.set_settings(link, settings)
+        word = cfg_word(settings)
+        self.lines.append("g %d %08x %08x %08x" % (link, word >> 64, (word >> 32) & MASK32, word & MASK32))
+        self.cycle += 1
+
+    # Stream
+
+    def beat(self, data, link, active, last, gap=0, strobes=()):
+        first = active and (self.prev is None or not self.prev[0] or self.prev[1] != link or self.prev[2])
+        flags = link | (int(active) << 3) | (int(first) << 4) | (int(active and last) << 5)
+        marks = list(strobes) + [-1, -1]
+        for offset in strobes:
+            self.strobes.append({"epoch": len(self.epochs) - 1, "cycle": self.cycle + gap - offset,
+                                 "time": self.time, "overlap": False})
+        self.lines.append("b %x %04x %02x %012x %d %d" % (gap, data & 0xFFFF, flags, self.time, marks[0], marks[1]))
+        self.cycle += gap
+        self.cycle_of_time[self.time] = self.cycle
+        self.cycle += 1
+        self.time = (self.time + 1) & MASK48
+        self.prev = (active, link, active and last)
+        self.beats += 1
+
+    def idle(self, count, strobe_at=None):
+        """Idle beats, one per cycle; strobe_at puts a strobe in the cycle of that idle beat."""
+        if strobe_at is not None:
+            self.idle(strobe_at)
+            self.beat(0, 0, False, False, strobes=(0,))
+            self.idle(count - strobe_at - 1)
+            return
+        if count <= 0:
+            return
+        self.lines.append("i %x %012x" % (count, self.time))
+        self.cycle += count
+        self.time = (self.time + count) & MASK48
+        self.prev = (False, 0, False)
+
+    def wait(self, cycles):
+        self.lines.append("c %x" % cycles)
+        self.cycle += cycles
+
+    def slot(self, link, count, kind="signal", last=True, gap_prob=1.0, strobes=None, stop_at=None, stall_at=None,
+             serve=True, sigma=30.0):
+        """A slot of a link; strobes maps a beat index in the slot to strobe offsets before it."""
+        t0 = self.time
+        if kind == "signal":
+            _, i8, q8 = generate(self.signals[link], count, t0)
+        else:
+            i8, q8 = noise_only(count, sigma, int(self.rng.integers(1 << 30)))
+        strobes = strobes or {}
+        gaps = (self.rng.random(count) < gap_prob) * self.rng.integers(1, 4, count) if gap_prob else np.zeros(count,
+                                                                                                              int)
+        for n in range(count):
+            if stop_at is not None and n == stop_at:
+                self.stop(link)
+            if stall_at is not None and n == stall_at[0]:
+                self.stall(stall_at[1])
+            marks = strobes.get(n, ())
+            gap = max(int(gaps[n]), max(marks, default=0))
+            data = ((int(q8[n]) & 0xFF) << 8) | (int(i8[n]) & 0xFF)
+            self.beat(data, link, True, last and n == count - 1, gap, marks)
+        if serve:
+            self.tracker.live_slot(link, i8, q8, t0)
+            self.stamp(None)
+        return t0
+
+    def stop(self, link):
+        self.lines.append("s %d" % link)
+        self.tracker.stop(link, self.time)
+        self.stamp(self.cycle, self.cycle + 4)
+        self.cycle += 1
+
+    def stall(self, cycles):
+        """Hold the record sink off for a number of cycles from now, alongside the stream."""
+        self.lines.append("p %x" % cycles)
+        self.stalls.append((self.cycle, cycles))
+
+    # Handoff
+
+    def handoff(self, link, log2n=10, log2k=0, phase_error=3, fcw_error=200, stop_after=None, wait=True,
+                run=True):
+        """Handoff command for a capture of the link's signal that ended just before now."""
+        sig = self.signals[link]
+        code = sig.code
+        count = 4 << (log2n + log2k)
+        cap_time = (self.time - count - 40) & MASK48
+        _, i8, q8 = generate(sig, count, cap_time)
+        qi, _ = requantize(i8, REQUANT_SHIFT)
+        qq, _ = requantize(q8, REQUANT_SHIFT)
+        guess = int(round(sig.phase_at(cap_time) * 256)) + phase_error
+        chips, frac = (guess // 256) % code.length, guess % 256
+        fcw = (int(round(sig.fcw * 2 ** 32)) + fcw_error) & MASK32
+        number = len(self.captures)
+        words = capture_words(qi, qq, log2n, log2k)
+        self.captures.append(words)
+        cfg = code.bus()
+        self.lines.append("h %d %d %d %d %x %x %08x %012x %05x %08x %08x" % (
+            number, link, log2n, log2k, chips, frac, fcw, cap_time, cfg >> 64, (cfg >> 32) & MASK32, cfg & MASK32))
+        start = self.cycle
+        self.cycle += 1
+        self.passes += 1
+        if stop_after is not None or not run:
+            # A pass stopped or reset before its first dump writes only its start context
+            tracker = self.tracker
+            ctx = handoff_context(code, log2k, chips, frac, fcw, cap_time, tracker.settings[link])
+            tracker.ctx[link] = ctx
+            tracker.state[link] = HANDOFF
+            tracker.versions[link].append(Version(tracker.order, cap_time, ctx.copy(), "handoff start"))
+            tracker.order += 1
+            self.stamp(start, start + 4)
+            if stop_after is not None:
+                self.wait(stop_after)
+                self.stop(link)
+        else:
+            dumps = self.tracker.handoff(link, code, log2n, log2k, chips, frac, fcw, cap_time, qi, qq)
+            self.stamp(start, start + 4)
+            # Later versions of the pass come before ho_done
+            for version in self.tracker.versions[link][-len(dumps):]:
+                version.earliest = start
+        if wait:
+            self.wait_done(count)
+        return self.tracker.state[link]
+
+    def wait_done(self, count):
+        self.lines.append("d %x" % (count + 20000))
+        self.cycle += BARRIER
+
+    def reset(self, cycles):
+        self.lines.append("r %x" % cycles)
+        self.cycle += cycles + BARRIER
+        self.prev = None
+        self.new_epoch()
+
+    # Output
+
+    def expected_records(self):
+        lines = []
+        required = optional = overlaps = 0
+        pending_free = False
+        last_measured = {}
+        for index, strobe in enumerate(self.strobes):
+            tracker = self.epochs[strobe["epoch"]]
+            previous = last_measured.get(strobe["epoch"])
+            if previous is not None and strobe["cycle"] - previous["cycle"] < 40:
+                if not previous["records"]:
+                    raise SystemExit("strobe pair at time %d: the first strobe measures nothing" % strobe["time"])
+                strobe["overlap"] = True
+                overlaps += 1
+                previous["free"] = True
+                pending_free = True
+                continue
+            if previous is not None and strobe["cycle"] - previous["cycle"] < 600:
+                raise SystemExit("strobes at cycles %d and %d too close" % (previous["cycle"], strobe["cycle"]))
+            read = READ_BOUND + sum(length for begin, length in self.stalls
+                                    if strobe["cycle"] <= begin < strobe["cycle"] + READ_BOUND + length)
+            strobe["records"] = []
+            strobe["free"] = False
+            for link in range(8):
+                base, later = tracker.candidates(link, strobe["cycle"], WRITE_BOUND, read)
+                versions = ([base] if base is not None else []) + later
+                absent = base is None or base.ctx.state not in (PULL, TRACK)
+                alternatives = []
+                for version in versions:
+                    if version.ctx.state in (PULL, TRACK):
+                        beats = measurement(version.ctx, link, strobe["time"], False)
+                        backward = int(signed48(version.ctx.time - strobe["time"]) > 0)
+                        if (beats, backward) not in alternatives:
+                            alternatives.append((beats, backward))
+                    else:
+                        absent = True
+                if alternatives:
+                    strobe["records"].append((link, int(absent), alternatives))
+            if pending_free and strobe["records"]:
+                strobe["first_free"] = True
+                pending_free = False
+            last_measured[strobe["epoch"]] = strobe
+        for strobe in self.strobes:
+            if strobe["overlap"]:
+                continue
+            for number, (link, absent, alternatives) in enumerate(strobe["records"]):
+                free = strobe["free"] or (number == 0 and strobe.get("first_free", False))
+                lines.append("x %d %012x %d %d %d\n" % (strobe["epoch"], strobe["time"], link,
+                                                        absent | (2 if free else 0), len(alternatives)))
+                for beats, backward in alternatives:
+                    lines.append("%016x %016x %016x %016x %d\n" % (tuple(beats) + (backward,)))
+                if absent:
+                    optional += 1
+                else:
+                    required += 1
+        return lines, required, optional, overlaps
+
+    def finish(self, out):
+        self.lines.append("e")
+        os.makedirs(out, exist_ok=True)
+        with open(os.path.join(out, "commands.txt"), "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+        for number, words in enumerate(self.captures):
+            with open(os.path.join(out, "capture%d.hex" % number), "w") as handle:
+                previous = None
+                for address in sorted(words):
+                    if previous is None or address != previous + 1:
+                        handle.write("@%05x\n" % address)
+                    handle.write("%08x\n" % words[address])
+                    previous = address
+        records, required, optional, overlaps = self.expected_records()
+        lost = 0
+        with open(os.path.join(out, "expected.txt"), "w") as handle:
+            handle.write("".join(records))
+            for epoch, tracker in enumerate(self.epochs):
+                lost += len(tracker.lost)
+                for link in range(8):
+                    values = [0]
+                    for version in tracker.versions[link]:
+                        word = status_word(version.ctx)
+                        if word != values[-1]:
+                            values.append(word)
+                    handle.write("q %d %d %d %s\n" % (epoch, link, len(values), " ".join("%06x" % v for v in values)))
+            handle.write("n %d %d %d %d %d %d\n" % (overlaps, lost, self.passes, self.expect_drops,
+                                                    self.expect_backward, len(self.epochs)))
+        final = [self.tracker.state[link] for link in range(8)]
+        print("%s: %d beats, %d strobes, %d overlapped, %d records required and %d optional, %d passes, "
+              "%d lock losses, final states %s" % (self.name, self.beats, len(self.strobes), overlaps, required,
+                                                   optional, self.passes, lost, final))
+
+
+def signed48(value):
+    value &= MASK48
+    return value - (1 << 48) if value >> 47 else value
+
+
+# Tests
+
+def test_handoff(case, args):
+    log2k = int(args.get("log2k", "0"))
+    k = 1 << log2k
+    case.say("handoff pass at K %d on a noise-free capture, then live slots with strobes" % k)
+    case.signals[3] = TrackSignal(code_of(17), k, code_phase=31234.4, fcw=0.00031, amplitude=64.0,
+                                  carrier_phase=1.1)
+    case.commit(3, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(200)
+    state = case.handoff(3, log2n=10, log2k=log2k)
+    print("model: pass ends in state %d" % state)
+    # Strobes on the coarse context before the first live slot
+    case.idle(3000, strobe_at=100)
+    case.idle(3000, strobe_at=2500)
+    for r in range(10):
+        length = 2048 + 512 * (r % 3) + 37 * r
+        case.slot(3, length, strobes={700 + 11 * r: (0,), length - 3: (2,)})
+        case.idle(200 + 2000 * (r % 2))
+    case.idle(3500, strobe_at=3000)
+    print("model: state %d after the live slots" % case.tracker.state[3])
+
+
+def test_live_back_to_back(case, args):
+    case.say("slots of two links back to back, ending by last mark, by the other link's first beat and by idle")
+    for link, phase in ((1, 1000.5), (6, 70000.25)):
+        case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase, fcw=0.0001 * (link - 3), amplitude=64.0,
+                                         carrier_phase=link)
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+        case.idle(100)
+        case.handoff(link)
+    case.idle(200)
+    order = [1, 6, 1, 6, 6, 1, 6, 1, 1, 6, 1, 6]
+    for number, link in enumerate(order):
+        length = 1024 * (1 + number % 3) + (0 if number % 2 else 300 + 17 * number)
+        strobes = {length // 2: (1,)} if number % 3 == 0 else {}
+        case.slot(link, length, last=(number % 4 != 1), strobes=strobes)
+    case.idle(4000, strobe_at=3500)
+
+
+def test_slot_end_mid_period(case, args):
+    case.say("short dumps: slots ending inside a period, shorter than a period, and exactly on one")
+    case.signals[2] = TrackSignal(code_of(18, 5), 1, code_phase=4321.1, fcw=-0.0004, amplitude=64.0, carrier_phase=2.5)
+    case.commit(2, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    case.handoff(2)
+    case.idle(3000)
+    for number, length in enumerate((1500, 700, 2048, 1, 3000, 1023, 1025, 2500, 4096, 333)):
+        marks = {length // 3: (1,)} if length > 300 else {}
+        case.slot(2, length, last=(number % 2 == 0), strobes=marks)
+        case.idle(2600, strobe_at=2100)
+
+
+def test_strobe_overlap(case, args):
+    case.say("two strobes a few cycles apart: the second is counted and flags the next record")
+    for link, phase in ((0, 555.5), (5, 12345.75)):
+        case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase, fcw=0.00025, amplitude=64.0)
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+        case.idle(100)
+        case.handoff(link)
+    case.idle(2000)
+    for r in range(4):
+        link = (0, 5)[r % 2]
+        marks = {1000: (6, 3)} if r < 3 else {1000: (4, 0)}
+        case.slot(link, 3000, strobes=marks)
+        case.idle(3000, strobe_at=2500)
+
+
+def test_strobe_around_slot_end(case, args):
+    case.say("strobes in the cycles around slot ends; a stalled sink makes later links read the newer context")
+    for link, phase in ((1, 2222.2), (2, 3333.3), (6, 4444.4)):
+        case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase + 10000 * link, fcw=0.0002,
+                                         amplitude=64.0, carrier_phase=0.5 * link)
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+        case.idle(100)
+        case.handoff(link)
+    case.idle(2000)
+    for r in range(8):
+        # Slot length a whole number of periods, so its last dump is full and changes the rate
+        offset = r - 4
+        length = 3072
+        if offset < 0:
+            # The stall keeps the records of links 1 and 2 waiting, so link 6 is taken after its last dump
+            case.slot(6, length, strobes={length + offset: (1,)}, stall_at=(length + offset, 1200))
+            case.idle(3400)
+        else:
+            case.slot(6, length)
+            case.idle(3400, strobe_at=offset)
+    case.expect_backward = 1
+
+
+def test_fifo_overflow(case, args):
+    case.say("one beat per cycle with back-to-back slot starts of tracked links: the FIFO overflows")
+    for link, phase in ((3, 1111.1), (4, 2222.2)):
+        case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase + 30000 * link, fcw=-0.0001,
+                                         amplitude=64.0)
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+        case.idle(100)
+        case.handoff(link)
+    case.idle(1000)
+    # One served slot of each link first, so that coarse is clear before the overflow
+    for link in (3, 4):
+        case.slot(link, 2048)
+        case.idle(3000)
+    # Slots shorter than a period give short dumps only, which keep the context on its trajectory
+    # whatever the drops cut out
+    for number in range(60):
+        link = (3, 4)[number % 2]
+        case.slot(link, 90 + 7 * (number % 9), last=(number % 5 != 2), gap_prob=0.0,
+                  strobes={40: (0,)} if number in (20, 45) else None)
+    case.idle(3000, strobe_at=2500)
+    case.slot(3, 2048, strobes={1000: (1,)})
+    case.idle(3000, strobe_at=2500)
+    case.expect_drops = -1
+
+
+def test_stop(case, args):
+    case.say("stop in the middle of a live slot and in the middle of a handoff pass")
+    for link, phase in ((2, 777.7), (7, 8888.8)):
+        case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase, fcw=0.0002, amplitude=64.0)
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+        case.idle(100)
+        case.handoff(link)
+    case.idle(3000)
+    case.slot(2, 2048)
+    case.slot(7, 3000)
+    case.idle(3200)
+    case.say("stop link 7 mid-slot")
+    case.slot(7, 2500, stop_at=600, strobes={300: (1,), 1200: (1,)})
+    case.idle(3000, strobe_at=2000)
+    case.slot(7, 1500)
+    case.slot(2, 2048)
+    case.idle(3000, strobe_at=2500)
+    case.say("stop link 5 mid-pass, before its first dump")
+    case.signals[5] = TrackSignal(code_of(17), 1, code_phase=5555.5, fcw=0.0001, amplitude=64.0)
+    case.commit(5, cn0_thr=CN0_THR_HANDOFF)
+    case.handoff(5, stop_after=300)
+    case.idle(3000, strobe_at=2000)
+    case.slot(5, 2048)
+    case.slot(2, 2048)
+    case.idle(3000, strobe_at=2500)
+    case.say("the stopped link handed off again")
+    case.handoff(7)
+    case.idle(3000)
+    case.slot(7, 2048)
+    case.idle(3000, strobe_at=2500)
+
+
+def test_reset_mid_track(case, args):
+    case.say("reset in the middle of a live slot, then a handoff command in the first cycle after it")
+    case.signals[4] = TrackSignal(code_of(17), 1, code_phase=9999.9, fcw=0.0002, amplitude=64.0)
+    case.commit(4, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    case.handoff(4)
+    case.idle(3000)
+    case.slot(4, 3000)
+    case.idle(3000, strobe_at=2000)
+    case.slot(4, 500, last=False, serve=False)
+    case.reset(5)
+    case.handoff(4, wait=False, run=False)
+    case.say("reset in the middle of that pass, then a strobe in the first cycle after it")
+    case.wait(500)
+    case.reset(3)
+    case.passes -= 1
+    case.idle(1, strobe_at=0)
+    case.idle(3000)
+    case.handoff(4)
+    case.idle(3000)
+    case.slot(4, 3000, strobes={1500: (1,)})
+    case.idle(3000, strobe_at=2500)
+
+
+def test_lock_loss(case, args):
+    case.say("signal replaced by noise: track, then pull-in, then lost")
+    case.signals[6] = TrackSignal(code_of(17), 1, code_phase=64000.3, fcw=0.0001, amplitude=64.0)
+    case.commit(6, cn0_thr=CN0_THR_HANDOFF, pll_thr=0x1000)
+    case.idle(100)
+    case.handoff(6)
+    case.idle(3000)
+    for r in range(10):
+        case.slot(6, 5000, strobes={2500: (1,)})
+        case.idle(16)
+    if case.tracker.state[6] != TRACK:
+        raise SystemExit("model: link 6 not in track before the noise (state %d)" % case.tracker.state[6])
+    case.commit(6, cn0_thr=0xFF56, pll_thr=0x1000, lock_count=4)
+    seen = []
+    for r in range(10):
+        case.slot(6, 5000, kind="noise", strobes={2500: (1,)})
+        case.idle(16)
+        seen.append(case.tracker.state[6])
+    print("model: states after the noise slots %s" % seen)
+    if PULL not in seen or seen[-1] != LOST:
+        raise SystemExit("model: no track, pull-in, lost sequence")
+    case.idle(3000, strobe_at=2500)
+
+
+TESTS = {
+    "handoff": test_handoff,
+    "live_back_to_back": test_live_back_to_back,
+    "slot_end_mid_period": test_slot_end_mid_period,
+    "strobe_overlap": test_strobe_overlap,
+    "strobe_around_slot_end": test_strobe_around_slot_end,
+    "fifo_overflow": test_fifo_overflow,
+    "stop": test_stop,
+    "reset_mid_track": test_reset_mid_track,
+    "lock_loss": test_lock_loss,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    options, rest = parser.parse_known_args()
+    args = {}
+    for word in rest:
+        if word.startswith("+") and "=" in word:
+            key, value = word[1:].split("=", 1)
+            args[key] = value
+    name = args.get("test", "handoff")
+    if name not in TESTS:
+        raise SystemExit("unknown test " + name)
+    case = Case(name, options.seed)
+    TESTS[name](case, args)
+    case.finish(options.out)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
