@@ -10,8 +10,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
-from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, TRACK, Settings, Tracker, Version,  # noqa: E402
-                          handoff_context, measurement, propagate)
+from xt_trk_model import (HANDOFF, LOST, MASK32, PULL, TRACK, Settings, Tracker, Version,  # noqa: E402
+                          handoff_context, measurement)
 from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
 
 MASK48 = (1 << 48) - 1
@@ -301,9 +301,14 @@ class Case:
                 continue
             for number, (link, absent, alternatives) in enumerate(strobe["records"]):
                 free = strobe["free"] or (number == 0 and strobe.get("first_free", False))
+                free = free and self.perturb != "overlap_flag"
                 lines.append("x %d %012x %d %d %d\n" % (strobe["epoch"], strobe["time"], link,
                                                         absent | (2 if free else 0), len(alternatives)))
                 for beats, backward in alternatives:
+                    beats = list(beats)
+                    if self.perturb.startswith("record_"):
+                        beat, bit = RECORD_FIELDS[self.perturb[7:]]
+                        beats[beat] ^= 1 << bit
                     lines.append("%016x %016x %016x %016x %d\n" % (tuple(beats) + (backward,)))
                 if absent:
                     optional += 1
@@ -336,13 +341,24 @@ class Case:
                         word = status_word(version.ctx)
                         if word != values[-1]:
                             values.append(word)
+                    if self.perturb == "status" and len(values) > 1:
+                        values[-1] ^= 1 << 3
                     handle.write("q %d %d %d %s\n" % (epoch, link, len(values), " ".join("%06x" % v for v in values)))
-            handle.write("n %d %d %d %d %d %d\n" % (overlaps, lost, self.passes, self.expect_drops,
-                                                    self.expect_backward, len(self.epochs)))
+            counts = {"overlaps": overlaps, "lost": lost, "passes": self.passes, "drops": self.expect_drops,
+                      "backward": self.expect_backward, "epochs": len(self.epochs)}
+            if self.perturb in counts:
+                counts[self.perturb] += 5 if self.perturb == "backward" else 1
+            handle.write("n %(overlaps)d %(lost)d %(passes)d %(drops)d %(backward)d %(epochs)d\n" % counts)
         final = [self.tracker.state[link] for link in range(8)]
         print("%s: %d beats, %d strobes, %d overlapped, %d records required and %d optional, %d passes, "
               "%d lock losses, final states %s" % (self.name, self.beats, len(self.strobes), overlaps, required,
                                                    optional, self.passes, lost, final))
+
+
+# Bits flipped in every expected record by +perturb=record_<field>, to show that the field is compared
+RECORD_FIELDS = {"type": (0, 56), "link": (0, 53), "state": (0, 50), "overlap": (0, 49), "coarse": (0, 48),
+                 "time": (0, 0), "chip": (1, 32), "frac": (1, 0), "cphase": (2, 32), "fcw": (2, 0), "rate": (3, 30),
+                 "code_lock": (3, 17), "carrier_lock": (3, 16), "cn0": (3, 0)}
 
 
 def signed48(value):
@@ -573,6 +589,7 @@ def main():
     if name not in TESTS:
         raise SystemExit("unknown test " + name)
     case = Case(name, options.seed)
+    case.perturb = args.get("perturb", "")
     TESTS[name](case, args)
     case.finish(options.out)
     return 0

@@ -2,6 +2,7 @@
 `include "xt_defs.vh"
 
 package tb_xt_trk_pkg;
+  int fifo_depth = `XT_TRK_FIFO_DEPTH;
   int fifo_requests;
   int fifo_drops;
   int fifo_max_fill;
@@ -19,7 +20,6 @@ module tb_xt_trk_fifo_probe (
     input wire m_ready
 );
   import tb_xt_trk_pkg::*;
-  localparam int DEPTH = `XT_TRK_FIFO_DEPTH;
 
   bit open_slot;
   int fill;
@@ -38,7 +38,7 @@ module tb_xt_trk_fifo_probe (
       // Drop on a full FIFO, whatever leaves in the same cycle
       if (request) begin
         fifo_requests++;
-        if (fill >= DEPTH) fifo_drops++;
+        if (fill >= fifo_depth) fifo_drops++;
         else fill++;
       end
       if (pop && fill > 0) fill--;
@@ -168,6 +168,8 @@ module tb_xt_trk;
 
   // Bookkeeping
   string cases;
+  // Deliberately wrong expectation, to show that a check fires
+  string perturb;
   longint cycle = 0;
   longint max_cycles;
   int errors = 0;
@@ -230,7 +232,8 @@ module tb_xt_trk;
         check(pass_open, $sformatf("memory read 0x%05h outside a handoff pass", mem_addr));
         if (pass_open) begin
           if (pass_reads < (4 << (pass_log2n + pass_log2k)))
-            check(mem_addr == capture_address(pass_reads, pass_log2n, pass_log2k), $sformatf(
+            check(mem_addr == capture_address(pass_reads, pass_log2n, pass_log2k
+                  ) + (perturb == "address"), $sformatf(
                   "pass read %0d at 0x%05h, expected 0x%05h",
                   pass_reads,
                   mem_addr,
@@ -245,7 +248,7 @@ module tb_xt_trk;
         ho_done_total++;
         pass_done_count++;
         check(pass_open, "ho_done without a running pass");
-        check(pass_reads == (4 << (pass_log2n + pass_log2k)), $sformatf(
+        check(pass_reads == (4 << (pass_log2n + pass_log2k)) + (perturb == "reads"), $sformatf(
               "ho_done after %0d pass reads, expected 4NK = %0d",
               pass_reads,
               4 << (pass_log2n + pass_log2k)
@@ -269,8 +272,10 @@ module tb_xt_trk;
   always @(posedge clk) begin
     rst_n_q <= rst_n;
     if (!rst_n && !rst_n_q && cycle > 2)
-      check(!m_rec_valid && !mem_req && !trk_jreq_valid && !ho_done && !drop_pulse && !overlap_pulse &&
-            !lost_pulse, "valid and pulse outputs low in reset");
+      check(
+          (perturb == "quiet") ^ (!m_rec_valid && !mem_req && !trk_jreq_valid && !ho_done && !drop_pulse &&
+            !overlap_pulse && !lost_pulse),
+          "valid and pulse outputs low in reset");
   end
 
   // Record handshake
@@ -411,7 +416,8 @@ module tb_xt_trk;
     last_link = link;
     k = record_key(epoch, t, link);
     if (!exp_index.exists(k)) begin
-      check(0, $sformatf("unexpected record of link %0d at strobe time %0d (epoch %0d)", link, t, epoch));
+      check(0, $sformatf(
+            "unexpected record of link %0d at strobe time %0d (epoch %0d)", link, t, epoch));
       $display("  got      %016h %016h %016h %016h", b[0], b[1], b[2], b[3]);
       return;
     end
@@ -493,17 +499,17 @@ module tb_xt_trk;
   // One cycle of stimulus: every input of the cycle is set here, then the clock edge
   task automatic drive(bit valid, bit [15:0] data, bit [7:0] flags, longint t, bit strobe, bit ho,
                        bit stop);
-    s_smp_valid <= valid;
-    s_smp_data <= data;
-    s_smp_link <= flags[2:0];
+    s_smp_valid  <= valid;
+    s_smp_data   <= data;
+    s_smp_link   <= flags[2:0];
     s_smp_active <= valid && flags[3];
-    s_smp_first <= valid && flags[4];
-    s_smp_last <= valid && flags[5];
-    s_smp_time <= t[47:0];
+    s_smp_first  <= valid && flags[4];
+    s_smp_last   <= valid && flags[5];
+    s_smp_time   <= t[47:0];
     sample_count <= t[47:0];
-    time_strobe <= strobe;
-    s_ho_valid <= ho;
-    stop_valid <= stop;
+    time_strobe  <= strobe;
+    s_ho_valid   <= ho;
+    stop_valid   <= stop;
     strobes_sent += strobe;
     @(posedge clk);
   endtask
@@ -525,7 +531,19 @@ module tb_xt_trk;
     logic [`XT_HO_W-1:0] cmd;
     string path;
     void'($sscanf(
-        line, "h %d %d %d %d %h %h %h %h %h %h %h", number, link, log2n, log2k, chips, frac, fcw, t, cfg2, cfg1, cfg0
+        line,
+        "h %d %d %d %d %h %h %h %h %h %h %h",
+        number,
+        link,
+        log2n,
+        log2k,
+        chips,
+        frac,
+        fcw,
+        t,
+        cfg2,
+        cfg1,
+        cfg0
     ));
     path = $sformatf("%s/capture%0d.hex", cases, number);
     $readmemh(path, mem);
@@ -668,13 +686,15 @@ module tb_xt_trk;
         foreach (obs_key[i]) begin
           if (obs_key[i] == k) begin
             got = {got, $sformatf(" %06h", obs_value[i])};
-            if (!same || seen >= seq_count[k] || obs_value[i] != seq_values[seq_first[k]+seen]) same = 0;
+            if (!same || seen >= seq_count[k] || obs_value[i] != seq_values[seq_first[k]+seen])
+              same = 0;
             seen++;
           end
         end
         if (seq_first.exists(k)) begin
           if (seen != seq_count[k]) same = 0;
-          for (int i = 0; i < seq_count[k]; i++) want = {want, $sformatf(" %06h", seq_values[seq_first[k]+i])};
+          for (int i = 0; i < seq_count[k]; i++)
+          want = {want, $sformatf(" %06h", seq_values[seq_first[k]+i])};
         end
         check(same, $sformatf("epoch %0d link %0d {status, state} sequence", e, link));
         if (!same) begin
@@ -686,26 +706,34 @@ module tb_xt_trk;
     check(epoch + 1 == expect_epochs, $sformatf("%0d resets", expect_epochs - 1));
     check(ho_done_total == expect_passes, $sformatf(
           "ho_done pulses %0d, expected %0d", ho_done_total, expect_passes));
-    check(lost_seen == expect_lost, $sformatf("lost_pulse %0d, expected %0d", lost_seen, expect_lost));
+    check(lost_seen == expect_lost, $sformatf("lost_pulse %0d, expected %0d", lost_seen, expect_lost
+          ));
     check(overlaps_seen == expect_overlaps, $sformatf(
           "overlap_pulse %0d, expected %0d", overlaps_seen, expect_overlaps));
     check(overlap_flags == expect_overlaps, $sformatf(
           "records with the overlap flag %0d, expected %0d", overlap_flags, expect_overlaps));
     check(fifo_errors == 0, "sample FIFO popped while empty");
-    check(drops_seen == fifo_drops, $sformatf(
-          "drop_pulse %0d, FIFO rule %0d drops of %0d entries", drops_seen, fifo_drops, fifo_requests));
+    check(
+        drops_seen == fifo_drops, $sformatf(
+        "drop_pulse %0d, FIFO rule %0d drops of %0d entries", drops_seen, fifo_drops, fifo_requests
+        ));
     if (expect_drops < 0) check(drops_seen > 0, "the FIFO overflowed");
     else
       check(drops_seen == expect_drops, $sformatf(
             "drop_pulse %0d, expected %0d", drops_seen, expect_drops));
     if (expect_backward > 0)
       check(backward_matches >= expect_backward, $sformatf(
-            "%0d records propagated backward, at least %0d expected", backward_matches, expect_backward));
-    $display("%0d records checked (%0d required, %0d optional seen), %0d backward", records_seen, required,
-             optional_seen, backward_matches);
-    $display("%0d jump requests, %0d cycles with a record waiting", jump_requests, record_valid_cycles);
-    $display("%0d memory reads, %0d passes, %0d lock losses, %0d overlaps, %0d drops, FIFO fill up to %0d",
-             reads_total, ho_done_total, lost_seen, overlaps_seen, drops_seen, fifo_max_fill);
+            "%0d records propagated backward, at least %0d expected",
+            backward_matches,
+            expect_backward
+            ));
+    $display("%0d records checked (%0d required, %0d optional seen), %0d backward", records_seen,
+             required, optional_seen, backward_matches);
+    $display("%0d jump requests, %0d cycles with a record waiting", jump_requests,
+             record_valid_cycles);
+    $display(
+        "%0d memory reads, %0d passes, %0d lock losses, %0d overlaps, %0d drops, FIFO fill up to %0d",
+        reads_total, ho_done_total, lost_seen, overlaps_seen, drops_seen, fifo_max_fill);
   endtask
 
   initial begin
@@ -719,6 +747,8 @@ module tb_xt_trk;
     s_ho_valid = 1'b0;
     stop_valid = 1'b0;
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
+    if (!$value$plusargs("perturb=%s", perturb)) perturb = "";
+    if (perturb == "depth") fifo_depth = `XT_TRK_FIFO_DEPTH - 1;
     if (!$value$plusargs("ready=%d", sink_ready_pct)) sink_ready_pct = 70;
     check(load_expected({cases, "/expected.txt"}), "expectations read");
     $display("%0d expected records, %0d passes, %0d epochs", exp_first.size(), expect_passes,
