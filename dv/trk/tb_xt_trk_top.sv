@@ -228,6 +228,12 @@ xt_scoreboard sb;
     records = new(vif, sb);
     stream = new(vif, sb);
     expect_model = new(sb);
+    if (!$value$plusargs("beat_gap=%d", stream.beat_gap)) stream.beat_gap = 1;
+    if (!$value$plusargs("start_gap=%d", stream.start_gap)) stream.start_gap = 11;
+    if (!$value$plusargs("start_beats=%d", stream.start_beats)) stream.start_beats = 64;
+    $display(
+        "sample pacing: %0d idle cycles after a beat, %0d after each of the first %0d beats of a slot",
+        stream.beat_gap, stream.start_gap, stream.start_beats);
     axil.valid_delay_max = 2;
     axil.ready_delay_max = 2;
     axil.idle();

@@ -14,6 +14,10 @@ package xt_trk_tb_pkg;
     int pos;
     int limit;
     int strobes_sent;
+    // Idle cycles after a beat, and after each of the first start_beats beats of a slot
+    int beat_gap;
+    int start_gap;
+    int start_beats;
 
     function new(virtual xt_tb_if vif, xt_scoreboard sb);
       this.vif = vif;
@@ -58,6 +62,11 @@ package xt_trk_tb_pkg;
     // Drive beats up to limit; a strobe takes an idle cycle, so its time is the next beat's
     task automatic run();
       int gap_left = 0;
+      int pace_left = 0;
+      int slot_beats = 0;
+      bit prev_active = 0;
+      bit prev_last = 0;
+      bit [2:0] prev_link = 0;
       idle();
       vif.time_strobe <= 0;
       forever begin
@@ -68,6 +77,8 @@ package xt_trk_tb_pkg;
         if (vif.rst_n !== 1'b1) begin
           idle();
           gap_left = 0;
+          pace_left = 0;
+          prev_active = 0;
           continue;
         end
         if (gap_left > 0) begin
@@ -91,6 +102,18 @@ package xt_trk_tb_pkg;
           gap_left = strobe_gap[pos];
           continue;
         end
+        if (pace_left > 0) begin
+          idle();
+          pace_left--;
+          continue;
+        end
+        if (beats[pos].tuser[3] && (!prev_active || prev_last || prev_link != beats[pos].tuser[2:0]))
+          slot_beats = 0;
+        if (beats[pos].tuser[3]) slot_beats++;
+        prev_active = beats[pos].tuser[3];
+        prev_last   = beats[pos].tlast;
+        prev_link   = beats[pos].tuser[2:0];
+        pace_left   = (beats[pos].tuser[3] && slot_beats <= start_beats) ? start_gap : beat_gap;
         vif.sample_tvalid <= 1;
         vif.sample_tdata  <= beats[pos].tdata;
         vif.sample_tuser  <= beats[pos].tuser;
