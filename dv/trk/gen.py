@@ -24,12 +24,11 @@ TRK_OVERLAPS = 0x030
 TRK_CMD = 0x034
 TRK_TRACKED = 0x038
 JOB_CTRL = 0x200
-JOB_RESULT = 0x238
 TRK_PERIODS, TRK_GAINS, TRK_AID, TRK_PLL_THR, TRK_CN0_THR, TRK_LOCK_COUNT, TRK_STATUS = 0, 4, 8, 12, 16, 20, 24
 
-IRQ_DETECTED, IRQ_REJECTED, IRQ_LOST, IRQ_TRK_DROP = 0, 3, 4, 8
+IRQ_DETECTED, IRQ_REJECTED, IRQ_LOST = 0, 3, 4
 
-# Gains with ki = 5; the reset value gives an unstable carrier loop in the model
+# Loop gains, committed explicitly: kd 2, kp 2, ki 5, kf 1
 GAINS = 0x01050202
 # Code lock threshold below the dip that the step from the 4-bit pass to 8-bit live samples causes
 CN0_THR = 0xFF00
@@ -371,7 +370,7 @@ class Scenario:
             self.finish_handoff(handoff_info)
         return handoff_info, outcome
 
-    def finish_handoff(self, info, background=False):
+    def finish_handoff(self, info):
         """Wait for the detection and the end of the pass, and model the pass there."""
         link = info["link"]
         self.poll(res_state(link), 3, 7, 600000, "link %d detected" % link)
