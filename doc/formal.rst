@@ -51,6 +51,8 @@ free input in the proof and with an LFSR in simulation.
      - ``xt_codegen_jump``
    * - ``dv/sva/xt_ingress_formal_sva.sv``
      - ``xt_ingress``
+   * - ``dv/sva/xt_trk_fifo_formal_sva.sv``
+     - ``xt_trk_fifo``
 
 Proofs
 ------
@@ -94,6 +96,11 @@ Proofs
      - smtbmc yices
      - bounded, depth 40
      - 80 s
+   * - ``trk_fifo``
+     - ``xt_trk_fifo``, full size (64 entries)
+     - abc pdr
+     - not closed, time-out
+     - over 900 s
 
 A task of a proof checks the assertions of one bank or one channel (the
 macros ``XT_MEM_FORMAL_GROUP``, ``XT_MEM_FORMAL_BANK`` and
@@ -114,8 +121,15 @@ Every checker was shown to catch a planted fault before it was trusted: a
 channel 0 that ignores the owner (``a_bank_access``), a FIFO that advances
 its read slot a beat early (``a_tracked_data``), a reversed grant priority
 (``a_priority``), a 64-cycle limit lowered to 8 (``a_response_in_time``),
-a capture address moved past the region (``a_write_region``) and a
-``cap_drop`` that also pulses with ``cap_done`` (``a_end_once``). Note that
+a capture address moved past the region (``a_write_region``), a
+``cap_drop`` that also pulses with ``cap_done`` (``a_end_once``) and, for
+the sample FIFO, a restart mark that a marker clears
+(``a_tracked_first``), a marker flag copied from the last mark
+(``a_tracked_marker``), a marker that keeps the beat's data
+(``a_tracked_data``), a head that advances without ``m_ready``
+(``a_head_hold``), a FIFO that reports full one entry early
+(``a_drop_full``) and a ``m_valid`` raised by an input beat
+(``a_valid_count``). Note that
 a clocked assertion is checked one cycle after the values it samples, so a
 bounded proof needs a depth one larger than the cycle of the event.
 
@@ -178,6 +192,27 @@ size it also follows one arbitrary word address and asserts that a capture
 writes it at most once, and exactly once by ``cap_done`` when it lies inside
 the region.
 
+Tracker sample FIFO
+~~~~~~~~~~~~~~~~~~~
+
+Every input of ``xt_trk_fifo`` is free, including beats that carry a first
+or last mark outside a slot. The checker classifies each stream beat as the
+unit page does (a beat in a slot, an end marker, or neither), counts the
+held entries, and asserts that ``m_valid`` follows that count, that a
+stalled head keeps ``m_valid`` and every output field until ``m_ready``, and
+that ``drop_pulse`` follows exactly the beats and markers that found the
+count at 64. It follows one arbitrary entry that enters and asserts that it
+stays held until its turn and leaves with the data, link, time and last
+mark it entered with, with the first mark of its beat or of a drop since
+the last beat that entered, and with the marker flag exactly when it is an
+end marker. Because the entry is arbitrary, the output is the input stream
+in order without the dropped entries, with nothing lost or duplicated.
+
+At the full 64 entries the design has about 4,700 latches after the memory
+is mapped, and the engine does not converge within the runner's time-out,
+so the proof counts as failed. The unit has no depth parameter, so no
+reduced size can be proved without changing the RTL.
+
 What is not proved
 ------------------
 
@@ -198,6 +233,8 @@ What is not proved
   because each bank has a single owner field, but that a frame never
   reads a bank its port does not own depends on the sequencer, the frame
   sources and the engine together, and no proof covers it yet.
+- Any property of ``xt_trk_fifo`` beyond simulation, until its proof
+  closes.
 - The fairness of the jump engine. The tracker has fixed priority, so a
   client of a higher index can wait for as long as lower clients keep
   asking.
