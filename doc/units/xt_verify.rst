@@ -188,14 +188,15 @@ pass bit is set are kept. The strength of a peak is its true power
 ``val * 4^exp``, compared exactly across channels. Of two peaks of equal
 strength the one with the lower peak number counts as stronger, so the
 strength order is total. Two kept peaks at positions ``a`` and ``b`` agree
-when their circular distance modulo ``N`` is at most ``K`` samples (one
-chip)::
+when their circular distance modulo ``N`` is at most one position, which
+is one chip at every ``K``::
 
     t = (a - b) mod N
-    agree = min(t, N - t) <= K
+    agree = min(t, N - t) <= 1
 
-At ``K = 1`` this takes in a correlation peak that a code delay near half a
-chip has split over two adjacent positions. A kept peak agrees with itself.
+This takes in a correlation peak that a code delay near half a chip (at
+``K = 1``) or a delay off the chip grid (at ``K`` of 2 and 4) has split over
+two adjacent positions. A kept peak agrees with itself.
 
 Groups are formed around each kept peak. The group of kept peak ``i`` is the
 set of kept peaks that agree with ``i`` (``i`` included), and ``i`` is its
@@ -434,6 +435,6 @@ order of ``1/sqrt(N*K)`` chip.
 Parameters of later builds
 --------------------------
 
-The rules above hold for ``K`` of 2 and 4 (agreement within ``K``
-positions, offsets in samples, the second fraction formula), and the logic
-takes ``K`` from the job. Only ``K = 1`` is exercised by the unit tests.
+The rules above hold for ``K`` of 2 and 4 (agreement within one chip,
+offsets in samples, the second fraction formula), and the logic takes
+``K`` from the job. Only ``K = 1`` is exercised by the unit tests.

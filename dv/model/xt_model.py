@@ -234,7 +234,7 @@ def cell_groups(peaks, exps, n, k, folds, nth, strength=None):
 
     def agree(a, b):
         t = (a - b) % n
-        return min(t, n - t) <= k
+        return min(t, n - t) <= 1
 
     # Distinct member sets, each defined by its lowest defining peak number
     sets = {}

@@ -137,7 +137,7 @@ def agree_case(name, log2k, distance, seed):
     """One path in channel 0 only and a weaker one in channel 1 only, distance chips later.
 
     All four peaks agree, and Nth = 4 detects, only while the distance is at
-    most K positions.
+    most one position (one chip).
     """
     log2n, folds, segment = 10, 6, 2
     n, k = 1 << log2n, 1 << log2k

@@ -62,6 +62,9 @@ module xt_verify_decide (
   wire [POS_W-1:0] n_pos = 14'd1 << log2n;
   wire [POS_W-1:0] n_mask = n_pos - 14'd1;
   wire [POS_W-1:0] k_pos = 14'd1 << log2k;
+
+  // Peaks agree within one chip at every K, so a peak split between two lags still agrees
+  localparam [POS_W-1:0] AGREE_POS = 14'd1;
   wire signed [POS_W:0] half_pos = $signed({2'b00, n_pos[POS_W-1:1]});
   wire signed [J_W-1:0] f_s = $signed({2'b00, job_f});
 
@@ -273,7 +276,7 @@ module xt_verify_decide (
     for (i = 0; i < PEAKS; i = i + 1) begin
       for (j = 0; j < PEAKS; j = j + 1) begin
         agree[j] = kept_reg[i] && kept_reg[j] &&
-            ((dist_reg[i][j] <= k_pos) || (((n_pos - dist_reg[i][j]) & n_mask) <= k_pos));
+            ((dist_reg[i][j] <= AGREE_POS) || (((n_pos - dist_reg[i][j]) & n_mask) <= AGREE_POS));
         str_next[i][j] = stronger(key_exp_reg[i], key_mant_reg[i], key_exp_reg[j], key_mant_reg[j]);
       end
       mask_next[i] = agree;

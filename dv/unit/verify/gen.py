@@ -49,7 +49,7 @@ def decide(job, peaks):
 
     def agree(a, b):
         t = (peaks[a][0] - peaks[b][0]) % n
-        return min(t, (n - t) % n) <= k
+        return min(t, (n - t) % n) <= 1
 
     key = [(p[1], p[3]) for p in peaks]
     groups = []
