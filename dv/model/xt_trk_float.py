@@ -23,7 +23,7 @@ def replica(signs, phase, k):
 class FloatLink:
     """Context of one link in floating point: phases in chips and cycles, rates per sample."""
 
-    def __init__(self, code, k, phase, fcw, time, state=PULL):
+    def __init__(self, code, k, phase, fcw, time, state=PULL, coarse=True):
         self.code = code
         self.k = k
         self.phase = phase
@@ -37,14 +37,22 @@ class FloatLink:
         self.ind = 0.0
         self.carrier_lock = False
         self.carrier_count = 0
+        self.sig = 0.0
+        self.dev = 0.0
+        self.sig_valid = False
+        self.cn0 = 0.0
+        self.coarse = coarse
 
     def rate(self, aid):
         return 1.0 / self.k + self.fcw * aid + self.dll
 
+    def steady_rate(self, aid):
+        return 1.0 / self.k + self.pll_int * aid
+
     def at(self, target, aid):
-        """Code phase (chips, mod L) and carrier phase (cycles) at a sample time."""
+        """Code phase (chips, mod L) and carrier phase (cycles) at a sample time, on the steady rates."""
         d = target - self.time
-        return (self.phase + self.rate(aid) * d) % self.code.length, self.cphase + self.fcw * d
+        return (self.phase + self.steady_rate(aid) * d) % self.code.length, self.cphase + self.pll_int * d
 
 
 class FloatTracker:
@@ -84,6 +92,15 @@ class FloatTracker:
         link.fcw = link.pll_int + phi / (period * 2 ** self.kp)
         link.angle = angle
         link.ind += (abs(phi) - link.ind) / 8
+        # C/N0 filters, started again on the first live dump after a handoff
+        mp = abs(prompt) / period
+        if not link.sig_valid or link.coarse:
+            link.sig, link.dev = mp, 0.0
+        else:
+            link.dev += (abs(mp - link.sig) - link.dev) / 8
+            link.sig += (mp - link.sig) / 8
+        link.sig_valid = True
+        link.cn0 = 16 * np.log2(link.sig ** 2 / (link.dev ** 2 * period)) if link.dev > 0 else np.inf
         agree = link.ind < self.pll_thr
         if agree == link.carrier_lock:
             link.carrier_count = 0
@@ -96,15 +113,15 @@ class FloatTracker:
             link.state = TRACK
         elif link.state == TRACK and not link.carrier_lock:
             link.state = PULL
-        return {"q": q, "phi": phi, "dphi": dphi, "mp": abs(prompt) / period}
+        return {"q": q, "phi": phi, "dphi": dphi, "mp": mp, "cn0": link.cn0}
 
     def slot(self, number, x, t0):
         """Run a slot of complex samples x from sample time t0 on link number; returns the dumps."""
         link = self.links[number]
         signs = code_signs(link.code).astype(np.float64)
         length = link.code.length
-        rate = link.rate(self.aid)
-        fcw = link.fcw
+        rate = link.steady_rate(self.aid)
+        fcw = link.pll_int
         p_prev, theta = link.at(t0 - 1, self.aid)
         p_first = p_prev + rate
         theta += fcw
@@ -134,6 +151,7 @@ class FloatTracker:
                 answers[period] = (link.rate(self.aid), link.fcw, self.period_log2(link.state))
             else:
                 link.angle = None
+            link.coarse = False
             dump["phase"] = link.phase
             dump["fcw"] = link.fcw
             dump["state"] = link.state

@@ -62,8 +62,8 @@ class Settings:
 class Context:
     """Context of one link; every field is an integer as stored."""
 
-    FIELDS = ("chip", "frac", "rate", "cphase", "fcw", "time", "pll_int", "angle", "angle_valid", "ind", "sig",
-              "dev", "sig_valid", "cn0", "carrier_lock", "carrier_count", "code_lock", "code_count", "coarse",
+    FIELDS = ("chip", "frac", "rate", "rate0", "cphase", "fcw", "time", "pll_int", "angle", "angle_valid", "ind",
+              "sig", "dev", "sig_valid", "cn0", "carrier_lock", "carrier_count", "code_lock", "code_count", "coarse",
               "state", "log2k")
 
     def __init__(self, code, log2k=0, **fields):
@@ -93,11 +93,17 @@ def aid_term(fcw, aid):
     return (signed(fcw, 32) * aid) >> 32
 
 
+def steady_rate(pll_int, log2k, aid):
+    """Carrier-aided code rate of pll_int without the DLL term."""
+    return (nominal_rate(log2k) + aid_term(pll_int, aid)) & MASK34
+
+
 def handoff_context(code, log2k, chips, frac256, fcw, cap_time, settings):
     """Context of a handoff pass from the acquisition result."""
     fcw &= MASK32
-    rate = (nominal_rate(log2k) + aid_term(fcw, settings.aid)) & MASK34
-    return Context(code, log2k, chip=chips % code.length, frac=(frac256 & 0xFF) << 24, rate=rate, cphase=0,
+    rate = steady_rate(fcw, log2k, settings.aid)
+    return Context(code, log2k, chip=chips % code.length, frac=(frac256 & 0xFF) << 24, rate=rate, rate0=rate,
+                   cphase=0,
                    fcw=fcw, time=cap_time & MASK48, pll_int=fcw, angle=0, angle_valid=0, ind=0, sig=0, dev=0,
                    sig_valid=0, cn0=0, carrier_lock=0, carrier_count=0, code_lock=1, code_count=0, coarse=1,
                    state=HANDOFF)
@@ -106,13 +112,13 @@ def handoff_context(code, log2k, chips, frac256, fcw, cap_time, settings):
 # Propagation
 
 def propagate(ctx, target):
-    """Move a context to sample time target, forward or backward."""
+    """Move a context to sample time target, forward or backward, on its steady rates."""
     d = signed((target - ctx.time) & MASK48, 48)
-    total = ctx.chip * ONE + ctx.frac + ctx.rate * d
+    total = ctx.chip * ONE + ctx.frac + ctx.rate0 * d
     out = ctx.copy()
     out.chip = (total >> 32) % ctx.code.length
     out.frac = total & MASK32
-    out.cphase = (ctx.cphase + signed(ctx.fcw, 32) * d) & MASK32
+    out.cphase = (ctx.cphase + signed(ctx.pll_int, 32) * d) & MASK32
     out.time = target & MASK48
     return out
 
@@ -274,12 +280,15 @@ def loop_full(ctx, dump, settings):
     out.pll_int = pll_int & MASK32
     out.fcw = fcw & MASK32
     out.rate = (nominal_rate(ctx.log2k) + aid_term(fcw, settings.aid) + dll) & MASK34
+    out.rate0 = steady_rate(pll_int, ctx.log2k, settings.aid)
     out.angle = d["a"]
     out.angle_valid = 1
 
     # Lock detectors
     out.ind = (ctx.ind + ((abs(phi) - ctx.ind) >> 3)) & MASK16
-    if not ctx.sig_valid:
+    # Restart the C/N0 filters on the first live dump after a handoff, whose samples have another scale
+    restart = not ctx.sig_valid or (dump["lane"] == "live" and ctx.coarse)
+    if restart:
         out.sig = mp & MASK36
         out.dev = 0
     else:
@@ -304,7 +313,7 @@ def loop_full(ctx, dump, settings):
         elif ctx.state == TRACK and not out.carrier_lock:
             out.state = PULL
     out.chip, out.frac, out.cphase, out.time = dump["chip"], dump["frac"], dump["cphase"], dump["time"]
-    d.update({"dll": dll, "fell": fell})
+    d.update({"dll": dll, "fell": fell, "restart": restart})
     return out, lost, d
 
 
@@ -323,8 +332,8 @@ def measurement(ctx, link, strobe_time, overlap=False):
     beat0 = (RECORD_TYPE << 56) | ((link & 7) << 53) | ((m.state & 7) << 50) | (int(overlap) << 49) \
         | ((m.coarse & 1) << 48) | (strobe_time & MASK48)
     beat1 = ((m.chip & 0x1FFFFFF) << 32) | m.frac
-    beat2 = (m.cphase << 32) | (m.fcw & MASK32)
-    beat3 = ((m.rate & MASK34) << 30) | ((m.code_lock & 1) << 17) | ((m.carrier_lock & 1) << 16) | (m.cn0 & MASK16)
+    beat2 = (m.cphase << 32) | (m.pll_int & MASK32)
+    beat3 = ((m.rate0 & MASK34) << 30) | ((m.code_lock & 1) << 17) | ((m.carrier_lock & 1) << 16) | (m.cn0 & MASK16)
     return [beat0, beat1, beat2, beat3]
 
 
@@ -390,7 +399,7 @@ class Tracker:
         length = code.length
         log2k = ctx.log2k
         start = propagate(ctx, t0 - 1)
-        rate, fcw = start.rate, start.fcw
+        rate, fcw = start.rate0, start.pll_int
         p_prev = start.phase()
         p_first = wrap_phase(p_prev + rate, length)
         theta = (start.cphase + fcw) & MASK32
