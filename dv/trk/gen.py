@@ -523,11 +523,11 @@ class Scenario:
             estimate = m.chip * 2 ** 32 + m.frac
             error = (estimate - fixed + length * 2 ** 31) % (length * 2 ** 32) - length * 2 ** 31
             self.truth_k.setdefault(k, []).append(abs(error) / 2.0 ** 24)
-            fcw_error = abs((m.fcw - fcw + 2 ** 31) % 2 ** 32 - 2 ** 31)
+            fcw_error = abs((m.pll_int - fcw + 2 ** 31) % 2 ** 32 - 2 ** 31)
             self.model_misses += (abs(error) > self.phase_tolerance) + (fcw_error > self.fcw_tolerance) + (
-                abs(m.rate - rate) > self.rate_tolerance)
+                abs(m.rate0 - rate) > self.rate_tolerance)
             self.worst_fcw = max(self.worst_fcw, fcw_error)
-            self.worst_rate = max(self.worst_rate, abs(m.rate - rate))
+            self.worst_rate = max(self.worst_rate, abs(m.rate0 - rate))
         return "truth %x %d %x %x %x %x %x %x %x %d\n" % (
             time, link, fixed, length, self.phase_tolerance, fcw, self.fcw_tolerance, rate, self.rate_tolerance, k)
 
@@ -775,7 +775,7 @@ def half_step_signal(sc, link, sign, step, center, code_phase):
 def test_pullin_limit(sc, args):
     sc.say("handoff at plus and minus half a Doppler step at t_pull 15, and reason 15")
     sc.write(IRQ_ENABLE, 0x1FF)
-    step = 1 << 16
+    step = 1 << 14
     center = 0x00100000
     for link, sign in ((2, 1), (7, -1)):
         sc.commit(link, periods=0x0F0A, lock_count=2)
