@@ -30,8 +30,8 @@ IRQ_DETECTED, IRQ_REJECTED, IRQ_LOST = 0, 3, 4
 
 # Loop gains, committed explicitly: kd 2, kp 2, ki 5, kf 1
 GAINS = 0x01050202
-# Code lock threshold below the dip that the step from the 4-bit pass to 8-bit live samples causes
-CN0_THR = 0xFF00
+# Code lock threshold, the reset value
+CN0_THR = 0xFF80
 REQUANT_SHIFT = 4
 IDLE = 400
 GUARD = 16
