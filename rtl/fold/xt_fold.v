@@ -38,6 +38,14 @@ module xt_fold (
   localparam CFG_W = `XT_CODE_CFG_W;
   localparam DESC_W = `XT_DESC_W;
   localparam COUNT_W = `XT_LOG2N_MAX;
+
+  // Take a local copy of the code configuration
+  // The sequencer's configuration register is read all over the die, so each
+  // reader keeps its own copy, one cycle behind. The sequencer holds the
+  // configuration from the job's start to its end, long before any request.
+  reg [`XT_CODE_CFG_W-1:0] code_cfg_reg;
+
+  always @(posedge clk) code_cfg_reg <= code_cfg;
   localparam SEG_W = 5;
   // Load the generators 12 cycles after go, so that the three stages of the
   // adder tree put the first beat out at the go latency
@@ -87,7 +95,7 @@ module xt_fold (
   wire [F_W-1:0] job_f_clamped = (job_f > F_LIMIT) ? F_LIMIT : job_f;
   wire [`XT_LOG2N_W-1:0] desc_log2n = s_prep_desc[`XT_DESC_LOG2N];
   wire [W-1:0] desc_n = {{(W - 1) {1'b0}}, 1'b1} << desc_log2n;
-  wire [W-1:0] desc_length = code_cfg[`XT_CODE_LENGTH];
+  wire [W-1:0] desc_length = code_cfg_reg[`XT_CODE_LENGTH];
 
   wire prep_take = s_prep_valid && !hold_valid_reg;
   wire all_answered = (answer_count_reg == hold_f_reg);
@@ -128,7 +136,7 @@ module xt_fold (
       if (prep_take) begin
         hold_valid_reg    <= 1'b1;
         hold_desc_reg     <= s_prep_desc;
-        hold_cfg_reg      <= code_cfg;
+        hold_cfg_reg      <= code_cfg_reg;
         hold_f_reg        <= job_f_clamped;
         hold_n_reg        <= desc_n;
         hold_excess_reg   <= $signed({2'b00, desc_length}) - $signed({2'b00, desc_n});

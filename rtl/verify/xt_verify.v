@@ -53,6 +53,14 @@ module xt_verify (
 
   localparam CORRS = 8;
 
+  // Take a local copy of the code configuration
+  // The sequencer's configuration register is read all over the die, so each
+  // reader keeps its own copy, one cycle behind. The sequencer holds the
+  // configuration from the job's start to its end, long before any request.
+  reg [`XT_CODE_CFG_W-1:0] code_cfg_reg;
+
+  always @(posedge clk) code_cfg_reg <= code_cfg;
+
   wire [3:0] log2n = job[`XT_JOB_LOG2N];
   wire [1:0] log2k = job[`XT_JOB_LOG2K];
   wire [47:0] unused_sum = s_pk_sum;
@@ -140,7 +148,7 @@ module xt_verify (
       .rst_n(rst_n),
       .flush(flush),
       .job(job),
-      .code_cfg(code_cfg),
+      .code_cfg(code_cfg_reg),
       .cand_valid(cand_valid),
       .cand_ns(cand_ns),
       .cand_base(cand_base),
@@ -186,7 +194,7 @@ module xt_verify (
       xt_verify_corr u_corr (
           .clk(clk),
           .rst_n(rst_n),
-          .cfg(code_cfg),
+          .cfg(code_cfg_reg),
           .log2k(log2k),
           .load(corr_load[c]),
           .load_state(corr_state),
@@ -205,6 +213,6 @@ module xt_verify (
 
   assign m_vcmd_log2n = log2n;
   assign m_vcmd_log2k = log2k;
-  assign m_jreq_cfg   = code_cfg;
+  assign m_jreq_cfg   = code_cfg_reg;
 
 endmodule
