@@ -6,8 +6,11 @@
 # fakeram macros, under syn/unit.sdc, and prints cells, area, the worst
 # setup slack and the worst path. Output goes to build/synth/TOP/.
 # With OpenSTA on PATH the netlist is also timed there, with ideal clocks
-# and no wires, as a check that does not rest on the synthesis estimate.
-# Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT, STA (0 skips).
+# and no wires, as a check that does not rest on the synthesis estimate,
+# for setup at the slow corner and, with HOLD=1, for hold at the fast one.
+# KEEP names modules that stay apart in the netlist, for figures by module.
+# Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT, STA (0 skips),
+# HOLD, KEEP.
 set -euo pipefail
 
 top=${1:?usage: tools/synth_unit.sh TOP [FILE_LIST]}
@@ -65,6 +68,9 @@ libs=(
   "$lib_dir/fakeram7_256x32.lib"
 )
 
+# Fast-corner cells for hold, the macros have one corner only
+fast_libs=("${libs[@]//_SS_/_FF_}")
+
 # Write the run script
 tcl=$out/run.tcl
 {
@@ -76,6 +82,7 @@ tcl=$out/run.tcl
   echo "set_memory_limit $mem_max_bits"
   echo "set_design_rules -same_polarity"
   echo "set_reset_inputs rst_n"
+  [ -z "${KEEP:-}" ] || echo "set_keep_hierarchy -in_place {$KEEP}"
   printf 'read_rtl -top %s' "$top"
   for dir in "${incdirs[@]}"; do
     printf ' -include %s' "$dir"
@@ -115,16 +122,34 @@ cat "$out/worst_path.txt"
 if [ "${STA:-1}" != 0 ] && command -v sta >/dev/null; then
   sta_tcl=$out/sta.tcl
   {
+    if [ "${HOLD:-0}" = 1 ]; then
+      echo "define_corners slow fast"
+      for lib in "${fast_libs[@]}"; do
+        echo "read_liberty -corner fast $lib"
+      done
+    else
+      echo "define_corners slow"
+    fi
     for lib in "${libs[@]}"; do
-      echo "read_liberty $lib"
+      echo "read_liberty -corner slow $lib"
     done
     echo "read_verilog $out/$top.v"
     echo "link_design $top"
     echo "read_sdc $sdc"
     echo "puts \"sta worst slack [format %.1f [expr {[sta::worst_slack_cmd max] * 1e12}]] ps\""
-    echo "report_checks -path_delay max -digits 1 -fields {fanout cap slew}"
+    echo "report_checks -scenes slow -path_delay max -digits 1 -fields {fanout cap slew}"
+    if [ "${HOLD:-0}" = 1 ]; then
+      echo "puts \"sta worst hold slack [format %.1f [expr {[sta::worst_slack_cmd min] * 1e12}]] ps\""
+      echo "set hold_ends [find_timing_paths -scenes fast -path_delay min -slack_max 0 -group_path_count 1000000]"
+      echo "set macro_ends 0"
+      echo "foreach path \$hold_ends { catch { if {[string match fakeram* [get_property [get_cells -of_objects [get_property \$path endpoint]] ref_name]]} { incr macro_ends } } }"
+      echo "puts \"sta hold violations [llength \$hold_ends] endpoints, \$macro_ends at macro pins\""
+      echo "report_checks -scenes fast -path_delay min -digits 1 -fields {fanout cap slew}"
+      echo "puts \"sta register hold paths\""
+      echo "report_checks -scenes fast -path_delay min -from [all_registers] -to [all_registers] -digits 1"
+    fi
   } >"$sta_tcl"
   sta -no_init -exit "$sta_tcl" >"$out/sta.txt" 2>&1 || true
   echo "synth_unit: OpenSTA, ideal clocks and no wires ($out/sta.txt)"
-  grep -E '^sta worst slack|^Startpoint|^Endpoint' "$out/sta.txt" || echo "synth_unit: OpenSTA gave no result"
+  grep -E '^sta (worst|hold)|^Startpoint|^Endpoint' "$out/sta.txt" || echo "synth_unit: OpenSTA gave no result"
 fi

@@ -6,3 +6,5 @@ MACRO_MODELS = dv/macros/fakeram7_2048x39.v dv/macros/fakeram7_256x32.v
 
 ELAB_CMD = gatesyn lint --top xt_top --rules chip --no-latches \
 	$(addprefix --ours ,$(MACRO_MODELS)) -f rtl/xt.f
+
+SYNTH_CMD = tools/synth_top.sh
