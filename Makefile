@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
 MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold
 
-.PHONY: all ci lint test elab mutants formal coverage loss sweep synth-units clean
+.PHONY: all ci lint test elab mutants formal coverage loss sweep synth synth-units clean
 
 all: ci
 
@@ -35,6 +35,10 @@ formal:
 coverage:
 	$(PYTHON) dv/run_tests.py --sim verilator --coverage --jobs $(JOBS) --filter '$(FILTER)'
 	$(PYTHON) dv/coverage/report.py --strict --filter '$(FILTER)'
+
+# Whole-design synthesis, setup at the slow corner and hold at the fast one, outside CI
+synth:
+	$(SYNTH_CMD)
 
 # Unit synthesis at the slow corner, outside CI
 SYNTH_UNITS = xt_fft xt_wipe xt_xmul xt_specwr xt_peak xt_verify xt_csr xt_ingress xt_mem \
