@@ -64,8 +64,9 @@ module xt_progress_sva (
   localparam int GRANT_BOUND = FRAME_WRITTEN + 16;
 
   // Between two passes the verifier drains 12 cycles, collects eight
-  // metrics, reduces up to six phases in 28 steps each and sends up to eight
-  // jump requests, plus 64 cycles for the decision and the fraction
+  // metrics, reduces up to six phases in 28 steps and four of hand-over each,
+  // and sends up to eight jump requests of 70 cycles (the 64-cycle bound and
+  // its own steps), plus 64 cycles for the decision and the fraction
   localparam int PASS_GAP = 12 + 8 + 6 * (28 + 4) + 8 * (JUMP_BOUND + 6) + 64;
 
   // A verify stream holds 4NK samples, two a beat
