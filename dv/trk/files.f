@@ -39,6 +39,7 @@ dv/sva/xt_trk_ctx_sva.sv
 dv/sva/xt_trk_ctx_bind.sv
 dv/sva/xt_trk_fifo_sva.sv
 dv/sva/xt_trk_fifo_bind.sv
+dv/sva/xt_trk_fifo_formal_sva.sv
 dv/sva/xt_trk_lane_sva.sv
 dv/sva/xt_trk_lane_bind.sv
 dv/sva/xt_trk_loop_sva.sv
