@@ -17,7 +17,10 @@ module xt_trk_loop_sva (
     input wire [8*`XT_TSTATE_W-1:0] link_state,
     input wire                      lost_pulse,
     input wire                      error_start,
-    input wire                      error_done
+    input wire                      error_done,
+    input wire                      multiply_start,
+    input wire                      multiply_done,
+    input wire                      steady_done
 );
 
   localparam DEPTH = `XT_TRK_DUMP_QUEUE;
@@ -31,6 +34,7 @@ module xt_trk_loop_sva (
   reg lane_reg[0:SHADOW-1];
   reg full_reg[0:SHADOW-1];
   reg [PHASE_W-1:0] phase_reg[0:SHADOW-1];
+  reg [9:0] arrival_age_reg[0:SHADOW-1];
   reg [3:0] count_reg;
   reg [9:0] age_reg;
 
@@ -62,25 +66,31 @@ module xt_trk_loop_sva (
       count_reg <= 4'd0;
       age_reg   <= 10'd0;
     end else begin
+      for (i = 0; i < SHADOW; i = i + 1) begin
+        if (arrival_age_reg[i] != 10'h3ff) arrival_age_reg[i] <= arrival_age_reg[i] + 10'd1;
+      end
       if (pop) begin
         for (i = 0; i < SHADOW - 1; i = i + 1) begin
           link_reg[i]  <= link_reg[i+1];
           lane_reg[i]  <= lane_reg[i+1];
           full_reg[i]  <= full_reg[i+1];
           phase_reg[i] <= phase_reg[i+1];
+          if (arrival_age_reg[i+1] != 10'h3ff) arrival_age_reg[i] <= arrival_age_reg[i+1] + 10'd1;
         end
       end
       if (s_dump_valid[0] && level0 < SHADOW) begin
-        link_reg[level0[2:0]]  <= dump0[`XT_DUMP_LINK];
-        lane_reg[level0[2:0]]  <= dump0[`XT_DUMP_LANE];
-        full_reg[level0[2:0]]  <= dump0[`XT_DUMP_FULL];
+        link_reg[level0[2:0]] <= dump0[`XT_DUMP_LINK];
+        lane_reg[level0[2:0]] <= dump0[`XT_DUMP_LANE];
+        full_reg[level0[2:0]] <= dump0[`XT_DUMP_FULL];
         phase_reg[level0[2:0]] <= dump_phases(dump0);
+        arrival_age_reg[level0[2:0]] <= 10'd0;
       end
       if (s_dump_valid[1] && level1 < SHADOW) begin
-        link_reg[level1[2:0]]  <= dump1[`XT_DUMP_LINK];
-        lane_reg[level1[2:0]]  <= dump1[`XT_DUMP_LANE];
-        full_reg[level1[2:0]]  <= dump1[`XT_DUMP_FULL];
+        link_reg[level1[2:0]] <= dump1[`XT_DUMP_LINK];
+        lane_reg[level1[2:0]] <= dump1[`XT_DUMP_LANE];
+        full_reg[level1[2:0]] <= dump1[`XT_DUMP_FULL];
         phase_reg[level1[2:0]] <= dump_phases(dump1);
+        arrival_age_reg[level1[2:0]] <= 10'd0;
       end
       count_reg <= (level_next > SHADOW) ? SHADOW : level_next;
       if (ctx_wr_valid || count_reg == 4'd0) age_reg <= 10'd0;
@@ -104,9 +114,13 @@ module xt_trk_loop_sva (
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) {2'b00, count_reg} + {4'd0, pushes} <= DEPTH);
 
-  // Answer the head within the latency
+  // Answer the head within the latency, counted from its arrival
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) age_reg < LATENCY);
+
+  a_arrival_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_reg != 0 |-> arrival_age_reg[0] < LATENCY);
 
   // Keep pending in step with the queue
   a_pending :
@@ -196,5 +210,39 @@ module xt_trk_loop_sva (
 
   a_error_before_answer :
   assert property (@(posedge clk) disable iff (!rst_n) m_upd_valid |-> !error_busy_reg);
+
+  // Form both aiding products of a full dump before its write
+  reg multiply_busy_reg;
+  reg [1:0] aid_products_reg;
+  reg [1:0] steady_products_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      multiply_busy_reg <= 1'b0;
+      aid_products_reg <= 2'd0;
+      steady_products_reg <= 2'd0;
+    end else begin
+      if (multiply_start) multiply_busy_reg <= 1'b1;
+      else if (multiply_done) multiply_busy_reg <= 1'b0;
+      if (ctx_wr_valid) begin
+        aid_products_reg <= 2'd0;
+        steady_products_reg <= 2'd0;
+      end else begin
+        if (multiply_done) aid_products_reg <= aid_products_reg + 2'd1;
+        if (steady_done) steady_products_reg <= steady_products_reg + 2'd1;
+      end
+    end
+  end
+
+  a_multiply_start :
+  assert property (@(posedge clk) disable iff (!rst_n) multiply_start |-> !multiply_busy_reg);
+
+  a_multiply_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) multiply_done == steady_done);
+
+  a_products_before_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid |-> aid_products_reg == {1'b0, full_reg[0]} &&
+      steady_products_reg == {1'b0, full_reg[0]} && !multiply_busy_reg);
 
 endmodule

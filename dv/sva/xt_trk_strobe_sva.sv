@@ -10,6 +10,7 @@ module xt_trk_strobe_sva (
     input wire                      ctx_req,
     input wire                      ctx_gnt,
     input wire [               2:0] ctx_rd_link,
+    input wire [     `XT_CTX_W-1:0] ctx_rd_data,
     input wire                      prop_req_valid,
     input wire                      prop_req_ready,
     input wire [    `XT_CODE_W-1:0] prop_req_chip,
@@ -76,6 +77,32 @@ module xt_trk_strobe_sva (
       else if (overlapped) pending_overlap_reg <= 1'b1;
     end
   end
+
+  // Keep the context of the last granted read
+  reg read_due_reg;
+  reg [`XT_CTX_W-1:0] read_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) read_due_reg <= 1'b0;
+    else read_due_reg <= ctx_req && ctx_gnt;
+    if (read_due_reg) read_ctx_reg <= ctx_rd_data;
+  end
+
+  // Measure with the steady rates and report them
+  a_prop_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prop_req_valid |-> prop_req_rate == read_ctx_reg[`XT_CTX_RATE0] &&
+      prop_req_fcw == read_ctx_reg[`XT_CTX_PLL_INT] &&
+      prop_req_chip == read_ctx_reg[`XT_CTX_CHIP] &&
+      prop_req_frac == read_ctx_reg[`XT_CTX_FRAC] &&
+      prop_req_cphase == read_ctx_reg[`XT_CTX_CPHASE] &&
+      prop_req_time == read_ctx_reg[`XT_CTX_TIME]);
+
+  a_record_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent |-> m_rec_data[159:128] == read_ctx_reg[`XT_CTX_PLL_INT] &&
+      m_rec_data[255:222] == read_ctx_reg[`XT_CTX_RATE0] &&
+      m_rec_data[207:192] == read_ctx_reg[`XT_CTX_CN0]);
 
   // Hold requests and records until taken
   a_ctx_hold :

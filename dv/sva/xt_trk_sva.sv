@@ -40,22 +40,28 @@ module xt_trk_sva (
     input wire                      ho_jreq_valid,
     input wire                      ho_jreq_ready,
 
+    input wire [`XT_CTX_W-1:0] live_prop_ctx,
+    input wire [`XT_CTX_W-1:0] ho_prop_ctx,
+
     input wire                  live_ctx_rd_valid,
     input wire [`XT_LINK_W-1:0] live_ctx_rd_link,
     input wire                  strobe_ctx_gnt,
 
-    input wire [             1:0] lane_load,
-    input wire [             1:0] lane_idle,
-    input wire [             1:0] lane_close,
-    input wire [             1:0] lane_valid,
-    input wire [             1:0] lane_ready,
-    input wire [             1:0] lane_last,
-    input wire [             1:0] lane_upd_valid,
-    input wire [             1:0] dump_valid,
-    input wire [2*`XT_DUMP_W-1:0] dump
+    input wire [                 1:0] lane_load,
+    input wire [2*`XT_TRK_RATE_W-1:0] lane_load_rate,
+    input wire [            2*32-1:0] lane_load_fcw,
+    input wire [                 1:0] lane_idle,
+    input wire [                 1:0] lane_close,
+    input wire [                 1:0] lane_valid,
+    input wire [                 1:0] lane_ready,
+    input wire [                 1:0] lane_last,
+    input wire [                 1:0] lane_upd_valid,
+    input wire [                 1:0] dump_valid,
+    input wire [    2*`XT_DUMP_W-1:0] dump
 );
 
   localparam HANDOFF = 1;
+  localparam RATE_W = `XT_TRK_RATE_W;
   localparam COUNT_W = `XT_LOG2NK_MAX + 3;
   localparam [3:0] TAG_LIVE = 4'b1000;
   localparam [3:0] TAG_HANDOFF = 4'b1001;
@@ -180,6 +186,34 @@ module xt_trk_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {live_prop_ready, ho_prop_ready, strobe_prop_ready}
   ));
+
+  // Propagate the live and handoff contexts with their steady rates
+  a_prop_steady_live :
+  assert property (@(posedge clk) disable iff (!rst_n) live_prop_ready |=> prop_rate_reg == $past(
+      live_prop_ctx[`XT_CTX_RATE0]
+  ) && prop_fcw_reg == $past(
+      live_prop_ctx[`XT_CTX_PLL_INT]
+  ));
+
+  a_prop_steady_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n) ho_prop_ready |=> prop_rate_reg == $past(
+      ho_prop_ctx[`XT_CTX_RATE0]
+  ) && prop_fcw_reg == $past(
+      ho_prop_ctx[`XT_CTX_PLL_INT]
+  ));
+
+  // Start each lane on the steady rates, equal to the aided ones in a pass
+  a_load_steady_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_load[0] |-> lane_load_rate[0+:RATE_W] == live_prop_ctx[`XT_CTX_RATE0] &&
+      lane_load_fcw[0+:32] == live_prop_ctx[`XT_CTX_PLL_INT]);
+
+  a_load_steady_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_load[HANDOFF] |-> lane_load_rate[HANDOFF*RATE_W+:RATE_W] == ho_prop_ctx[`XT_CTX_RATE0] &&
+      lane_load_fcw[HANDOFF*32+:32] == ho_prop_ctx[`XT_CTX_PLL_INT] &&
+      ho_prop_ctx[`XT_CTX_RATE0] == ho_prop_ctx[`XT_CTX_RATE] &&
+      ho_prop_ctx[`XT_CTX_PLL_INT] == ho_prop_ctx[`XT_CTX_FCW]);
 
   // Count requests and answers of each owner
   reg [3:0] live_open_reg;

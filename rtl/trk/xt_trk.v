@@ -459,9 +459,9 @@ module xt_trk (
     if (live_prop_ready || ho_prop_ready) begin
       prop_chip_reg   <= control_ctx[`XT_CTX_CHIP];
       prop_frac_reg   <= control_ctx[`XT_CTX_FRAC];
-      prop_rate_reg   <= control_ctx[`XT_CTX_RATE];
+      prop_rate_reg   <= control_ctx[`XT_CTX_RATE0];
       prop_cphase_reg <= control_ctx[`XT_CTX_CPHASE];
-      prop_fcw_reg    <= control_ctx[`XT_CTX_FCW];
+      prop_fcw_reg    <= control_ctx[`XT_CTX_PLL_INT];
       prop_time_reg   <= control_ctx[`XT_CTX_TIME];
       prop_length_reg <= control_cfg[`XT_CODE_LENGTH];
       prop_target_reg <= control_target;

@@ -198,9 +198,9 @@ module xt_trk_live (
   assign lane_load_link = link_reg;
   assign lane_load_chip = chip_reg;
   assign lane_load_frac = frac_reg;
-  assign lane_load_rate = ctx_reg[`XT_CTX_RATE];
+  assign lane_load_rate = ctx_reg[`XT_CTX_RATE0];
   assign lane_load_cphase = cphase_reg;
-  assign lane_load_fcw = ctx_reg[`XT_CTX_FCW];
+  assign lane_load_fcw = ctx_reg[`XT_CTX_PLL_INT];
   assign lane_load_time = time_reg;
   assign lane_load_log2t = (ctx_reg[`XT_CTX_STATE] == `XT_TSTATE_TRACK) ? track_log2t : pull_log2t;
   assign lane_load_cfg = ctx_reg[`XT_CTX_CFG];

@@ -66,10 +66,11 @@ module xt_trk_loop (
   localparam [STEP_W-1:0] ST_CN0_LOG = 5'd17;
   localparam [STEP_W-1:0] ST_CN0 = 5'd18;
   localparam [STEP_W-1:0] ST_LOCK = 5'd19;
-  localparam [STEP_W-1:0] ST_RATE_AID = 5'd20;
-  localparam [STEP_W-1:0] ST_RATE_DLL = 5'd21;
-  localparam [STEP_W-1:0] ST_STATE = 5'd22;
-  localparam [STEP_W-1:0] ST_WRITE = 5'd23;
+  localparam [STEP_W-1:0] ST_RATE0 = 5'd20;
+  localparam [STEP_W-1:0] ST_RATE_AID = 5'd21;
+  localparam [STEP_W-1:0] ST_RATE_DLL = 5'd22;
+  localparam [STEP_W-1:0] ST_STATE = 5'd23;
+  localparam [STEP_W-1:0] ST_WRITE = 5'd24;
 
   // Dump queue
   reg [DUMP_W-1:0] entry_reg[0:DEPTH-1];
@@ -82,6 +83,7 @@ module xt_trk_loop (
   reg phase_reg;
   reg [1:0] count_reg;
   reg error_ready_reg;
+  reg steady_ready_reg;
   reg aid_ready_reg;
   reg [LINK_W-1:0] link_reg;
   reg [CTX_W-1:0] ctx_reg;
@@ -169,6 +171,7 @@ module xt_trk_loop (
   wire [STATE_W-1:0] old_state = ctx_reg[`XT_CTX_STATE];
   wire angle_valid = ctx_reg[`XT_CTX_ANGLE_VALID];
   wire sig_valid = ctx_reg[`XT_CTX_SIG_VALID];
+  wire coarse = ctx_reg[`XT_CTX_COARSE];
   wire [1:0] log2k = ctx_reg[`XT_CTX_LOG2K];
   wire [31:0] pll_int = ctx_reg[`XT_CTX_PLL_INT];
   wire [16:0] unused_head_count = head[`XT_DUMP_COUNT];
@@ -189,6 +192,10 @@ module xt_trk_loop (
   wire signed [ALU_W-1:0] q_scaled = {{(ALU_W - Q_W - 17) {code_error[Q_W-1]}}, code_error, 17'd0};
   wire pull_in = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL);
   wire use_fll = pull_in && angle_valid;
+
+  // Restart the C/N0 filters at the first full live dump after a pass
+  // The pass correlates 4-bit samples, so its filter values are of another scale.
+  wire filters_running = sig_valid && (head_lane || !coarse);
 
   // Vector the prompt mean
   wire cordic_start = (step_reg == ST_CORDIC) && !phase_reg;
@@ -227,22 +234,30 @@ module xt_trk_loop (
 
   // Note the discriminator and aiding results as they finish
   wire multiply_done;
+  wire steady_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      error_ready_reg <= 1'b0;
-      aid_ready_reg   <= 1'b0;
+      error_ready_reg  <= 1'b0;
+      steady_ready_reg <= 1'b0;
+      aid_ready_reg    <= 1'b0;
     end else if (step_reg == ST_LATCH) begin
-      error_ready_reg <= 1'b0;
-      aid_ready_reg   <= 1'b0;
+      error_ready_reg  <= 1'b0;
+      steady_ready_reg <= 1'b0;
+      aid_ready_reg    <= 1'b0;
     end else begin
       if (error_done) error_ready_reg <= 1'b1;
+      if (steady_done) steady_ready_reg <= 1'b1;
       if (multiply_done) aid_ready_reg <= 1'b1;
     end
   end
 
+  // Multiply fcw and pll_int by the aiding ratio side by side
+  // One multiplier taking both products in turn would add 33 cycles to every full dump, and a
+  // slot start waits for the dumps of its link.
   wire multiply_start = (step_reg == ST_MULTIPLY);
   wire [32:0] aid;
+  wire [32:0] steady_aid;
 
   xt_trk_multiply u_multiply (
       .clk       (clk),
@@ -252,6 +267,16 @@ module xt_trk_loop (
       .s_unsigned(cfg_aid),
       .done      (multiply_done),
       .m_high    (aid)
+  );
+
+  xt_trk_multiply u_steady_multiply (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (multiply_start),
+      .s_signed  (pll_int),
+      .s_unsigned(cfg_aid),
+      .done      (steady_done),
+      .m_high    (steady_aid)
   );
 
   wire [LOG_W-1:0] log_value;
@@ -265,7 +290,8 @@ module xt_trk_loop (
   );
 
   // Hold a step until its inputs are there
-  wire step_ready = (step_reg == ST_RATE_AID) ? aid_ready_reg :
+  wire step_ready = (step_reg == ST_RATE0) ? steady_ready_reg :
+      (step_reg == ST_RATE_AID) ? aid_ready_reg :
       (step_reg == ST_RATE_DLL) ? error_ready_reg : 1'b1;
 
   // Select the adder operands of each step
@@ -302,6 +328,10 @@ module xt_trk_loop (
         alu_b     = phi_scaled;
         alu_shift = {1'b0, log2t} + {1'b0, cfg_kp};
       end
+      ST_RATE0: begin
+        alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
+        alu_b = {{(ALU_W - 33) {steady_aid[32]}}, steady_aid};
+      end
       ST_RATE_AID: begin
         alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
         alu_b = {{(ALU_W - 33) {aid[32]}}, aid};
@@ -327,8 +357,8 @@ module xt_trk_loop (
         alu_sub = 1'b1;
       end
       ST_SIG: begin
-        alu_a     = sig_valid ? {2'd0, ctx_reg[`XT_CTX_SIG]} : {3'd0, prompt_reg};
-        alu_b     = sig_valid ? sig_diff_reg : {ALU_W{1'b0}};
+        alu_a     = filters_running ? {2'd0, ctx_reg[`XT_CTX_SIG]} : {3'd0, prompt_reg};
+        alu_b     = filters_running ? sig_diff_reg : {ALU_W{1'b0}};
         alu_shift = FILTER_SHIFT;
       end
       ST_SIG_ABS: begin
@@ -341,8 +371,8 @@ module xt_trk_loop (
         alu_sub = 1'b1;
       end
       ST_DEV: begin
-        alu_a     = sig_valid ? {2'd0, ctx_reg[`XT_CTX_DEV]} : {ALU_W{1'b0}};
-        alu_b     = sig_valid ? scratch_reg : {ALU_W{1'b0}};
+        alu_a     = filters_running ? {2'd0, ctx_reg[`XT_CTX_DEV]} : {ALU_W{1'b0}};
+        alu_b     = filters_running ? scratch_reg : {ALU_W{1'b0}};
         alu_shift = FILTER_SHIFT;
       end
       ST_CN0_LOG: begin
@@ -465,7 +495,7 @@ module xt_trk_loop (
           count_reg <= count_reg + 1'b1;
           if (count_reg == 2'd3) step_reg <= ST_CN0_LOG;
         end
-        ST_LOCK: step_reg <= ST_RATE_AID;
+        ST_LOCK: step_reg <= ST_RATE0;
         ST_STATE: step_reg <= ST_WRITE;
         ST_WRITE: step_reg <= ST_IDLE;
         default: begin
@@ -508,6 +538,7 @@ module xt_trk_loop (
       case (step_reg)
         ST_PLL_P, ST_PLL_F: ctx_reg[`XT_CTX_PLL_INT] <= alu_result[31:0];
         ST_FCW: ctx_reg[`XT_CTX_FCW] <= alu_result[31:0];
+        ST_RATE0: ctx_reg[`XT_CTX_RATE0] <= alu_result[RATE_W-1:0];
         ST_RATE_AID, ST_RATE_DLL: ctx_reg[`XT_CTX_RATE] <= alu_result[RATE_W-1:0];
         ST_IND: ctx_reg[`XT_CTX_IND] <= alu_result[15:0];
         ST_SIG: ctx_reg[`XT_CTX_SIG] <= alu_result[35:0];

@@ -80,7 +80,8 @@ module xt_trk_strobe #(
     ctx_rd_data[`XT_CTX_LOG2K],
     ctx_rd_data[`XT_CTX_KCOUNT],
     ctx_rd_data[`XT_CTX_CCOUNT],
-    ctx_rd_data[`XT_CTX_PLL_INT],
+    ctx_rd_data[`XT_CTX_RATE],
+    ctx_rd_data[`XT_CTX_FCW],
     ctx_rd_data[`XT_CTX_ANGLE],
     ctx_rd_data[`XT_CTX_ANGLE_VALID],
     ctx_rd_data[`XT_CTX_IND],
@@ -153,9 +154,9 @@ module xt_trk_strobe #(
     if (phase_reg == PHASE_LOAD) begin
       chip_reg         <= ctx_rd_data[`XT_CTX_CHIP];
       frac_reg         <= ctx_rd_data[`XT_CTX_FRAC];
-      rate_reg         <= ctx_rd_data[`XT_CTX_RATE];
+      rate_reg         <= ctx_rd_data[`XT_CTX_RATE0];
       cphase_reg       <= ctx_rd_data[`XT_CTX_CPHASE];
-      fcw_reg          <= ctx_rd_data[`XT_CTX_FCW];
+      fcw_reg          <= ctx_rd_data[`XT_CTX_PLL_INT];
       time_reg         <= ctx_rd_data[`XT_CTX_TIME];
       length_reg       <= read_cfg[`XT_CODE_LENGTH];
       state_reg        <= read_state;
