@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before any RTL was written, by reviewers who
 had no part in it and worked concrete cases through it step by step. A
-second review of the same plan added the cases from R12 on. Each row gives
+second review of the same plan added the cases from R12 on, and a review of
+the rewritten tracking plan added T1 to T5. Each row gives
 the failing case, its severity, the fix now in the design, and the test or
 run that covers it. A row whose test does not exist yet says so.
 
@@ -47,16 +48,19 @@ performance only.
      - A shared jump engine whose requests carry the code configuration,
        with generators owned by each consumer and tracker requests first.
      - ``codegen_random_mixed`` (three jump clients contending, tracker
-       first). The top-level test with a tracked slot needs tracking
-       and is not built yet.
+       first) and ``trk_handoff_during_live`` (a handoff pass and its jumps
+       while a tracked link of another code has live slots, every record
+       compared with the tracker model).
    * - R4
      - A new job activates while the tracker still reads the previous
        capture at handoff, and overwrites it.
      - high
      - A job activates only when the engine has drained and every bank of
        its map is free.
-     - ``seq_blocked`` (activation waits while a bank of the map is owned).
-       The two-link handoff test needs tracking and is not built yet.
+     - ``seq_blocked`` (activation waits while a bank of the map is owned),
+       ``seq_tracking`` (a queued job waits while the tracker holds the
+       capture and starts only after ``ho_done``) and
+       ``trk_handoff_during_live``.
    * - R5
      - A step's window starts N chips before its replica base. With
        W = 0, span 32,768 and Nth = 3 the phase 32,700 is never found.
@@ -112,7 +116,11 @@ performance only.
      - medium
      - Early, prompt and late accumulate in parallel, time-multiplexed
        across links, with a sample FIFO sized for slot-start latency.
-     - Not built yet (tracking).
+     - ``trk_live_back_to_back`` (back-to-back slots of two links, FIFO
+       fill measured) and ``trk_fifo_overflow`` (one beat per cycle, drops
+       counted against the FIFO rule, interrupt 8). The FIFO covers a slot
+       start at the specification's 40 MS/s and at one beat every five
+       cycles, not at one beat per cycle (``doc/units/xt_trk.rst``).
    * - R12
      - After a false alarm or a resume at step 2, a kept replica whose H
        frame was discarded in flight is never recomputed, so step 2 is
@@ -132,8 +140,8 @@ performance only.
        replica is weighted at chip edges by the code-phase fraction, and
        the discriminator is corrected for that pulse. Tests use fractional
        delays at zero code Doppler for each K.
-     - Not built yet (tracking). The rule is in the tracking page, and the
-       signal generator already band-limits the chips.
+     - ``trk_ranging_k1``, ``trk_ranging_k2`` and ``trk_ranging_k4``
+       (noise-free, band-limited, 64 LSB, eight fractional delays each).
    * - R14
      - A handoff pass over the stored capture needs the tracker's only
        correlator set while another link's slot is live, so the sample
@@ -142,7 +150,10 @@ performance only.
      - The stored-capture pass gets its own code generator, carrier NCO
        and accumulators and uses correlator cycles that live samples leave
        free.
-     - Not built yet (tracking). The rule is in the tracking page.
+     - ``trk_handoff_during_live`` (a pass on the handoff lane while a
+       live link keeps its slots, ``TRK_DROPS`` zero) and
+       ``trk_handoff_k1``, ``trk_handoff_k2``, ``trk_handoff_k4`` (exactly
+       ``4*N*K`` capture reads and one ``ho_done``).
    * - R15
      - With K above 1 and the chip boundary between polyphase samples, the
        two phase peaks fall at d and d + 1, so exact agreement fails and
@@ -153,8 +164,11 @@ performance only.
        samples finds the exact phase.
      - The rule is in the verifier specification and applies at every K,
        including K = 1 where a half-chip delay splits the peak:
-       ``verify_halfchip_nth4``. Polyphase input is not tested end to
-       end yet.
+       ``verify_halfchip_nth4``, and at the top ``top_acq_k2_split``,
+       ``top_acq_k4_split``, ``top_acq_k2_agree_1`` and
+       ``top_acq_k4_agree_1`` (peaks one chip apart agree) with
+       ``top_acq_k2_agree_2`` and ``top_acq_k4_agree_2`` (two apart do
+       not).
    * - R16
      - At Nth = 1 the true peak and a noise peak form two groups of one,
        the wrong one is verified, fails, and the cell is marked visited.
@@ -172,3 +186,47 @@ performance only.
        engine is idle, so every bin costs 57,344 cycles.
      - ``seq_rate_split_nth2`` and ``seq_rate_split_nth4`` (a pass split into
        two-bin activations stays under 64,000 cycles per bin).
+   * - T1
+     - Early and late at a quarter chip put the discriminator zero up to
+       about 51/256 chip from the true delay under the band-limited pulse.
+     - high
+     - Early and late exactly one sample either side of the prompt, where
+       the zero is unbiased, with the early-minus-late difference projected
+       on the prompt so that the code's partial autocorrelation cannot set
+       its sign near a whole-chip delay.
+     - ``trk_ranging_k1``, ``trk_ranging_k2``, ``trk_ranging_k4``.
+   * - T2
+     - A strobe latched before a slot end reads a context written a few
+       samples later, and an unsigned elapsed time moves it by thousands of
+       chips.
+     - high
+     - The propagator takes a signed elapsed time and moves a context
+       forward or backward.
+     - ``trk_strobe_around_slot_end`` (records propagated backward, compared
+       with the model) and ``trk_slot_switch_strobes``.
+   * - T3
+     - 4-bit samples cannot resolve 1/256 chip.
+     - high
+     - The live lane takes the 8-bit samples from before requantization,
+       and records from the handoff pass alone are flagged coarse.
+     - ``trk_handoff_track`` (a strobe between handoff and the first live
+       slot shows the coarse flag) and the ranging tests at 64 LSB.
+   * - T4
+     - The FLL cannot pull in half a Doppler step when the pull-in period is
+       long.
+     - high
+     - Pull-in runs on its own period. A handoff job whose step times that
+       period exceeds 1/8 cycle is rejected (reason 15), which keeps the
+       residual at 1/16 cycle per period, inside the FLL's range.
+     - ``trk_pullin_limit`` (residual at plus and minus half a step at the
+       longest legal pull-in period, and the rejection) and
+       ``seq_tracking`` (the limit at two pull-in periods).
+   * - T5
+     - A job for a link whose handoff pass is running is accepted, and two
+       lanes then write one context.
+     - high
+     - A link counts as tracked from the detection that starts its
+       handoff (reason 14), checked again at activation.
+     - ``trk_job_during_handoff`` (reason 14 during the pass, reason 9
+       while the handing-off job is active), ``trk_tracked_reject_stop``
+       and ``seq_tracking`` (refusal at activation, state 7).

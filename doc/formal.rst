@@ -97,10 +97,10 @@ Proofs
      - bounded, depth 40
      - 80 s
    * - ``trk_fifo``
-     - ``xt_trk_fifo``, full size (64 entries)
+     - ``xt_trk_fifo`` with 4 entries (``DEPTH`` 4; 58 in the design)
      - abc pdr
-     - not closed, time-out
-     - over 900 s
+     - unbounded (pdr)
+     - 38 s
 
 A task of a proof checks the assertions of one bank or one channel (the
 macros ``XT_MEM_FORMAL_GROUP``, ``XT_MEM_FORMAL_BANK`` and
@@ -201,17 +201,19 @@ unit page does (a beat in a slot, an end marker, or neither), counts the
 held entries, and asserts that ``m_valid`` follows that count, that a
 stalled head keeps ``m_valid`` and every output field until ``m_ready``, and
 that ``drop_pulse`` follows exactly the beats and markers that found the
-count at 64. It follows one arbitrary entry that enters and asserts that it
+count at ``DEPTH``. It follows one arbitrary entry that enters and asserts that it
 stays held until its turn and leaves with the data, link, time and last
 mark it entered with, with the first mark of its beat or of a drop since
 the last beat that entered, and with the marker flag exactly when it is an
 end marker. Because the entry is arbitrary, the output is the input stream
 in order without the dropped entries, with nothing lost or duplicated.
 
-At the full 64 entries the design has about 4,700 latches after the memory
-is mapped, and the engine does not converge within the runner's time-out,
-so the proof counts as failed. The unit has no depth parameter, so no
-reduced size can be proved without changing the RTL.
+The proof runs at 4 entries through the unit's ``DEPTH`` parameter. At
+the full 58 entries the design has over 4,000 latches after the memory is
+mapped and the engine does not converge within the runner's time-out. The
+pointers wrap at ``DEPTH - 1`` at every depth, so the reduced unit runs the
+same logic. The same checker is bound at 58 entries in the tracker's unit
+and top-level tests.
 
 What is not proved
 ------------------
@@ -233,8 +235,7 @@ What is not proved
   because each bank has a single owner field, but that a frame never
   reads a bank its port does not own depends on the sequencer, the frame
   sources and the engine together, and no proof covers it yet.
-- Any property of ``xt_trk_fifo`` beyond simulation, until its proof
-  closes.
+- The full 58 entries of ``xt_trk_fifo``, which only simulation checks.
 - The fairness of the jump engine. The tracker has fixed priority, so a
   client of a higher index can wait for as long as lower clients keep
   asking.

@@ -629,7 +629,7 @@ result, including an error, updates them.
    * - +0x04
      - ``TRK_GAINS``
      - RW
-     - 0x01050202
+     - 0x02050202
      - ``[3:0]`` ``kd``, ``[11:8]`` ``kp``, ``[19:16]`` ``ki``, ``[27:24]``
        ``kf``, each a right shift (0 to 15)
    * - +0x08
@@ -706,8 +706,8 @@ Rejection reasons
      - the link is tracked (tracking state 1, 2 or 3)
    * - 15
      - a handoff job whose Doppler step breaks the pull-in limit:
-       ``JOB_STEP_FCW * 2^t_pull`` above ``2^31`` (the step times the
-       committed pull-in period above half a cycle)
+       ``JOB_STEP_FCW * 2^t_pull`` above ``2^29`` (the step times the
+       committed pull-in period above 1/8 cycle)
 
 Interrupts
 ~~~~~~~~~~
@@ -836,10 +836,10 @@ share the FIFO in the order in which they are formed.
      - carrier phase, cycles times ``2^32``
    * - 2
      - ``[31:0]``
-     - carrier frequency word, signed
+     - steady carrier frequency word, signed (``pll_int``)
    * - 3
      - ``[63:30]``
-     - code rate, chips per sample times ``2^32``
+     - steady code rate, chips per sample times ``2^32`` (``rate0``)
    * - 3
      - ``[17]``
      - code lock

@@ -35,7 +35,9 @@ Ports
    * - ``code_cfg``
      - in
      - 80
-     - Code configuration of the job, taken with each descriptor
+     - Code configuration of the job, registered once inside the unit and
+       taken from that copy with each descriptor, so it must be stable one
+       cycle before (the sequencer sets it at job start)
    * - ``s_prep_valid``, ``s_prep_ready``
      - in/out
      - 1

@@ -211,7 +211,7 @@ state becomes queued.
    * - 14
      - the link is tracked (``trk_tracked``)
    * - 15
-     - handoff asked and ``JOB_STEP_FCW`` above ``2^31 >> t_pull``, with
+     - handoff asked and ``JOB_STEP_FCW`` above ``2^29 >> t_pull``, with
        ``t_pull`` the committed pull-in period of the link (``trk_pull_log2``,
        10 when below 10)
 

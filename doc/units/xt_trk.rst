@@ -26,7 +26,7 @@ Structure
    * - ``xt_trk``
      - Unit top: live and handoff control, jump and propagator arbitration
    * - ``xt_trk_fifo``
-     - Sample FIFO behind the ingress tracker stream, 64 entries
+     - Sample FIFO behind the ingress tracker stream, 58 entries
    * - ``xt_trk_lane``
      - Correlator lane: code NCO and generator, carrier NCO and rotator,
        weighted replica, early, prompt and late accumulators
@@ -93,7 +93,12 @@ Context
      - Code phase fraction, chips times ``2^32``
    * - ``rate``
      - 34
-     - Code rate, unsigned, chips per sample times ``2^32``
+     - Code rate of the next periods, unsigned, chips per sample times
+       ``2^32``
+   * - ``rate0``
+     - 34
+     - Steady code rate, the carrier-aided rate of ``pll_int`` without the
+       DLL term
    * - ``cphase``
      - 32
      - Carrier phase, cycles times ``2^32``
@@ -145,6 +150,15 @@ the carrier-aided rule::
     rate = (2^32 >> log2k) + aid + dll (mod 2^34)
 
 where ``dll`` is the DLL term of the last full dump (zero at handoff).
+``rate`` and ``fcw`` hold the proportional corrections of the last dump,
+which are meant for the next periods of the running slot only. Applied
+across a slot gap of many periods they would move the phases many times
+too far, so every propagation and every slot start uses the steady values
+instead::
+
+    rate0 = (2^32 >> log2k) + ((pll_int * AID) >>> 32)   (mod 2^34)
+
+and ``pll_int`` for the carrier.
 
 Propagation
 -----------
@@ -153,10 +167,10 @@ The propagator moves a context from its ``time`` to a target time ``t``.
 The elapsed time is ``d = t - time`` taken as a signed 48-bit value, so a
 context up to ``2^47 - 1`` samples newer than the target moves backward::
 
-    total  = chip * 2^32 + frac + rate * d        (signed, [116])
+    total  = chip * 2^32 + frac + rate0 * d       (signed, [116])
     chip'  = (total >>> 32) mod L
     frac'  = total mod 2^32
-    cphase' = (cphase + fcw * d) mod 2^32
+    cphase' = (cphase + pll_int * d) mod 2^32
 
 Every other field is copied. The modulo is taken by shift and subtract, and
 the products are pipelined. A request is answered in at most 96 cycles.
@@ -167,8 +181,9 @@ Correlator lane
 A lane runs one slot, or one handoff pass, as a sequence of samples
 ``x(n) = xi(n) + j xq(n)`` with consecutive sample times. It starts from a
 context propagated to the sample time of ``x(0)`` minus one, which gives the
-phases ``P(-1) = (chip, frac)`` and ``theta(-1)``, and advances once per
-sample::
+phases ``P(-1) = (chip, frac)`` and ``theta(-1)``. Its first periods run on
+``rate = rate0`` and ``fcw = pll_int`` of the context, and it advances once
+per sample::
 
     P(n+1)     = P(n) + rate          (chip wraps from L-1 to 0)
     theta(n+1) = theta(n) + fcw (mod 2^32)
@@ -309,10 +324,19 @@ dump's ``t``::
     pll_int = pll_int + ((dphi << 16) >>> (t + kf))   pull-in states with angle_valid
     fcw     = pll_int + ((phi << 16) >>> (t + kp))
     rate    = (2^32 >> log2k) + ((fcw * AID) >>> 32) + dll
+    rate0   = (2^32 >> log2k) + ((pll_int * AID) >>> 32)
     angle   = a,  angle_valid = 1
 
 ``pll_int`` and ``fcw`` wrap at 32 bits. In state 3 the FLL term is not
 added.
+
+The FLL reads a phase change of more than 1/4 cycle per period as its
+alias, and the Costas error folds at the same point. After a handoff the
+frequency error can be half a Doppler step, so a handoff job must keep the
+step times the pull-in period at 1/8 cycle or less (rejection reason 15),
+which leaves the FLL a residual of at most 1/16 cycle per period. Because
+an answer takes effect two periods after its dump, an FLL gain of 1/2
+(``kf`` of 1) rings and can grow, and the reset gains use ``kf`` of 2.
 
 Lock detectors
 ~~~~~~~~~~~~~~
@@ -320,12 +344,15 @@ Lock detectors
 ::
 
     ind = ind + ((|phi| - ind) >>> 3)
-    sig = mp and dev = 0                            when not sig_valid
+    sig = mp and dev = 0                            when not sig_valid,
+                                                    or on a live dump with coarse set
     sig = sig + ((mp - sig) >>> 3),
     dev = dev + ((|mp - sig_old| - dev) >>> 3)      otherwise
     cn0 = 2 * lg(sig) - 2 * lg(dev) - 16 * t        (signed, [16])
 
-``sig_old`` is ``sig`` before this dump. ``lg(v)`` is 16 times the position
+``sig_old`` is ``sig`` before this dump. The handoff pass correlates
+4-bit samples and the live lane 8-bit ones, so the first live dump starts
+the filters again rather than read the change of scale as noise. ``lg(v)`` is 16 times the position
 of the leading one of ``v`` plus the four bits below it (``lg(0) = 0``,
 ``lg(1) = 0``, ``lg(3) = 24``). ``cn0`` is the signal-to-noise ratio per
 sample in units of 1/16 of a factor of two, so ``3.0103 * cn0 / 16`` dB plus
@@ -360,6 +387,7 @@ fraction), the bin's carrier word and the capture timestamp. The pass
 context, with the committed ``AID`` of the link when the pass starts, is::
 
     chip = chips, frac = fraction << 24, fcw = pll_int = bin word,
+    rate = rate0 = (2^32 >> log2k) + ((bin word * AID) >>> 32),
     cphase = 0, dll = 0, time = capture timestamp,
     angle_valid = 0, ind = 0, sig_valid = 0, dev = 0, cn0 = 0,
     carrier_lock = 0, code_lock = 1, counts = 0, coarse = 1
@@ -392,6 +420,18 @@ samples from the FIFO. A beat of a link that is not served is read from the
 FIFO and dropped. The running slot also ends at a beat with the last mark.
 Its last period is dumped, full or short.
 
+A slot start takes about 75 cycles from the first beat to the first
+sample taken when the loop processor holds no dump of the link, and up to
+about 280 cycles behind two queued dumps and another jump. The FIFO holds
+58 entries of 70 bits, the most that fits the 4,096 bits a flop array may
+hold outside the RAM wrapper. That covers a slot start at the 40 MS/s input
+of the specification (one beat in about 13 cycles) with a wide margin, and
+at one beat every five cycles.
+Within a slot the lane takes a beat in every cycle. When the beats of a
+tracked slot arrive faster than the FIFO covers at its start, the FIFO
+drops, the slot restarts at the next beat and drops again, so such a slot
+is not tracked. ``TRK_DROPS`` and interrupt 8 show it.
+
 The first write of a live dump clears ``coarse``.
 
 Measurements
@@ -401,7 +441,7 @@ Measurements
 which is the sample time of the next beat (of the beat accepted in that
 cycle, if there is one). For every link in state 2 or 3,
 in link order, the propagator moves the context, as it stands when the link
-is taken, to the strobe time, and a measurement record is formed and sent
+is taken, to the strobe time with its steady rates, and a measurement record is formed and sent
 to the record FIFO. A strobe that arrives while the records of the previous
 strobe are still being formed is not measured. ``TRK_OVERLAPS`` counts it
 and the next measurement record formed has the overlap flag set.

@@ -58,7 +58,8 @@ Ports
    * - ``code_cfg``
      - in
      - 80
-     - Code configuration of the job's link
+     - Code configuration of the job's link, used through a register copy
+       one cycle behind (stable from job start)
    * - ``s_pk_valid``
      - in
      - 1

@@ -34,7 +34,7 @@ def signed(value, width):
 class Settings:
     """Committed tracking settings of one link, decoded from the register words."""
 
-    def __init__(self, periods=0x00000A0A, gains=0x01050202, aid=0, pll_thr=0x0800, cn0_thr=0xFF80, lock_count=8):
+    def __init__(self, periods=0x00000A0A, gains=0x02050202, aid=0, pll_thr=0x0800, cn0_thr=0xFF80, lock_count=8):
         self.periods = periods
         self.gains = gains
         self.t = max(10, periods & 15)

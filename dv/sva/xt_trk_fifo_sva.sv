@@ -66,9 +66,9 @@ module xt_trk_fifo_sva (
       else if (request && beat) restart_reg <= 1'b0;
       if (request && !full) begin
         shadow_mem[shadow_wr_reg] <= expected_in;
-        shadow_wr_reg <= shadow_wr_reg + 6'd1;
+        shadow_wr_reg <= (shadow_wr_reg == 6'(DEPTH - 1)) ? 6'd0 : shadow_wr_reg + 6'd1;
       end
-      if (pop) shadow_rd_reg <= shadow_rd_reg + 6'd1;
+      if (pop) shadow_rd_reg <= (shadow_rd_reg == 6'(DEPTH - 1)) ? 6'd0 : shadow_rd_reg + 6'd1;
       if (request) requested_reg <= requested_reg + 32'd1;
       if (pop) popped_reg <= popped_reg + 32'd1;
       if (drop_pulse) dropped_reg <= dropped_reg + 32'd1;

@@ -773,15 +773,16 @@ def half_step_signal(sc, link, sign, step, center, code_phase):
 
 
 def test_pullin_limit(sc, args):
-    sc.say("handoff at plus and minus half a Doppler step at t_pull 15, and reason 15")
+    sc.say("handoff at plus and minus half a Doppler step at the longest legal pull-in period, and reason 15")
     sc.write(IRQ_ENABLE, 0x1FF)
-    step = 1 << 14
+    # The step that the limit allows at t_pull 12: step * 2^12 = 2^29
+    step = 1 << 17
     center = 0x00100000
     for link, sign in ((2, 1), (7, -1)):
-        sc.commit(link, periods=0x0F0A, lock_count=2)
+        sc.commit(link, periods=0x0C0A, gains=0x02050202, lock_count=2)
         sc.signals[link] = half_step_signal(sc, link, sign, step, center, 3000.6 + 40000 * link)
         sc.acquire(link, step_fcw=step, center=center)
-        sc.say("link %d pulls in on 32,768-sample periods" % link)
+        sc.say("link %d pulls in on 4,096-sample periods" % link)
         start = sc.slot(link, 400000)
         sc.idle(GUARD)
         for n in range(8):
@@ -793,7 +794,7 @@ def test_pullin_limit(sc, args):
         sc.read(trk_reg(link, TRK_STATUS), TRACK | (1 << 5), 7 | (1 << 5), "link %d in track with carrier lock" % link)
     sc.say("a handoff job whose step breaks the pull-in limit")
     sc.signals[0] = TrackSignal(code_of(17), 1, code_phase=100.0, amplitude=64.0)
-    sc.commit(0, periods=0x0F0A)
+    sc.commit(0, periods=0x0C0A)
     job = {"link": 0, "log2n": 10, "folds": 4, "log2k": 0, "nth": 2, "handoff": 1, "step": 2048, "win_start": 0,
            "span": 2048, "ref_time": 0, "center_fcw": 0, "step_fcw": step + 1, "bins": 1, "excl": 16,
            "peak_thr": 0, "conf_thr": 1000, "budget": 0}
@@ -861,7 +862,7 @@ def test_reset_mid_track(sc, args):
     sc.slot(0, 1300, last=False)
     sc.reset(6, TRK_TRACKED, 0, 0xFF, "TRK_TRACKED in the first cycle after reset")
     sc.read(trk_reg(0, TRK_STATUS), 0, MASK32, "TRK_STATUS after reset")
-    sc.read(trk_reg(0, TRK_GAINS), 0x01050202, MASK32, "TRK_GAINS reset value")
+    sc.read(trk_reg(0, TRK_GAINS), 0x02050202, MASK32, "TRK_GAINS reset value")
     sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS after reset")
     sc.read(IRQ_STATUS, 0, MASK32, "IRQ_STATUS after reset")
     # The sample counter restarts, so the signal gets a new time base

@@ -165,7 +165,7 @@ module xt_csr_trk (
     begin
       case (index)
         PERIODS: reset_value = 32'h0000_0A0A;
-        GAINS: reset_value = 32'h0105_0202;
+        GAINS: reset_value = 32'h0205_0202;
         PLL_THR: reset_value = 32'h0000_0800;
         CN0_THR: reset_value = 32'h0000_FF80;
         LOCK_COUNT: reset_value = 32'h0000_0008;

@@ -203,7 +203,7 @@
 `define XT_REC_BEATS      4
 
 // Tracking
-`define XT_TRK_FIFO_DEPTH 64
+`define XT_TRK_FIFO_DEPTH 58
 `define XT_TRK_DUMP_QUEUE 4
 `define XT_TRK_LOOP_LATENCY 512
 `define XT_TRK_PROP_LATENCY 96
@@ -225,7 +225,7 @@
 `define XT_TSTATE_LOST    3'd4
 
 // Link context
-`define XT_CTX_W          461
+`define XT_CTX_W          495
 `define XT_CTX_CHIP         24:0
 `define XT_CTX_FRAC         56:25
 `define XT_CTX_RATE         90:57
@@ -248,6 +248,7 @@
 `define XT_CTX_STATE        378:376
 `define XT_CTX_CFG          458:379
 `define XT_CTX_LOG2K        460:459
+`define XT_CTX_RATE0        494:461
 
 // Handoff command
 `define XT_HO_W           202

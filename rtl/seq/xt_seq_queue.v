@@ -81,10 +81,10 @@ module xt_seq_queue #(
 
   wire unused_segments = ^segments;
 
-  // Largest Doppler step whose product with the pull-in period stays at half a cycle
+  // Largest Doppler step whose product with the pull-in period stays at 1/8 cycle
   wire [3:0] pull_raw = trk_pull_log2[sub_link*4+:4];
   wire [3:0] pull_log2 = (pull_raw < `XT_TRK_LOG2T_MIN) ? `XT_TRK_LOG2T_MIN : pull_raw;
-  wire [31:0] pull_limit = 32'h8000_0000 >> pull_log2;
+  wire [31:0] pull_limit = 32'h2000_0000 >> pull_log2;
 
   // Check every field
   wire [4:0] nk_log2 = {1'b0, sub_log2n} + {3'd0, sub_log2k};

@@ -1,7 +1,9 @@
 // Tracker sample FIFO
 `include "xt_defs.vh"
 
-module xt_trk_fifo (
+module xt_trk_fifo #(
+    parameter DEPTH = `XT_TRK_FIFO_DEPTH
+) (
     input wire clk,
     input wire rst_n,
 
@@ -25,8 +27,9 @@ module xt_trk_fifo (
     output wire drop_pulse
 );
 
-  localparam DEPTH = `XT_TRK_FIFO_DEPTH;
-  localparam PTR_W = 6;
+  // Keep the flop array within the 4,096 bits that may stay out of the RAM wrapper
+  localparam PTR_W = $clog2(DEPTH);
+  localparam [PTR_W-1:0] PTR_LAST = DEPTH - 1;
   localparam COUNT_W = PTR_W + 1;
   localparam DATA_W = 16;
   localparam LINK_W = 3;
@@ -92,8 +95,8 @@ module xt_trk_fifo (
       full_reg      <= 1'b0;
       empty_reg     <= 1'b1;
     end else begin
-      if (push) write_ptr_reg <= write_ptr_reg + 1'b1;
-      if (pop) read_ptr_reg <= read_ptr_reg + 1'b1;
+      if (push) write_ptr_reg <= (write_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
+      if (pop) read_ptr_reg <= (read_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
       count_reg <= count_next;
       full_reg  <= (count_next == COUNT_FULL);
       empty_reg <= (count_next == {COUNT_W{1'b0}});

@@ -290,7 +290,7 @@ module tb_xt_csr;
       mask[W_TRK+8*l+4] = 32'h0000_FFFF;
       mask[W_TRK+8*l+5] = 32'h0000_00FF;
       rstv[W_TRK+8*l+0] = 32'h0000_0A0A;
-      rstv[W_TRK+8*l+1] = 32'h0105_0202;
+      rstv[W_TRK+8*l+1] = 32'h0205_0202;
       rstv[W_TRK+8*l+3] = 32'h0000_0800;
       rstv[W_TRK+8*l+4] = 32'h0000_FF80;
       rstv[W_TRK+8*l+5] = 32'h0000_0008;

@@ -971,14 +971,15 @@ module tb_xt_seq;
     logic [`XT_HO_W-1:0] cmd;
     int cap_words;
 
-    // Pull-in limit at the reset pull-in period (2^10): 2^21 passes, one more fails
-    v = make_job(1, 10, 6, 0, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 'h0020_0000, 3, 16, 256, 0);
+    // Pull-in limit at the reset pull-in period (2^10): 2^19 passes, one more fails
+    v = make_job(1, 10, 6, 0, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 'h0008_0000, 3, 16, 256, 0);
     v[`XT_JOB_HANDOFF] = 1'b1;
-    v[`XT_JOB_STEP_FCW] = 32'h0020_0001;
+    v[`XT_JOB_STEP_FCW] = 32'h0008_0001;
     submit(v, 15);
     trk_pull_log2[1*4+:4] = 4'd11;
+    v[`XT_JOB_STEP_FCW] = 32'h0004_0001;
     submit(v, 15);
-    v[`XT_JOB_STEP_FCW] = 32'h0010_0000;
+    v[`XT_JOB_STEP_FCW] = 32'h0004_0000;
     v[`XT_JOB_LINK] = 3'd2;
     submit(v, 0);
     abort_link(2);
@@ -1007,7 +1008,7 @@ module tb_xt_seq;
     cand_step = 1;
     cand_times = 1;
     cand_confirm = 1;
-    v = make_job(1, 10, 6, 0, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 'h0010_0000, 3, 16, 256, 0);
+    v = make_job(1, 10, 6, 0, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 'h0004_0000, 3, 16, 256, 0);
     v[`XT_JOB_HANDOFF] = 1'b1;
     take_job(v);
     reset_models();

@@ -5,6 +5,7 @@ dv/sva/xt_codegen_jump_sva.sv
 dv/sva/xt_codegen_jump_bind.sv
 dv/sva/xt_trk_fifo_sva.sv
 dv/sva/xt_trk_fifo_bind.sv
+dv/sva/xt_trk_fifo_formal_sva.sv
 dv/sva/xt_trk_lane_sva.sv
 dv/sva/xt_trk_lane_bind.sv
 dv/sva/xt_trk_loop_sva.sv

@@ -18,6 +18,10 @@ MASK48 = (1 << 48) - 1
 REQUANT_SHIFT = 4
 # Cycles by which a live dump has surely been written, counted from the beat after its last sample
 WRITE_BOUND = 3000
+# Slot-start pacing that the 58-entry sample FIFO covers (doc/units/xt_trk.rst, live lane)
+START_BEATS = 64
+START_GAP = 4
+
 # Cycles after a strobe within which every link of it has been taken, without sink stalls
 READ_BOUND = 1500
 # Gen cycle count jumps at a wait for ho_done, whose length is unknown here
@@ -172,6 +176,9 @@ class Case:
         strobes = strobes or {}
         gaps = (self.rng.random(count) < gap_prob) * self.rng.integers(1, 4, count) if gap_prob else np.zeros(count,
                                                                                                               int)
+        # Pace the first beats of a paced slot at one in five cycles, the rate the FIFO covers at a slot start
+        if gap_prob:
+            gaps[:START_BEATS] = np.maximum(gaps[:START_BEATS], START_GAP)
         for n in range(count):
             if stop_at is not None and n == stop_at:
                 self.stop(link)
