@@ -5,7 +5,7 @@ PYTHON ?= python3
 FILTER ?=
 JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
-MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold
+MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold,trk
 
 .PHONY: all ci lint test elab mutants formal coverage loss sweep synth synth-units clean
 
@@ -42,7 +42,7 @@ synth:
 
 # Unit synthesis at the slow corner, outside CI
 SYNTH_UNITS = xt_fft xt_wipe xt_xmul xt_specwr xt_peak xt_verify xt_csr xt_ingress xt_mem \
-	xt_codegen_gen xt_codegen_jump xt_fold xt_seq
+	xt_codegen_gen xt_codegen_jump xt_fold xt_seq xt_trk
 
 synth-units:
 	for unit in $(SYNTH_UNITS); do tools/synth_unit.sh $$unit || exit 1; done
