@@ -10,6 +10,8 @@ dv/sva/xt_trk_lane_sva.sv
 dv/sva/xt_trk_lane_bind.sv
 dv/sva/xt_trk_loop_sva.sv
 dv/sva/xt_trk_loop_bind.sv
+dv/sva/xt_trk_divide_sva.sv
+dv/sva/xt_trk_divide_bind.sv
 dv/sva/xt_trk_ctx_sva.sv
 dv/sva/xt_trk_ctx_bind.sv
 dv/sva/xt_trk_prop_sva.sv
