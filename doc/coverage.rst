@@ -104,7 +104,11 @@ with ``coverage_off``, and the report stops if the two files disagree.
 Results
 -------
 
-Measured over 149 test runs (every test of the suite, all passing):
+Measured over 149 test runs (every test of the suite at the time, all
+passing), before the tracker and the polyphase, queue and tracking tests
+were added. The run has not been repeated since, so ``rtl/trk`` and the
+tracker's share of ``xt_csr``, ``xt_seq`` and ``xt_ingress`` have no figure
+yet:
 
 .. list-table::
    :header-rows: 1

@@ -142,6 +142,9 @@ performance only.
        delays at zero code Doppler for each K.
      - ``trk_ranging_k1``, ``trk_ranging_k2`` and ``trk_ranging_k4``
        (noise-free, band-limited, 64 LSB, eight fractional delays each).
+       At K = 1 the 127/256-chip delay misses by 0.041/256 chip, because at
+       64 LSB the 8-bit samples cannot tell it from half a chip (a listed
+       known failure); ``trk_ranging_k1_80lsb`` passes at 80 LSB.
    * - R14
      - A handoff pass over the stored capture needs the tracker's only
        correlator set while another link's slot is live, so the sample
@@ -194,7 +197,9 @@ performance only.
        the zero is unbiased, with the early-minus-late difference projected
        on the prompt so that the code's partial autocorrelation cannot set
        its sign near a whole-chip delay.
-     - ``trk_ranging_k1``, ``trk_ranging_k2``, ``trk_ranging_k4``.
+     - ``trk_ranging_k1``, ``trk_ranging_k2``, ``trk_ranging_k4`` and
+       ``trk_ranging_k1_80lsb`` (``trk_ranging_k1`` is a listed known
+       failure, see R13).
    * - T2
      - A strobe latched before a slot end reads a context written a few
        samples later, and an unsigned elapsed time moves it by thousands of

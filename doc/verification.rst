@@ -286,51 +286,48 @@ curves stay within 0.03 of each other from -19 dB up. Both lie about 3.4 dB
 to the right of the whole-chip curves, mostly because a delay near half a
 chip splits the correlation peak.
 
-The parameter sweep of 200 random jobs at -5 dB gives the correct phase and
-bin in 194 cases (97.0 %, target 95 %). Every miss ends not found because
-fewer than Nth peaks agree in the true cell:
+The parameter sweep of 200 random jobs at -5 dB draws every N that K
+allows and gives the correct phase and bin in 194 cases (97.0 %, target
+95 %): 51 of 56 at K = 1 (91.1 %), 70 of 71 at K = 2 (98.6 %) and 73 of 73
+at K = 4 (``make sweep``). A run of 1,000 cases, made before agreement
+at K of 2 and 4 was narrowed from K positions to one, gave 95.4, 98.7 and
+100 % by K and 98.1 % in all. Every miss of the 200 ends not found because fewer than Nth
+peaks agree in the true cell, all at N = 1,024:
 
 .. list-table::
    :header-rows: 1
 
    * - Seed
-     - N
      - K
      - F
      - Nth
      - Delay fraction
-   * - 12
-     - 1,024
-     - 2
-     - 16
+   * - 30
+     - 1
+     - 10
      - 4
-     - 0.67
+     - 0.33
    * - 94
-     - 2,048
      - 1
      - 14
      - 4
      - 0.56
    * - 113
-     - 1,024
      - 1
      - 6
      - 4
      - 0.50
    * - 116
-     - 1,024
      - 1
      - 15
      - 3
      - 0.30
    * - 149
-     - 1,024
      - 1
      - 8
      - 4
      - 0.49
    * - 188
-     - 1,024
      - 2
      - 13
      - 4
@@ -353,27 +350,105 @@ The acquisition cases cover Nth 1 to 4, F from 3 to 12, N of 1,024 and
 data transitions, window ends, false alarm, noise only, a reset during a
 search and rejection of every reason. Code coverage comes from the runner's ``--coverage`` option.
 
-Not yet covered
+Job queue tests
 ---------------
 
-K of 2 and 4 at the top, budgets and resume across slots, a slot ending
-during the capture (capture drop), two links searched in turn, aborts during
-a search or a verification, the time strobe and tracking. These need
-stimulus with several slots and are planned for the same generator.
+``dv/queue`` drives the same top-level interface with several links and
+slots. Each link carries a continuous signal of its own code, so any slot can
+be the capture, and the bit-exact model gives the outcome for each of the
+first full slots of a link. A monitor bound into ``xt_seq`` reads only the
+ports named in the sequencer page and logs captures, cell visits,
+verification grants and results, because no port shows a cell visit.
 
-The following tests are planned with the tracker and polyphase input at the
-top level:
+.. list-table::
+   :header-rows: 1
 
-* fractional code delays at zero code Doppler for K of 1, 2 and 4, each
-  measured to 1/256 chip by the tracker (the rule is in the tracking page);
-* a handoff of one link while another tracked link's slot is live at
-  40 MS/s, with no sample of the live link lost and the capture banks
-  released after one pass;
-* K of 2 and 4 with the chip boundary between polyphase samples at Nth = 4,
-  where the phase peaks fall one sample apart and must still agree;
-* two jobs on alternating links with the second queued while the first
-  hands off, and a search that overlaps a tracked slot of another link with
-  a different code.
+   * - Test
+     - What it checks
+   * - ``queue_eight_links``
+     - Eight jobs of different sizes on eight links complete in the
+       round-robin order of the sequencer page, each record, result
+       register and interrupt against the model
+   * - ``queue_budget_split``, ``queue_budget_one_cell``
+     - A pass split by the budget visits every cell once and in order
+   * - ``queue_budget_abort_resubmit``
+     - An abort in the second activation, then a resubmitted job that
+       covers every cell once
+   * - ``queue_budget_false_alarm``, ``queue_budget_false_alarm_long``
+     - A false alarm in every cell, every cell still visited once
+   * - ``queue_capture_drop``, ``queue_slot_end_search``
+     - A slot that ends during the capture (dropped, counted, retried) and
+       one that ends as the search starts (stored data)
+   * - ``queue_abort_stages``
+     - An abort while queued, armed, capturing, searching and verifying
+   * - ``queue_bank_wait``, ``queue_reject``, ``queue_reset_with_queue``
+     - A job that waits for banks, every rejection reason 1 to 13, and a
+       reset with eight jobs queued
+
+Every wait in these tests has its own cycle watchdog, and a bound checker
+(``dv/sva/xt_progress_sva.sv``) in every top-level test bounds each
+handshake between the sequencer, the verifier, the wipe, the engine and
+the spectrum writer.
+
+Tracking tests
+--------------
+
+``dv/trk`` runs acquisition, handoff and live tracking at the top level.
+The bit-exact tracker model (``dv/model/xt_trk_model.py``) runs along the
+stimulus and lists every context version of every link. A measurement
+record must equal the propagation of one of the versions that its strobe
+could have read, and the injected delay, carrier and rate are checked at
+settled strobes. ``dv/unit/trk`` tests ``xt_trk`` alone against the same
+model, with the real jump engine and a capture memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``trk_handoff_track``
+     - Acquisition, handoff pass, coarse records before the first live
+       slot, live tracking
+   * - ``trk_ranging_k1``, ``trk_ranging_k2``, ``trk_ranging_k4``
+     - Noise-free ranging at 64 LSB, eight fractional delays each
+   * - ``trk_doppler_aided``
+     - Code and carrier Doppler with the carrier-aided DLL
+   * - ``trk_handoff_during_live``
+     - A handoff pass while another link has live slots, no sample dropped
+   * - ``trk_slot_switch_strobes``
+     - Back-to-back slots of different links, strobes around slot ends and
+       close together
+   * - ``trk_lock_loss_fallback``
+     - Signal replaced by noise: track, FLL fallback, lock lost, interrupt 4
+   * - ``trk_data_flip``
+     - A data transition inside an integration period
+   * - ``trk_pullin_limit``
+     - Handoff at plus and minus half a Doppler step at the longest legal
+       pull-in period, and rejection reason 15
+   * - ``trk_job_during_handoff``, ``trk_tracked_reject_stop``
+     - Reasons 9 and 14, and a job accepted after a stop
+   * - ``trk_reset_mid_track``
+     - Reset in mid-track and an access in the first cycle after it
+   * - ``trk_handoff_k1``, ``trk_handoff_k2``, ``trk_handoff_k4`` (unit)
+     - Passes of ``4*N*K`` reads, then live slots and strobes
+   * - ``trk_live_back_to_back``, ``trk_slot_end_mid_period``,
+       ``trk_strobe_overlap``, ``trk_strobe_around_slot_end``,
+       ``trk_fifo_overflow``, ``trk_stop``, ``trk_reset_mid_slot``,
+       ``trk_lock_loss`` (unit)
+     - Slot switches, short dumps, strobe overlap, backward propagation,
+       FIFO drops against its rule, stop, reset and lock loss
+
+The hang
+--------
+
+``acq_false_alarm_then_detect`` hung once during development. It was not
+seen again in 2,050 runs of it and of ``top_acq_false_alarm``,
+``top_acq_reset_mid_search`` and ``top_acq_reset_mid_search_clean`` with
+other reset seeds and random initial state (1,700 in Verilator, at least
+72.6 million cycles, and 350 in the team simulator with a random two-state
+start, 16.0 million cycles), nor in 686 further runs of the same tests.
+The progress checker and the watchdogs would stop such a run with the
+handshake that waits.
 
 Studies
 -------

@@ -575,13 +575,14 @@ def test_handoff_track(sc, args):
 
 def test_ranging(sc, args):
     log2k = int(args.get("log2k", "0"))
+    amplitude = float(args.get("amplitude", "64"))
     k = 1 << log2k
     fractions = [0.0, 1 / 256, 37 / 256, 0.25, 127 / 256, 0.5, 193 / 256, 255 / 256]
-    sc.say("noise-free ranging at K %d, 64 LSB, eight links at eight fractional delays" % k)
+    sc.say("noise-free ranging at K %d, %d LSB, eight links at eight fractional delays" % (k, amplitude))
     sc.write(IRQ_ENABLE, 0x1FF)
     for link, fraction in enumerate(fractions):
         sc.signals[link] = TrackSignal(code_of(17), k, code_phase=11000 + 7919 * link + fraction,
-                                       fcw=1.0 / 8192, amplitude=64.0, carrier_phase=0.3 + link)
+                                       fcw=1.0 / 8192, amplitude=amplitude, carrier_phase=0.3 + link)
     # Each link is tracked alone in its turn; the others stay tracked without slots
     for link in range(8):
         sc.say("link %d, delay fraction %d/256" % (link, round(fractions[link] * 256)))
