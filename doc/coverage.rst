@@ -104,11 +104,13 @@ with ``coverage_off``, and the report stops if the two files disagree.
 Results
 -------
 
-Measured over 149 test runs (every test of the suite at the time, all
-passing), before the tracker and the polyphase, queue and tracking tests
-were added. The run has not been repeated since, so ``rtl/trk`` and the
-tracker's share of ``xt_csr``, ``xt_seq`` and ``xt_ingress`` have no figure
-yet:
+Measured with ``make coverage`` over 234 test runs (every test of the
+suite, all passing but the listed known failure ``trk_ranging_k1``, whose
+data is merged too): 989 of 998 line points (99.1 %) and 1,598 of 1,609
+branch points (99.3 %). Every unit is above 97 %. One file is below 90 % on
+its own, ``rtl/trk/xt_trk_strobe.v`` at 20 of 23 lines (87.0 %) and 24 of 26
+branches. The table below is the earlier run over 149 tests, before the
+tracker and the polyphase, queue and tracking tests were added:
 
 .. list-table::
    :header-rows: 1
