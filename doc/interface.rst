@@ -622,10 +622,13 @@ result, including an error, updates them.
    * - +0x00
      - ``TRK_PERIODS``
      - RW
-     - 0x00000A0A
-     - ``[3:0]`` ``t``, the integration period is ``2^t`` samples, ``[11:8]``
-       ``t_pull``, the pull-in period is ``2^t_pull`` samples (10 to 15;
-       smaller values act as 10)
+     - 0x00020A0A
+     - ``[3:0]`` ``t``, the tracking period is ``2^t`` samples (10 to 15;
+       smaller values act as 10), ``[11:8]`` ``t_pull``, the pull-in period
+       is ``2^t_pull`` samples (8 to 15; smaller values act as 8),
+       ``[19:16]`` ``min_shift``, a dump of fewer than ``2^(p - min_shift)``
+       samples is left out of the loops, with ``2^p`` samples the period
+       that the dump closes
    * - +0x04
      - ``TRK_GAINS``
      - RW
@@ -646,7 +649,7 @@ result, including an error, updates them.
    * - +0x10
      - ``TRK_CN0_THR``
      - RW
-     - 0xFF80
+     - 0xFFA0
      - ``[15:0]`` code lock threshold of the C/N0 estimate, signed
    * - +0x14
      - ``TRK_LOCK_COUNT``
@@ -658,15 +661,24 @@ result, including an error, updates them.
      - RO
      - 0
      - ``[2:0]`` tracking state, ``[4]`` code lock, ``[5]`` carrier lock,
-       ``[6]`` coarse, ``[31:16]`` C/N0 estimate
+       ``[6]`` coarse, ``[15:8]`` dumps left out of the loops since the
+       handoff (stops at 255), ``[31:16]`` C/N0 estimate
 
 The settings registers are staged. ``TRK_CMD[0]`` copies the staged values
 of one link into its committed settings, which the tracker uses: a period
-length when a period starts, and the gains, the aiding ratio and the
-thresholds when the loop processor takes a dump. The handoff check of
-rejection reason 15 and the handoff pass use the committed values. The
-reset values are committed at reset. The arithmetic is in
-``doc/units/xt_trk.rst``.
+length when a period starts, and the gains, the aiding ratio, ``min_shift``
+and the thresholds when the loop processor takes a dump. The reset values
+are committed at reset. A read of a settings register returns the staged
+value as written, and the range limits of ``t`` and ``t_pull`` apply to
+the committed value only.
+
+The handoff pass runs on periods of ``N*K/4`` samples whatever the
+settings, and rejection reason 15 depends on the job alone. A
+``min_shift`` of 0 leaves out every dump shorter than its period. The
+arithmetic of the loops is in ``doc/units/xt_trk.rst``. Its section
+"Thresholds and noise" states how the reset thresholds compare with noise
+alone, and within how many dumps a link whose signal disappears loses code
+lock at the reset settings.
 
 Rejection reasons
 ~~~~~~~~~~~~~~~~~
@@ -705,9 +717,9 @@ Rejection reasons
    * - 14
      - the link is tracked (tracking state 1, 2 or 3)
    * - 15
-     - a handoff job whose Doppler step breaks the pull-in limit:
-       ``JOB_STEP_FCW * 2^t_pull`` above ``2^29`` (the step times the
-       committed pull-in period above 1/8 cycle)
+     - a handoff job whose Doppler step is too large for the handoff pass:
+       ``JOB_STEP_FCW`` above ``2^(31 - log2 N - log2 K)`` (the step turns
+       one pass period of ``N*K/4`` samples by more than 1/8 cycle)
 
 Interrupts
 ~~~~~~~~~~

@@ -136,6 +136,9 @@
 #define XT_REASON_TRACKED          14u
 #define XT_REASON_PULL_IN          15u
 
+/* Largest JOB_STEP_FCW of a handoff job, 2^(31 - log2 N - log2 K) */
+#define XT_HANDOFF_STEP_MAX(log2n, log2k) (0x80000000u >> ((unsigned)(log2n) + (unsigned)(log2k)))
+
 /* Results of link l */
 #define XT_RES_BASE(l)             (0x400u + 0x20u * (unsigned)(l))
 #define XT_RES_STATE(l)            (XT_RES_BASE(l) + 0x00u)
@@ -192,6 +195,8 @@
 #define XT_TRK_PERIODS_T_MASK      0x0000000Fu
 #define XT_TRK_PERIODS_PULL_SHIFT  8
 #define XT_TRK_PERIODS_PULL_MASK   0x00000F00u
+#define XT_TRK_PERIODS_MIN_SHIFT_SHIFT 16
+#define XT_TRK_PERIODS_MIN_SHIFT_MASK  0x000F0000u
 #define XT_TRK_GAINS_KD_SHIFT      0
 #define XT_TRK_GAINS_KP_SHIFT      8
 #define XT_TRK_GAINS_KI_SHIFT      16
@@ -201,10 +206,10 @@
 #define XT_TRK_CN0_THR_MASK        0x0000FFFFu
 #define XT_TRK_LOCK_COUNT_MASK     0x000000FFu
 
-#define XT_TRK_PERIODS_RESET       0x00000A0Au
+#define XT_TRK_PERIODS_RESET       0x00020A0Au
 #define XT_TRK_GAINS_RESET         0x02050202u
 #define XT_TRK_PLL_THR_RESET       0x00000800u
-#define XT_TRK_CN0_THR_RESET       0x0000FF80u
+#define XT_TRK_CN0_THR_RESET       0x0000FFA0u
 #define XT_TRK_LOCK_COUNT_RESET    8u
 
 #define XT_TRK_STATUS_STATE_SHIFT  0
@@ -215,6 +220,8 @@
 #define XT_TRK_STATUS_CARRIER_LOCK_MASK  0x00000020u
 #define XT_TRK_STATUS_COARSE_SHIFT 6
 #define XT_TRK_STATUS_COARSE_MASK  0x00000040u
+#define XT_TRK_STATUS_SKIPPED_SHIFT 8
+#define XT_TRK_STATUS_SKIPPED_MASK  0x0000FF00u
 #define XT_TRK_STATUS_CN0_SHIFT    16
 #define XT_TRK_STATUS_CN0_MASK     0xFFFF0000u
 

@@ -11,9 +11,11 @@ itself, with every offset, field and reset value, is in the "Register map"
 section of ``doc/interface.rst``. Software sees it through ``sw/xt_regs.h``.
 
 The files are ``rtl/csr/xt_csr.v`` (registers, job handshake, results and
-interrupts), ``rtl/csr/xt_csr_axil.v`` (AXI4-Lite slave) and
+interrupts), ``rtl/csr/xt_csr_trk.v`` (tracking settings, status and
+commands), ``rtl/csr/xt_csr_axil.v`` (AXI4-Lite slave) and
 ``rtl/csr/xt_csr_rec_fifo.v`` (whole-record FIFO), listed in
-``rtl/csr/csr.f``.
+``rtl/csr/csr.f``. Both register modules include the same saturating count
+function from ``rtl/include/xt_sat_count.vh``.
 
 Ports
 -----
@@ -116,6 +118,36 @@ Ports
      - in
      - 6
      - One pulse per blocked memory access, bit = port code
+   * - ``trk_state``
+     - in
+     - 24
+     - Tracking state of link ``L`` at ``[3L+2:3L]``, ``XT_TSTATE_*``
+   * - ``trk_status``
+     - in
+     - 216
+     - Tracking status of link ``L`` at ``[27L+26:27L]``, fields
+       ``XT_TST_*``
+   * - ``trk_drop``, ``trk_overlap``, ``trk_lost``
+     - in
+     - 1 each
+     - Pulses: a tracker sample dropped, a strobe not measured, a lock lost
+   * - ``s_trk_rec_valid``, ``s_trk_rec_ready``, ``s_trk_rec_data``
+     - in, out, in
+     - 1, 1, 256
+     - Measurement record offered whole to the record FIFO
+   * - ``trk_cfg``
+     - out
+     - 800
+     - Committed tracking settings of link ``L`` at ``[100L+99:100L]``,
+       fields ``XT_TCFG_*``
+   * - ``trk_stop_valid``, ``trk_stop_link``
+     - out
+     - 1, 3
+     - Pulse, stop tracking the link
+   * - ``trk_tracked``
+     - out
+     - 8
+     - One bit per link in tracking state 1, 2 or 3
 
 ``awprot`` and ``arprot`` are not used, nor are address bits ``[1:0]``,
 ``mem_err_pulse[0]`` and ``res[223:202]``.
@@ -213,13 +245,15 @@ Interrupt sources
    * - 3
      - ``job_answer`` with ``!job_accept`` during a submission
    * - 4
-     - never (no tracker source is connected)
+     - ``trk_lost``
    * - 5
      - a dropped record
    * - 6
      - any of ``mem_err_pulse[5:1]``
    * - 7
      - ``cap_drop``
+   * - 8
+     - ``trk_drop``
 
 A result with state error (6) sets none of bits 0 to 2. ``irq`` is a
 combinational AND-OR of the ``IRQ_STATUS`` and ``IRQ_ENABLE`` flops, so it
@@ -228,10 +262,49 @@ rises in the cycle after the source pulse when the bit is enabled.
 Counters
 --------
 
-``SAT_COUNT`` counts ``sat_event``, ``CAPTURE_DROPS`` counts ``cap_drop`` and
-``RECORD_DROPS`` counts dropped records. Each stops at ``2^32-1``. A
+``SAT_COUNT`` counts ``sat_event``, ``CAPTURE_DROPS`` counts ``cap_drop``,
+``RECORD_DROPS`` counts dropped records, ``TRK_DROPS`` counts ``trk_drop``
+and ``TRK_OVERLAPS`` counts ``trk_overlap``. Each stops at ``2^32-1``. A
 full-strobe write of any value clears the counter. When an event arrives in
 the cycle in which the write takes effect, the counter becomes 1.
+
+Tracking registers
+------------------
+
+Each link has six staged settings registers and a committed copy of them.
+A write changes only the staged value, and ``TRK_CMD[0]`` copies the staged
+values of link ``TRK_CMD[6:4]`` into the committed copy at the end of the
+cycle in which the write takes effect. Reset loads both copies with the
+reset values of ``doc/interface.rst``. A read returns the staged value.
+
+``trk_cfg`` is formed from the committed copy without a register stage. It
+is the only place where the settings are limited, so every tracker unit
+sees the same values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value on ``trk_cfg``
+   * - ``XT_TCFG_LOG2T``
+     - ``TRK_PERIODS[3:0]``, 10 when below 10
+   * - ``XT_TCFG_LOG2TP``
+     - ``TRK_PERIODS[11:8]``, 8 when below 8
+   * - ``XT_TCFG_MIN_SHIFT``
+     - ``TRK_PERIODS[19:16]``
+   * - ``XT_TCFG_KD``, ``KP``, ``KI``, ``KF``
+     - ``TRK_GAINS[3:0]``, ``[11:8]``, ``[19:16]``, ``[27:24]``
+   * - ``XT_TCFG_AID``
+     - ``TRK_AID``
+   * - ``XT_TCFG_PLL_THR``, ``XT_TCFG_CN0_THR``
+     - ``TRK_PLL_THR[15:0]``, ``TRK_CN0_THR[15:0]``
+   * - ``XT_TCFG_LOCK_COUNT``
+     - ``TRK_LOCK_COUNT[7:0]``, 1 when zero
+
+``TRK_STATUS`` and ``TRK_TRACKED`` are read straight from ``trk_state`` and
+``trk_status``. ``TRK_CMD[1]`` pulses ``trk_stop_valid`` with
+``trk_stop_link`` = ``wdata[6:4]`` in the cycle after the write takes
+effect, as ``JOB_CMD[1]`` does for an abort.
 
 Reset
 -----
@@ -251,4 +324,8 @@ The tests are in ``dv/unit/csr`` and the bound checker is
 ``dv/sva/xt_csr_sva.sv``. The checker asserts, on both AXI4-Lite channels
 and on the record stream, that a valid is held until its ready and that the
 payload is stable meanwhile, that a record has exactly four beats with no
-gap, and that every ready and valid output is low in reset.
+gap, and that every ready and valid output is low in reset. ``csr_trk``
+drives the tracker side. It commits every value of the three period
+fields, checks ``trk_cfg`` and ``TRK_STATUS`` against their tables, and
+counts tracker events and saturated samples into saturation from counters
+preloaded near the top.

@@ -211,9 +211,12 @@ state becomes queued.
    * - 14
      - the link is tracked (``trk_tracked``)
    * - 15
-     - handoff asked and ``JOB_STEP_FCW`` above ``2^29 >> t_pull``, with
-       ``t_pull`` the committed pull-in period of the link (``trk_pull_log2``,
-       10 when below 10)
+     - handoff asked and ``JOB_STEP_FCW`` above ``2^31 >> (log2N + log2K)``
+
+Reason 15 matches the tracker's handoff pass, whose periods are ``N*K/4``
+samples long. A step at the limit turns one such period by 1/8 cycle, so the
+residual of half a step after refinement turns it by at most 1/16 cycle.
+The tracking settings take no part in the check.
 
 A queued job is checked once more when it would activate. If its link has
 become tracked, the job ends at once with state 7 and reason 14 in the

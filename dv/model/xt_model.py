@@ -374,6 +374,9 @@ def check_job(job, code, link_busy=False):
         return 12
     if job["excl"] >= (1 << log2n):
         return 13
+    # Reason 14 (a tracked link) depends on the tracker, not on the job
+    if job["handoff"] and job["step_fcw"] > 1 << (31 - log2n - log2k):
+        return 15
     return 0
 
 

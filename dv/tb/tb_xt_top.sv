@@ -467,6 +467,35 @@ xt_env env;
         $display("reason %0d variant %0d: JOB_RESULT 0x%0h", reason, variant, result);
       end
     end
+
+    // Reason 15 at and above the handoff step limit, with the shortest and longest pull-in periods
+    for (int variant = 0; variant < 3; variant++) begin
+      bit [31:0] limit;
+      j = legal_job(variant + 1);
+      j.log2n = 10 + variant;
+      j.log2k = variant;
+      j.step = 1 << j.log2n;
+      j.handoff = 1;
+      limit = 32'h8000_0000 >> (j.log2n + j.log2k);
+      env.write(REG_TRK_BASE + 12'(j.link * 32), variant[0] ? 32'h0002_0F0A : 32'h0002_080A);
+      env.write(REG_TRK_CMD, 32'h1 | (j.link << 4));
+      j.step_fcw = limit + 1;
+      write_job(j);
+      env.write(REG_IRQ_STATUS, 32'hFF);
+      submit(result);
+      env.sb.check_eq(result, 32'h102 | (15 << 4), $sformatf(
+                      "JOB_RESULT for reason 15 at N %0d K %0d", 1 << j.log2n, 1 << j.log2k));
+      env.read(REG_IRQ_STATUS, irq_status);
+      env.sb.check(irq_status[3], "reason 15 sets interrupt 3");
+      $display("reason 15 at N %0d K %0d, step 0x%08h: JOB_RESULT 0x%0h", 1 << j.log2n,
+               1 << j.log2k, j.step_fcw, result);
+      j.step_fcw = limit;
+      env.write(REG_JOB_STEP_FCW, j.step_fcw);
+      submit(result);
+      env.sb.check_eq(result, 32'h101, $sformatf(
+                      "handoff step limit accepted, N %0d K %0d", 1 << j.log2n, 1 << j.log2k));
+      abort_link(j.link);
+    end
     env.write(REG_IRQ_STATUS, 32'hFF);
     env.read(REG_IRQ_STATUS, irq_status);
     env.sb.check_eq(irq_status & 32'h08, 0, "interrupt 3 cleared by W1C");

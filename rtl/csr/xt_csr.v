@@ -111,7 +111,6 @@ module xt_csr (
   localparam [DEG_W-1:0] DEGREE_RESET = 5'd17;
   localparam [CODE_W-1:0] INIT_RESET = 25'h001_FFFF;
   localparam [CODE_W-1:0] LENGTH_RESET = 25'd131071;
-  localparam [DATA_W-1:0] COUNT_MAX = {DATA_W{1'b1}};
 
   // Record fields
   localparam [7:0] REC_TYPE_ACQ = `XT_REC_ACQ;
@@ -629,16 +628,7 @@ module xt_csr (
   endfunction
 
   // Saturating event counter with clear on write
-  function [DATA_W-1:0] count_step;
-    input [DATA_W-1:0] count;
-    input event_pulse;
-    input clear;
-    begin
-      if (clear) count_step = {{(DATA_W - 1) {1'b0}}, event_pulse};
-      else if (event_pulse && (count != COUNT_MAX)) count_step = count + 1'b1;
-      else count_step = count;
-    end
-  endfunction
+  `include "xt_sat_count.vh"
 
   function queued_or_active;
     input [`XT_JSTATE_W-1:0] state;

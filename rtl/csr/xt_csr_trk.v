@@ -42,8 +42,6 @@ module xt_csr_trk (
   localparam CN0_THR = 4;
   localparam LOCK_COUNT = 5;
 
-  localparam [DATA_W-1:0] COUNT_MAX = {DATA_W{1'b1}};
-
   reg [DATA_W-1:0] staged_reg[0:LINKS*SLOTS-1];
   reg [DATA_W-1:0] committed_reg[0:LINKS*SLOTS-1];
   reg [DATA_W-1:0] drops_reg;
@@ -105,29 +103,34 @@ module xt_csr_trk (
     end
   end
 
-  // Committed settings bus with range limits applied
+  // Committed settings bus
   genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_cfg
       wire [DATA_W-1:0] periods = committed_reg[link*SLOTS+PERIODS];
       wire [DATA_W-1:0] gains = committed_reg[link*SLOTS+GAINS];
       wire [7:0] count = committed_reg[link*SLOTS+LOCK_COUNT][7:0];
-      wire unused_bits = ^{periods[31:12], periods[7:4], gains[31:28], gains[23:20],
-                           gains[15:12], gains[7:4]};
+      wire unused_bits = ^{periods[31:20], periods[15:12], periods[7:4], gains[31:28],
+                           gains[23:20], gains[15:12], gains[7:4]};
       wire [`XT_TSTATE_W-1:0] state = link_state[link*`XT_TSTATE_W+:`XT_TSTATE_W];
+      wire [`XT_TRK_CFG_W-1:0] cfg;
 
-      assign trk_cfg[link*`XT_TRK_CFG_W+:`XT_TRK_CFG_W] = {
-        (count[7:0] == 8'd0) ? 8'd1 : count[7:0],
-        committed_reg[link*SLOTS+CN0_THR][15:0],
-        committed_reg[link*SLOTS+PLL_THR][15:0],
-        committed_reg[link*SLOTS+AID],
-        gains[27:24],
-        gains[19:16],
-        gains[11:8],
-        gains[3:0],
-        period_limit(periods[11:8]),
-        period_limit(periods[3:0])
-      };
+      // Raise short periods to their minimum here, once, for every reader of the bus
+      assign cfg[`XT_TCFG_LOG2T] = at_least(periods[3:0], `XT_TRK_LOG2T_MIN);
+      assign cfg[`XT_TCFG_LOG2TP] = at_least(periods[11:8], `XT_TRK_LOG2TP_MIN);
+      assign cfg[`XT_TCFG_MIN_SHIFT] = periods[19:16];
+
+      // Gains, aiding and thresholds
+      assign cfg[`XT_TCFG_KD] = gains[3:0];
+      assign cfg[`XT_TCFG_KP] = gains[11:8];
+      assign cfg[`XT_TCFG_KI] = gains[19:16];
+      assign cfg[`XT_TCFG_KF] = gains[27:24];
+      assign cfg[`XT_TCFG_AID] = committed_reg[link*SLOTS+AID];
+      assign cfg[`XT_TCFG_PLL_THR] = committed_reg[link*SLOTS+PLL_THR][15:0];
+      assign cfg[`XT_TCFG_CN0_THR] = committed_reg[link*SLOTS+CN0_THR][15:0];
+      assign cfg[`XT_TCFG_LOCK_COUNT] = (count == 8'd0) ? 8'd1 : count;
+
+      assign trk_cfg[link*`XT_TRK_CFG_W+:`XT_TRK_CFG_W] = cfg;
 
       assign tracked[link] = (state == `XT_TSTATE_HANDOFF) || (state == `XT_TSTATE_PULL) ||
           (state == `XT_TSTATE_TRACK);
@@ -146,6 +149,7 @@ module xt_csr_trk (
         rd_data[4] = rd_status[`XT_TST_KLOCK];
         rd_data[5] = rd_status[`XT_TST_CLOCK];
         rd_data[6] = rd_status[`XT_TST_COARSE];
+        rd_data[15:8] = rd_status[`XT_TST_SKIPPED];
         rd_data[31:16] = rd_status[`XT_TST_CN0];
       end else begin
         rd_data = staged_reg[{rd_link, rd_index}];
@@ -164,10 +168,10 @@ module xt_csr_trk (
     input [2:0] index;
     begin
       case (index)
-        PERIODS: reset_value = 32'h0000_0A0A;
+        PERIODS: reset_value = 32'h0002_0A0A;
         GAINS: reset_value = 32'h0205_0202;
         PLL_THR: reset_value = 32'h0000_0800;
-        CN0_THR: reset_value = 32'h0000_FF80;
+        CN0_THR: reset_value = 32'h0000_FFA0;
         LOCK_COUNT: reset_value = 32'h0000_0008;
         default: reset_value = {DATA_W{1'b0}};
       endcase
@@ -178,7 +182,7 @@ module xt_csr_trk (
     input [2:0] index;
     begin
       case (index)
-        PERIODS: write_mask = 32'h0000_0F0F;
+        PERIODS: write_mask = 32'h000F_0F0F;
         GAINS: write_mask = 32'h0F0F_0F0F;
         PLL_THR, CN0_THR: write_mask = 32'h0000_FFFF;
         LOCK_COUNT: write_mask = 32'h0000_00FF;
@@ -187,22 +191,15 @@ module xt_csr_trk (
     end
   endfunction
 
-  function [3:0] period_limit;
+  function [3:0] at_least;
     input [3:0] value;
+    input [3:0] minimum;
     begin
-      period_limit = (value < `XT_TRK_LOG2T_MIN) ? `XT_TRK_LOG2T_MIN : value;
+      at_least = (value < minimum) ? minimum : value;
     end
   endfunction
 
-  function [DATA_W-1:0] count_step;
-    input [DATA_W-1:0] count;
-    input event_pulse;
-    input clear;
-    begin
-      if (clear) count_step = {{(DATA_W - 1) {1'b0}}, event_pulse};
-      else if (event_pulse && (count != COUNT_MAX)) count_step = count + 1'b1;
-      else count_step = count;
-    end
-  endfunction
+  // Saturating event counter with clear on write
+  `include "xt_sat_count.vh"
 
 endmodule

@@ -204,10 +204,14 @@
 
 // Tracking
 `define XT_TRK_FIFO_DEPTH 58
-`define XT_TRK_DUMP_QUEUE 4
+`define XT_TRK_LIVE_ENTRIES 2
+`define XT_TRK_HO_ENTRIES 1
 `define XT_TRK_LOOP_LATENCY 512
 `define XT_TRK_PROP_LATENCY 96
 `define XT_TRK_LOG2T_MIN  10
+`define XT_TRK_LOG2TP_MIN 8
+`define XT_TRK_GEN_W      4
+`define XT_TRK_SKIP_W     8
 `define XT_TRK_LOG2T_MAX  15
 `define XT_TRK_ACC_W      48
 `define XT_TRK_MEAN_W     32
@@ -225,7 +229,7 @@
 `define XT_TSTATE_LOST    3'd4
 
 // Link context
-`define XT_CTX_W          495
+`define XT_CTX_W          507
 `define XT_CTX_CHIP         24:0
 `define XT_CTX_FRAC         56:25
 `define XT_CTX_RATE         90:57
@@ -249,6 +253,8 @@
 `define XT_CTX_CFG          458:379
 `define XT_CTX_LOG2K        460:459
 `define XT_CTX_RATE0        494:461
+`define XT_CTX_GEN          498:495
+`define XT_CTX_SKIPPED      506:499
 
 // Handoff command
 `define XT_HO_W           202
@@ -262,7 +268,7 @@
 `define XT_HO_CFG          201:122
 
 // Committed tracking settings of one link
-`define XT_TRK_CFG_W      96
+`define XT_TRK_CFG_W      100
 `define XT_TCFG_LOG2T        3:0
 `define XT_TCFG_LOG2TP       7:4
 `define XT_TCFG_LOG2TP_LSB   4
@@ -274,16 +280,18 @@
 `define XT_TCFG_PLL_THR      71:56
 `define XT_TCFG_CN0_THR      87:72
 `define XT_TCFG_LOCK_COUNT   95:88
+`define XT_TCFG_MIN_SHIFT    99:96
 
 // Tracking status of one link
-`define XT_TRK_STATUS_W   19
+`define XT_TRK_STATUS_W   27
 `define XT_TST_CLOCK        0
 `define XT_TST_KLOCK        1
 `define XT_TST_COARSE       2
 `define XT_TST_CN0          18:3
+`define XT_TST_SKIPPED      26:19
 
 // Lane dump
-`define XT_DUMP_W         356
+`define XT_DUMP_W         361
 `define XT_DUMP_LINK         2:0
 `define XT_DUMP_LANE         3
 `define XT_DUMP_FULL         4
@@ -300,6 +308,8 @@
 `define XT_DUMP_FRAC         275:244
 `define XT_DUMP_CPHASE       307:276
 `define XT_DUMP_TIME         355:308
+`define XT_DUMP_GEN          359:356
+`define XT_DUMP_FIRST        360
 
 // Loop answer to a lane
 `define XT_UPD_W          73

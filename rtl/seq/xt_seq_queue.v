@@ -11,7 +11,6 @@ module xt_seq_queue #(
     input  wire [               `XT_JOB_W-1:0] job,
     input  wire [`XT_LINKS*`XT_CODE_CFG_W-1:0] code_cfg_all,
     input  wire [               `XT_LINKS-1:0] trk_tracked,
-    input  wire [             4*`XT_LINKS-1:0] trk_pull_log2,
     output reg                                 job_answer,
     output wire                                job_accept,
     output wire [            `XT_REASON_W-1:0] job_reason,
@@ -37,6 +36,11 @@ module xt_seq_queue #(
 );
 
   localparam LINKS = `XT_LINKS;
+  localparam FCW_W = 32;
+
+  // A handoff step may turn one period of the handoff pass (NK/4 samples) by
+  // at most 1/8 cycle, so the largest step is this value shifted right by log2(NK)
+  localparam [FCW_W-1:0] HANDOFF_STEP_TOP = {1'b1, {(FCW_W - 1) {1'b0}}};
 
   reg [`XT_JOB_W-1:0] job_store_reg[0:LINKS-1];
   reg [`XT_CODE_CFG_W-1:0] cfg_store_reg[0:LINKS-1];
@@ -81,13 +85,9 @@ module xt_seq_queue #(
 
   wire unused_segments = ^segments;
 
-  // Largest Doppler step whose product with the pull-in period stays at 1/8 cycle
-  wire [3:0] pull_raw = trk_pull_log2[sub_link*4+:4];
-  wire [3:0] pull_log2 = (pull_raw < `XT_TRK_LOG2T_MIN) ? `XT_TRK_LOG2T_MIN : pull_raw;
-  wire [31:0] pull_limit = 32'h2000_0000 >> pull_log2;
-
   // Check every field
   wire [4:0] nk_log2 = {1'b0, sub_log2n} + {3'd0, sub_log2k};
+  wire [FCW_W-1:0] handoff_limit = HANDOFF_STEP_TOP >> nk_log2;
   wire [14:0] bad_next;
   assign bad_next[0] = (sub_log2n < `XT_LOG2N_MIN) || (sub_log2n > `XT_LOG2N_MAX);
   assign bad_next[1] = (sub_f < `XT_F_MIN) || (sub_f > `XT_F_MAX);
@@ -104,7 +104,8 @@ module xt_seq_queue #(
       (sub_length == {`XT_CODE_W{1'b0}});
   assign bad_next[12] = ({2'd0, sub_excl} >= (16'd1 << sub_log2n));
   assign bad_next[13] = trk_tracked[sub_link];
-  assign bad_next[14] = sub_job_reg[`XT_JOB_HANDOFF] && (sub_job_reg[`XT_JOB_STEP_FCW] > pull_limit);
+  assign bad_next[14] = sub_job_reg[`XT_JOB_HANDOFF] &&
+      (sub_job_reg[`XT_JOB_STEP_FCW] > handoff_limit);
 
 
   // Report the lowest failing reason

@@ -105,7 +105,6 @@ module xt_top (
   wire                                       ho_valid;
   wire [                       `XT_HO_W-1:0] ho_cmd;
   wire                                       ho_done;
-  wire [                    4*`XT_LINKS-1:0] trk_pull_log2;
 
   // Active job
   wire [                      `XT_JOB_W-1:0] job_active;
@@ -317,15 +316,6 @@ module xt_top (
       .trk_tracked(trk_tracked)
   );
 
-  // Pull-in period of every link for the handoff check
-  genvar pull_link;
-  generate
-    for (pull_link = 0; pull_link < `XT_LINKS; pull_link = pull_link + 1) begin : g_pull
-      assign trk_pull_log2[pull_link*4+:4] =
-          trk_cfg[pull_link*`XT_TRK_CFG_W+`XT_TCFG_LOG2TP_LSB+:4];
-    end
-  endgenerate
-
   xt_trk u_trk (
       .clk(clk),
       .rst_n(rst_n),
@@ -372,7 +362,6 @@ module xt_top (
       .job_abort_link(job_abort_link),
       .code_cfg_all(code_cfg_all),
       .trk_tracked(trk_tracked),
-      .trk_pull_log2(trk_pull_log2),
       .ho_valid(ho_valid),
       .ho_cmd(ho_cmd),
       .ho_done(ho_done),

@@ -35,10 +35,12 @@ module tb_xt_csr;
   localparam int W_JOB_RESULT = 'h08E;
   localparam int W_RES = 'h100;
   localparam int W_TRK_DROPS = 'h00B;
+  localparam int W_TRK_OVERLAPS = 'h00C;
   localparam int W_TRK_CMD = 'h00D;
   localparam int W_TRK_TRACKED = 'h00E;
   localparam int W_TRK = 'h180;
   localparam int TRK_SETTINGS = 6;
+  localparam int TRK_STATUS = 6;
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
@@ -135,11 +137,14 @@ module tb_xt_csr;
   int                     same_cycle_hits = 0;
 
   // Expected dynamic state
-  bit     [          7:0] exp_irq = '0;
+  bit     [          8:0] exp_irq = '0;
   bit     [          5:1] exp_bank = '0;
   bit     [         31:0] exp_sat = '0;
   bit     [         31:0] exp_capd = '0;
   bit     [         31:0] exp_recd = '0;
+  bit     [         31:0] exp_trk_drops = '0;
+  bit     [         31:0] exp_trk_overlaps = '0;
+  int                     stops_seen = 0;
   bit     [          8:0] exp_job_result = '0;
   bit     [`XT_RES_W-1:0] last_res                  [LINKS];
   bit                     has_res                   [LINKS];
@@ -167,7 +172,7 @@ module tb_xt_csr;
 
   // Collision hook
   int                     collide_word = -1;
-  bit     [          2:0] collide_events = '0;
+  bit     [          4:0] collide_events = '0;
   bit                     collide_fire = 1'b0;
   int                     collide_done = 0;
   bit                     collide_driving = 1'b0;
@@ -184,9 +189,12 @@ module tb_xt_csr;
 
   always #5 clk = ~clk;
 
-  // Tracker side, idle in these tests
-  wire [`XT_LINKS*`XT_TSTATE_W-1:0] trk_state = '0;
-  wire [`XT_LINKS*`XT_TRK_STATUS_W-1:0] trk_status = '0;
+  // Tracker side, driven by the tracking test only
+  logic [`XT_LINKS*`XT_TSTATE_W-1:0] trk_state = '0;
+  logic [`XT_LINKS*`XT_TRK_STATUS_W-1:0] trk_status = '0;
+  logic trk_drop = 1'b0;
+  logic trk_overlap = 1'b0;
+  logic trk_lost = 1'b0;
   wire [`XT_REC_BEATS*`XT_REC_W-1:0] trk_rec_data = '0;
   wire trk_rec_ready;
   wire [`XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg;
@@ -241,9 +249,9 @@ module tb_xt_csr;
       .mem_err_pulse     (mem_err_pulse),
       .trk_state         (trk_state),
       .trk_status        (trk_status),
-      .trk_drop          (1'b0),
-      .trk_overlap       (1'b0),
-      .trk_lost          (1'b0),
+      .trk_drop          (trk_drop),
+      .trk_overlap       (trk_overlap),
+      .trk_lost          (trk_lost),
       .s_trk_rec_valid   (1'b0),
       .s_trk_rec_ready   (trk_rec_ready),
       .s_trk_rec_data    (trk_rec_data),
@@ -282,17 +290,17 @@ module tb_xt_csr;
     kind[W_TRK_CMD] = K_WO;
     for (int l = 0; l < LINKS; l++) begin
       for (int r = 0; r < TRK_SETTINGS; r++) kind[W_TRK+8*l+r] = K_RW;
-      kind[W_TRK+8*l+6] = K_DYN;
-      mask[W_TRK+8*l+0] = 32'h0000_0F0F;
+      kind[W_TRK+8*l+TRK_STATUS] = K_DYN;
+      mask[W_TRK+8*l+0] = 32'h000F_0F0F;
       mask[W_TRK+8*l+1] = 32'h0F0F_0F0F;
       mask[W_TRK+8*l+2] = 32'hFFFF_FFFF;
       mask[W_TRK+8*l+3] = 32'h0000_FFFF;
       mask[W_TRK+8*l+4] = 32'h0000_FFFF;
       mask[W_TRK+8*l+5] = 32'h0000_00FF;
-      rstv[W_TRK+8*l+0] = 32'h0000_0A0A;
+      rstv[W_TRK+8*l+0] = 32'h0002_0A0A;
       rstv[W_TRK+8*l+1] = 32'h0205_0202;
       rstv[W_TRK+8*l+3] = 32'h0000_0800;
-      rstv[W_TRK+8*l+4] = 32'h0000_FF80;
+      rstv[W_TRK+8*l+4] = 32'h0000_FFA0;
       rstv[W_TRK+8*l+5] = 32'h0000_0008;
     end
     kind[W_REQUANT] = K_RW;
@@ -335,6 +343,8 @@ module tb_xt_csr;
     exp_sat = '0;
     exp_capd = '0;
     exp_recd = '0;
+    exp_trk_drops = '0;
+    exp_trk_overlaps = '0;
     exp_job_result = '0;
     for (int l = 0; l < LINKS; l++) begin
       last_res[l] = '0;
@@ -382,7 +392,9 @@ module tb_xt_csr;
       bit [3:0] t = committed[l][0][3:0];
       bit [3:0] tp = committed[l][0][11:8];
       check_eq(c[`XT_TCFG_LOG2T], (t < 10) ? 10 : t, $sformatf("trk_cfg period link %0d", l));
-      check_eq(c[`XT_TCFG_LOG2TP], (tp < 10) ? 10 : tp, $sformatf("trk_cfg pull-in link %0d", l));
+      check_eq(c[`XT_TCFG_LOG2TP], (tp < 8) ? 8 : tp, $sformatf("trk_cfg pull-in link %0d", l));
+      check_eq(c[`XT_TCFG_MIN_SHIFT], committed[l][0][19:16], $sformatf(
+               "trk_cfg min_shift link %0d", l));
       check_eq(c[`XT_TCFG_KD], committed[l][1][3:0], $sformatf("trk_cfg kd link %0d", l));
       check_eq(c[`XT_TCFG_KP], committed[l][1][11:8], $sformatf("trk_cfg kp link %0d", l));
       check_eq(c[`XT_TCFG_KI], committed[l][1][19:16], $sformatf("trk_cfg ki link %0d", l));
@@ -426,11 +438,13 @@ module tb_xt_csr;
     exp_b.push_back(kind[w] == K_NONE ? SLVERR : OKAY);
     if (strb == 4'hF) begin
       if (kind[w] == K_RW) mval[w] = data & mask[w];
-      if (w == W_IRQ_STATUS) exp_irq &= ~data[7:0];
+      if (w == W_IRQ_STATUS) exp_irq &= ~data[8:0];
       if (w == W_BANK_ERROR) exp_bank &= ~data[5:1];
       if (w == W_SAT_COUNT) exp_sat = 0;
       if (w == W_CAPTURE_DROPS) exp_capd = 0;
       if (w == W_RECORD_DROPS) exp_recd = 0;
+      if (w == W_TRK_DROPS) exp_trk_drops = 0;
+      if (w == W_TRK_OVERLAPS) exp_trk_overlaps = 0;
       if (w == W_JOB_CMD && data[0]) exp_job_result = 0;
       if (w == W_TRK_CMD && data[0])
         for (int r = 0; r < TRK_SETTINGS; r++) committed[data[6:4]][r] = mval[W_TRK+8*data[6:4]+r];
@@ -563,6 +577,19 @@ module tb_xt_csr;
       if (sat_event && saturating(exp_sat)) exp_sat++;
       if (|mem_err_pulse[5:1]) exp_irq[6] = 1'b1;
       exp_bank |= mem_err_pulse[5:1];
+      if (trk_drop) begin
+        exp_irq[8] = 1'b1;
+        if (saturating(exp_trk_drops)) exp_trk_drops++;
+      end
+      if (trk_overlap && saturating(exp_trk_overlaps)) exp_trk_overlaps++;
+      if (trk_lost) exp_irq[4] = 1'b1;
+      if (trk_stop_valid) begin
+        stops_seen++;
+        check_eq(cycle - last_wr_cycle, 2, "trk_stop_valid two cycles after the TRK_CMD handshake");
+        check(last_wr_word == W_TRK_CMD && last_wr_data[1] && last_wr_strb == 4'hF,
+              "trk_stop_valid follows a TRK_CMD stop write");
+        check_eq(trk_stop_link, last_wr_data[6:4], "trk_stop_link");
+      end
 
       // Register port
       if (aw_hs) m_aw.push_back(s_axil_awaddr);
@@ -677,6 +704,8 @@ module tb_xt_csr;
       cap_drop = 1'b0;
       sat_event = 1'b0;
       mem_err_pulse = '0;
+      trk_drop = 1'b0;
+      trk_overlap = 1'b0;
     end
     if (collide_fire) begin
       collide_fire = 1'b0;
@@ -686,6 +715,8 @@ module tb_xt_csr;
       cap_drop = collide_events[0];
       sat_event = collide_events[1];
       mem_err_pulse = collide_events[2] ? 6'b000100 : 6'b0;
+      trk_drop = collide_events[3];
+      trk_overlap = collide_events[4];
     end
   end
 
@@ -997,7 +1028,8 @@ module tb_xt_csr;
       bit [`XT_RES_W-1:0] r = last_res[l];
       bit [2:0] live = link_state[3*l+:3];
       bit [2:0] st = (live == 1 || live == 2) ? live : r[`XT_RES_STATE];
-      read_expect(W_RES + 8 * l + 0, {r[`XT_RES_REASON], 4'd0, r[`XT_RES_SEGMENT], 5'd0, r[`XT_RES_NS], 5'd0, st},
+      read_expect(W_RES + 8 * l + 0, {
+                  r[`XT_RES_REASON], 4'd0, r[`XT_RES_SEGMENT], 5'd0, r[`XT_RES_NS], 5'd0, st},
                   $sformatf("RES_STATE link %0d", l));
       read_expect(W_RES + 8 * l + 1, r[`XT_RES_CHIPS], $sformatf("RES_CHIPS link %0d", l));
       read_expect(W_RES + 8 * l + 2, r[`XT_RES_FRAC], $sformatf("RES_FRAC link %0d", l));
@@ -1110,7 +1142,7 @@ module tb_xt_csr;
   endtask
 
   // Arrange for events in the cycle in which a write to word takes effect
-  task automatic colliding_write(int word, bit [31:0] data, bit [2:0] events);
+  task automatic colliding_write(int word, bit [31:0] data, bit [4:0] events);
     int done = collide_done;
     collide_word   = word;
     collide_events = events;
@@ -1289,6 +1321,139 @@ module tb_xt_csr;
     end
   endtask
 
+  // Tracking registers: settings bus, status, counters and commands
+  function automatic bit [31:0] expected_trk_status(int link);
+    bit [`XT_TRK_STATUS_W-1:0] st = trk_status[link*`XT_TRK_STATUS_W+:`XT_TRK_STATUS_W];
+    bit [31:0] word = '0;
+    word[2:0] = trk_state[link*`XT_TSTATE_W+:`XT_TSTATE_W];
+    word[4] = st[`XT_TST_KLOCK];
+    word[5] = st[`XT_TST_CLOCK];
+    word[6] = st[`XT_TST_COARSE];
+    word[15:8] = st[`XT_TST_SKIPPED];
+    word[31:16] = st[`XT_TST_CN0];
+    return word;
+  endfunction
+
+  task automatic pulse_trk(bit drop, bit overlap, bit lost);
+    @(negedge clk);
+    trk_drop = drop;
+    trk_overlap = overlap;
+    trk_lost = lost;
+    @(negedge clk);
+    trk_drop = 1'b0;
+    trk_overlap = 1'b0;
+    trk_lost = 1'b0;
+  endtask
+
+  task automatic test_trk();
+    int stops = 0;
+    dyn_static = 1'b0;
+
+    $display("staging and committing every period, pull-in period and min_shift value");
+    for (int i = 0; i < 64; i++) begin
+      int l = $urandom_range(0, LINKS - 1);
+      bit [31:0] periods = $urandom;
+      bit [31:0] cmd = {25'd0, 3'(l), 4'b0000};
+      periods[3:0]   = 4'(i);
+      periods[11:8]  = 4'(i * 7);
+      periods[19:16] = 4'(i * 5);
+      write_reg(W_TRK + 8 * l, periods);
+      for (int r = 1; r < TRK_SETTINGS; r++) begin
+        if ($urandom_range(0, 1)) write_reg(W_TRK + 8 * l + r, $urandom);
+      end
+      check_outputs();
+      cmd[0] = (i % 4 != 3);
+      cmd[1] = (i % 8 == 5);
+      if (cmd[1]) stops++;
+      write_reg(W_TRK_CMD, cmd | ($urandom & 32'hFFFF_FF8C));
+      settle(2);
+      check_outputs();
+    end
+    check_eq(stops_seen, stops, "stop commands seen");
+    for (int l = 0; l < LINKS; l++) begin
+      for (int r = 0; r < TRK_SETTINGS; r++) begin
+        read_expect(W_TRK + 8 * l + r, mval[W_TRK+8*l+r], $sformatf("setting %0d link %0d", r, l));
+      end
+    end
+
+    $display("reading the status of every link");
+    for (int i = 0; i < 30; i++) begin
+      bit [LINKS-1:0] tracked = '0;
+      @(negedge clk);
+      for (int l = 0; l < LINKS; l++) begin
+        trk_state[l*`XT_TSTATE_W+:`XT_TSTATE_W] = 3'($urandom_range(0, 7));
+        tracked[l] = trk_state[l*`XT_TSTATE_W+:`XT_TSTATE_W] inside {1, 2, 3};
+      end
+      for (int b = 0; b < `XT_LINKS * `XT_TRK_STATUS_W; b += 32) trk_status[b+:32] = $urandom;
+      for (int l = 0; l < LINKS; l++) begin
+        read_expect(W_TRK + 8 * l + TRK_STATUS, expected_trk_status(l), $sformatf(
+                    "TRK_STATUS link %0d", l));
+      end
+      read_expect(W_TRK_TRACKED, tracked, "TRK_TRACKED");
+      check_eq(trk_tracked, tracked, "trk_tracked");
+    end
+
+    $display("counting tracker drops, overlaps and lost locks");
+    write_reg(W_IRQ_ENABLE, 32'h110);
+    for (int i = 0; i < 200; i++) begin
+      pulse_trk($urandom_range(0, 2) == 0, $urandom_range(0, 2) == 0, $urandom_range(0, 9) == 0);
+      if ($urandom_range(0, 3) == 0) settle($urandom_range(0, 4));
+    end
+    settle(2);
+    check_eq(irq, |(exp_irq & 9'h110), "irq from tracker sources");
+    read_expect(W_TRK_DROPS, exp_trk_drops, "TRK_DROPS");
+    read_expect(W_TRK_OVERLAPS, exp_trk_overlaps, "TRK_OVERLAPS");
+    read_expect(W_IRQ_STATUS, exp_irq, "IRQ_STATUS with tracker sources");
+    check(exp_irq[4] && exp_irq[8], "interrupts 4 and 8 expected");
+    $display("TRK_DROPS %0d, TRK_OVERLAPS %0d", exp_trk_drops, exp_trk_overlaps);
+
+    $display("clearing the counters as an event arrives");
+    for (int i = 0; i < 10; i++) begin
+      colliding_write(W_TRK_DROPS, $urandom, 5'b01000);
+      read_expect(W_TRK_DROPS, 1, "TRK_DROPS is 1 after a colliding clear");
+      colliding_write(W_TRK_OVERLAPS, $urandom, 5'b10000);
+      read_expect(W_TRK_OVERLAPS, 1, "TRK_OVERLAPS is 1 after a colliding clear");
+      colliding_write(W_IRQ_STATUS, 32'h110, 5'b01000);
+      read_expect(W_IRQ_STATUS, exp_irq, "IRQ_STATUS after a colliding clear");
+      check(exp_irq[8] && !exp_irq[4], "bit 8 stays set, bit 4 clears");
+      write_reg(W_TRK_DROPS, 0);
+      write_reg(W_TRK_OVERLAPS, 0);
+      read_expect(W_TRK_DROPS, 0, "TRK_DROPS cleared");
+      read_expect(W_TRK_OVERLAPS, 0, "TRK_OVERLAPS cleared");
+      write_reg(W_IRQ_STATUS, '1);
+    end
+
+    // Preload the counters close to the top, so that the shared count function
+    // is seen to hold at 2^32-1 in both register modules
+    $display("counting into saturation");
+    @(negedge clk);
+    force dut.u_trk.drops_reg = 32'hFFFF_FFFD;
+    force dut.u_trk.overlaps_reg = 32'hFFFF_FFFE;
+    force dut.sat_count_reg = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release dut.u_trk.drops_reg;
+    release dut.u_trk.overlaps_reg;
+    release dut.sat_count_reg;
+    exp_trk_drops = 32'hFFFF_FFFD;
+    exp_trk_overlaps = 32'hFFFF_FFFE;
+    exp_sat = 32'hFFFF_FFFD;
+    for (int i = 0; i < 4; i++) begin
+      pulse_trk(1'b1, 1'b1, 1'b0);
+      pulse_event(1'b0, 1'b1, 6'd0);
+      read_expect(W_TRK_DROPS, exp_trk_drops, $sformatf("TRK_DROPS after %0d", i + 1));
+      read_expect(W_TRK_OVERLAPS, exp_trk_overlaps, $sformatf("TRK_OVERLAPS after %0d", i + 1));
+      read_expect(W_SAT_COUNT, exp_sat, $sformatf("SAT_COUNT after %0d", i + 1));
+    end
+    check_eq(exp_trk_drops, 32'hFFFF_FFFF, "TRK_DROPS model saturated");
+    check_eq(exp_sat, 32'hFFFF_FFFF, "SAT_COUNT model saturated");
+    write_reg(W_TRK_DROPS, 0);
+    write_reg(W_TRK_OVERLAPS, 0);
+    write_reg(W_SAT_COUNT, 0);
+    read_expect(W_TRK_DROPS, 0, "TRK_DROPS cleared from saturation");
+    read_expect(W_SAT_COUNT, 0, "SAT_COUNT cleared from saturation");
+    check_outputs();
+  endtask
+
   // Watchdog
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1316,6 +1481,7 @@ module tb_xt_csr;
       "record_full": test_record_full();
       "irq": test_irq();
       "reset": test_reset();
+      "trk": test_trk();
       default: check(0, {"unknown test ", test_name});
     endcase
     settle(10);

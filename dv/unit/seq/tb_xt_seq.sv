@@ -77,7 +77,6 @@ module tb_xt_seq;
 
   // Tracker side, idle in these tests
   logic [`XT_LINKS-1:0] trk_tracked = '0;
-  logic [4*`XT_LINKS-1:0] trk_pull_log2 = '0;
   logic ho_done = 1'b0;
   wire ho_valid;
   wire [`XT_HO_W-1:0] ho_cmd;
@@ -91,7 +90,6 @@ module tb_xt_seq;
       .job_abort_link(job_abort_link),
       .code_cfg_all(code_cfg_all),
       .trk_tracked(trk_tracked),
-      .trk_pull_log2(trk_pull_log2),
       .ho_valid(ho_valid),
       .ho_cmd(ho_cmd),
       .ho_done(ho_done),
@@ -778,7 +776,8 @@ module tb_xt_seq;
       last_res <= res;
       results  <= results + 1;
       res_time <= now;
-      $display("result at cycle %0d: link %0d state %0d", now, res[`XT_RES_LINK], res[`XT_RES_STATE]);
+      $display("result at cycle %0d: link %0d state %0d", now, res[`XT_RES_LINK],
+               res[`XT_RES_STATE]);
       checks++;
       if ((res[`XT_RES_STATE] != `XT_JSTATE_ABORTED && res[`XT_RES_STATE] != `XT_JSTATE_REJECTED) ||
           res[`XT_RES_CYCLES] != 0) begin
@@ -965,22 +964,36 @@ module tb_xt_seq;
   endtask
 
 
-  // Handoff, tracked links and the pull-in limit
+  // Handoff, tracked links and the handoff step limit
+  localparam int HANDOFF_LOG2N[5] = '{10, 10, 11, 12, 13};
+  localparam int HANDOFF_LOG2K[5] = '{0, 2, 1, 2, 1};
+
   task automatic test_tracking();
     logic [`XT_JOB_W-1:0] v;
     logic [`XT_HO_W-1:0] cmd;
     int cap_words;
 
-    // Pull-in limit at the reset pull-in period (2^10): 2^19 passes, one more fails
-    v = make_job(1, 10, 6, 0, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 'h0008_0000, 3, 16, 256, 0);
-    v[`XT_JOB_HANDOFF] = 1'b1;
-    v[`XT_JOB_STEP_FCW] = 32'h0008_0001;
-    submit(v, 15);
-    trk_pull_log2[1*4+:4] = 4'd11;
-    v[`XT_JOB_STEP_FCW] = 32'h0004_0001;
-    submit(v, 15);
-    v[`XT_JOB_STEP_FCW] = 32'h0004_0000;
-    v[`XT_JOB_LINK] = 3'd2;
+    // Handoff step limit 2^(31 - log2N - log2K): one above is refused, the limit is accepted
+    foreach (HANDOFF_LOG2N[i]) begin
+      int log2n = HANDOFF_LOG2N[i];
+      int log2k = HANDOFF_LOG2K[i];
+      longint limit = longint'(1) << (31 - log2n - log2k);
+      $display("handoff step limit at N = %0d, K = %0d: 0x%08h", 1 << log2n, 1 << log2k, limit);
+      v = make_job(1, log2n, 6, log2k, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 0, 3, 16, 256, 0);
+      v[`XT_JOB_HANDOFF] = 1'b1;
+      v[`XT_JOB_STEP_FCW] = limit[31:0] + 1'b1;
+      submit(v, 15);
+      v[`XT_JOB_STEP_FCW] = 32'hFFFF_FFFF;
+      submit(v, 15);
+      v[`XT_JOB_STEP_FCW] = limit[31:0];
+      v[`XT_JOB_LINK] = 3'd2;
+      submit(v, 0);
+      abort_link(2);
+      wait_result(2, `XT_JSTATE_ABORTED);
+    end
+
+    // The limit applies to handoff jobs only
+    v = make_job(2, 10, 6, 0, 2, 4096, 1000, 16000, 'h800, 'h1000_0000, 'hFFFF_FFFF, 3, 16, 256, 0);
     submit(v, 0);
     abort_link(2);
     wait_result(2, `XT_JSTATE_ABORTED);
@@ -1038,7 +1051,8 @@ module tb_xt_seq;
     if (!owner_is(0, cap_words / 2, `XT_PORT_TRACKER)) fail("capture banks not with the tracker");
     repeat (2000) @(negedge clk);
     checks++;
-    if (link_state[4*3+:3] != `XT_JSTATE_QUEUED) fail("job activated while the tracker held the capture");
+    if (link_state[4*3+:3] != `XT_JSTATE_QUEUED)
+      fail("job activated while the tracker held the capture");
     if (!owner_is(0, cap_words / 2, `XT_PORT_TRACKER)) fail("capture released before ho_done");
 
     // Release: the queued job of the now tracked link is refused at activation
