@@ -30,9 +30,13 @@ Structure
    * - ``xt_trk_lane``
      - Correlator lane: code NCO and generator, carrier NCO and rotator,
        weighted replica, early, prompt and late accumulators
+   * - ``xt_trk_start``
+     - Lane start: propagation, code jump and lane load, one per lane
+   * - ``xt_trk_loop_queue``
+     - Dump queue, two live entries and one handoff entry
    * - ``xt_trk_loop``
-     - Dump queue and loop processor: CORDIC, discriminators, filters,
-       lock detectors and C/N0
+     - Loop processor: CORDIC, discriminators, filters, lock detectors and
+       C/N0
    * - ``xt_trk_ctx``
      - Context store of eight links
    * - ``xt_trk_prop``
@@ -71,10 +75,26 @@ Each link has a tracking state, readable in ``TRK_STATUS``.
 A link is tracked in states 1, 2 and 3. The live lane and the strobe serve
 links in states 2 and 3 only. A detection whose job asks for handoff moves
 the link to state 1 in the cycle in which the result is reported. The stop
-command (``TRK_CMD``) moves a link to state 0 at once from any state. A
-context write for a link in state 0 or 4 is discarded, so a handoff pass or
-a live slot that is still running for a stopped link ends normally but
-changes nothing.
+command (``TRK_CMD``) moves a link to state 0 at once from any state.
+
+Generations
+~~~~~~~~~~~
+
+Each context carries a 4-bit generation ``gen`` that tells the store whether
+a loop write was computed from the context that is current. Reset clears
+``gen`` to 0. The handoff write that starts a pass sets it to ``gen + 1``
+(mod 16), computed by the store from the stored value, and the ``gen``
+field of the pass context is ignored. A stop of a link in state 1, 2, 3 or
+4 advances ``gen`` by one, and a stop of a link in state 0 changes nothing.
+
+A lane run (a live slot or a handoff pass) takes ``gen`` from the context
+it reads at its start and puts it in every dump. The loop processor writes
+the context with the ``gen`` of the dump, not the one it read. The store
+takes a loop write only when the written ``gen`` equals the stored one and
+the state is not 0 or 4, and returns ``wr_taken`` in the cycle of the
+write. Interrupt 4 fires only for a taken write. A slot or pass that is
+still running or queued for a stopped link therefore changes nothing, even
+when the link has been handed off again in the meantime.
 
 Context
 -------
@@ -113,7 +133,7 @@ Context
      - PLL integrator, signed, same unit as ``fcw``
    * - ``angle``, ``angle_valid``
      - 16, 1
-     - Prompt angle of the previous full dump of the same slot
+     - Prompt angle of the previous dump, and whether the FLL may use it
    * - ``ind``
      - 16
      - Filtered phase-lock indicator, unsigned, cycles times ``2^16``
@@ -142,6 +162,13 @@ Context
    * - ``log2k``
      - 2
      - ``log2 K`` of that job
+   * - ``gen``
+     - 4
+     - Generation (see above)
+   * - ``skipped``
+     - 8
+     - Dumps left out of the loops since the handoff, saturating at 255,
+       shown in ``TRK_STATUS[15:8]``
 
 The nominal code rate is ``2^32 >> log2k``. The code rate always follows
 the carrier-aided rule::
@@ -149,7 +176,8 @@ the carrier-aided rule::
     aid  = (fcw * AID) >>> 32          (fcw signed, AID unsigned, product [65])
     rate = (2^32 >> log2k) + aid + dll (mod 2^34)
 
-where ``dll`` is the DLL term of the last full dump (zero at handoff).
+where ``dll`` is the DLL term of the last dump the loops took (zero at
+handoff).
 ``rate`` and ``fcw`` hold the proportional corrections of the last dump,
 which are meant for the next periods of the running slot only. Applied
 across a slot gap of many periods they would move the phases many times
@@ -233,42 +261,94 @@ Accumulation and dumps
 
 Six accumulators of 48 bits sum ``yi * rep`` and ``yq * rep`` for the early,
 prompt and late replicas. A period holds ``T = 2^t`` samples, where ``t`` is
-taken when the period starts: the pull-in period ``TRK_PULL`` in states 1
-and 2, and ``TRK_PERIOD`` in state 3. The lane dumps at the end of each
-period and at the end of the slot or pass. A dump of ``T`` samples is full,
-and carries the six means::
+taken when the period starts:
 
-    m = (sum + 2^(t-1)) >>> t         (signed, [32])
+.. list-table::
+   :header-rows: 1
 
-A dump of fewer samples is short. A slot or pass that ends on a period
-boundary ends with that full dump and no short one. Every dump also carries the link, the
-lane, the number of samples, the sample time after its last sample, and the
-phases ``P`` and ``theta`` of the sample after its last one.
+   * - State
+     - ``t``
+     - Range
+   * - 1 (handoff pass)
+     - ``t_pass = log2 N + log2 K - 2``, so a pass of ``4*N*K`` samples
+       holds 16 periods
+     - 8 to 12
+   * - 2 (pull-in)
+     - ``t_pull``, ``TRK_PERIODS[11:8]``, values below 8 act as 8
+     - 8 to 15
+   * - 3 (track)
+     - ``TRK_PERIODS[3:0]``, values below 10 act as 10
+     - 10 to 15
+
+The pass period does not depend on ``TRK_PERIODS``. The lane dumps at the
+end of each period and at the end of the slot or pass. A dump of ``T``
+samples is full and a dump of fewer samples is short. A slot or pass that
+ends on a period boundary ends with that full dump and no short one. Every
+dump carries the six means, formed with the ``t`` of its period whether it
+is full or short::
+
+    m = (sum + 2^(t-1)) >>> t        (signed, [32])
+
+so the means of a short dump are smaller by about ``count / T``. Every dump
+also carries the link, the lane, the number of samples ``count``, ``t``,
+the sample time after its last sample, the phases ``P`` and ``theta`` of
+the sample after its last one, the generation ``gen`` of the context the
+run started from, and ``first``, set on the first dump of a slot or pass.
 
 Updates
 ~~~~~~~
 
 The loop processor answers every full dump with new values of ``rate``,
-``fcw`` and the state. A lane applies the answer to dump ``k`` when period
-``k + 2`` starts, so periods 0 and 1 of a slot run on the context's values,
-and period ``k + 2`` runs on the answer to dump ``k``. The state decides the
-length of that period. The loop processor answers within 512 cycles of a
-dump, and a period is at least 1,024 samples, so the answer is always there
-in time.
+``fcw`` and the state. A short dump always ends its run and is not
+answered. A lane applies the answer to dump ``k`` when period ``k + 2``
+starts, so periods 0 and 1 of a slot run on the context's values, and
+period ``k + 2`` runs on the answer to dump ``k``. The state decides the
+length of that period. The answer to a dump that the store did not take
+(another generation) is applied all the same, and the run's later writes
+are not taken either.
+
+A period can be as short as 256 samples. If the answer to dump ``k`` is not
+there when period ``k + 2`` would start, the lane holds its samples until it
+is. The handoff lane never has to, because it holds after every dump until
+that dump has been written (see Handoff). The live lane's samples wait in
+the sample FIFO.
 
 Loop processor
 --------------
 
-Dumps from both lanes wait in a queue of four and are served in arrival
-order, one at a time. The processor reads the link's context and the link's
-settings as they stand when it takes the dump, and writes the context when
-it finishes.
+The loop processor serves dumps one at a time from a queue with two live
+entries and one handoff entry. A live dump is served before a handoff dump,
+and the dumps of one lane are served in arrival order. Each lane presents a
+dump only while its lane has a free entry (``s_dump_ready``). While both
+live entries are full, the live lane holds its sample intake and the FIFO
+absorbs the samples (a drop is counted as usual). The handoff lane holds
+after every dump anyway, so its one entry is never full when it has a
+dump. ``ho_written`` pulses for one
+cycle when a handoff dump has been finished, written or not taken.
 
-A short dump writes ``chip``, ``frac``, ``cphase`` and ``time`` from the
-dump, clears ``angle_valid`` and changes nothing else.
+The processor reads the link's context and settings as they stand when it
+takes the dump, and writes the context with the dump's ``gen`` when it
+finishes. The dumps of one run therefore each see the write of the one
+before. A dump that the loops take is written 71 cycles after the processor
+takes it, and a dump left out 4 cycles after. Every dump is answered within
+512 cycles of its arrival in the queue, so a live period of 256 samples at
+the 40 MS/s input never waits for its answer.
 
-A full dump runs the steps below and then writes the phases and time from
-the dump, together with every field it computed.
+Dumps left out
+~~~~~~~~~~~~~~
+
+A dump of fewer than ``2^(t - min_shift)`` samples is left out of the loops,
+where ``min_shift`` is ``TRK_PERIODS[19:16]`` (reset 2, a quarter of the
+period) and ``t`` is that of the dump's period. In hardware the test is
+``count >> max(0, t - min_shift)`` equal to zero. A ``min_shift`` of 0
+leaves out every short dump, and a full dump is never left out. A dump left
+out writes ``chip``, ``frac``, ``cphase`` and ``time`` from the dump,
+clears ``angle_valid``, increments ``skipped`` (saturating at 255) and
+changes nothing else, so its samples advance the phases but do not reach
+the filters, the lock detectors or the C/N0 estimate.
+
+Every other dump, full or short, runs the steps below and then writes the
+phases and time from the dump, together with every field it computed.
 
 CORDIC
 ~~~~~~
@@ -307,60 +387,123 @@ shifted right by the smallest common ``s`` that brings each of them into
 
     fold(v)  = ((v + 16384) mod 32768) - 16384       (signed, [16])
     phi      = fold(a)                     Costas phase error
-    dphi     = fold(a - angle)             only when angle_valid
+    dphi     = fold(a - angle)             FLL phase change
 
 ``trunc`` rounds toward zero, and the quotient is formed by shift and
 subtract, 15 bits. ``q / 32768`` is the code phase error in chips. Both
 products change sign together under a data transition, so ``q`` does not.
 
+Weight and gap
+~~~~~~~~~~~~~~
+
+A short dump has less signal than a full one, but its normalized
+discriminators are as large, so its filter steps are weighted by its
+sample count over the period, to the nearest power of two. The first dump
+of a slot follows the gap since the link's previous write, and its
+integrator term is scaled by the period over that gap. Both use the
+nearest power of two of a count::
+
+    e(v) = (lg(v) + 8) >> 4              leading one of v, plus 1 when the
+                                         bit below it is set; e(0) = 0
+    w    = t - e(count)                  weight shift, 0 for a full dump
+    G    = (dump time - context time) mod 2^48     elapsed samples
+    g    = max(0, e(G) - t)              gap shift, first dumps only, else 0
+
+``lg`` is the function of the C/N0 estimate (see Lock detectors), here on
+up to 48 bits. ``w`` lies between 0 and ``min_shift``. ``G`` includes the
+dump's own samples, so a first dump right after the previous period of the
+same link has ``g`` of 0.
+
 Loop filters
 ~~~~~~~~~~~~
 
-With the settings ``kd``, ``kp``, ``ki`` and ``kf`` of ``TRK_GAINS`` and the
-dump's ``t``::
+With the settings ``kd``, ``kp``, ``ki`` and ``kf`` of ``TRK_GAINS``, the
+dump's ``t``, ``w`` and ``g``, and ``mp`` the CORDIC magnitude::
 
-    dll     = (q << 17) >>> (t + kd)
-    pll_int = pll_int + ((phi << 16) >>> (t + ki))
-    pll_int = pll_int + ((dphi << 16) >>> (t + kf))   pull-in states with angle_valid
-    fcw     = pll_int + ((phi << 16) >>> (t + kp))
+    dll     = (q << 17) >>> (t + kd + w)
+    pll_int = pll_int + ((phi << 16) >>> (t + ki + w + g))   when int
+    pll_int = pll_int + ((dphi << 16) >>> (t + kf + w))      when fll
+    fcw     = pll_int + ((phi << 16) >>> (t + kp + w))
     rate    = (2^32 >> log2k) + ((fcw * AID) >>> 32) + dll
     rate0   = (2^32 >> log2k) + ((pll_int * AID) >>> 32)
-    angle   = a,  angle_valid = 1
+    angle   = a
+    angle_valid = 1 on a handoff dump or the first dump of a slot, else 0
 
-``pll_int`` and ``fcw`` wrap at 32 bits. In state 3 the FLL term is not
-added.
+``pll_int`` and ``fcw`` wrap at 32 bits. A right shift by 31 or more gives
+0 or -1. The conditions are:
+
+* ``int`` (PLL integrator): every handoff dump, and the first dump of a
+  live slot when ``g`` is 0 or ``|phi| < 8192`` (1/8 cycle). Other live
+  dumps add no integrator term.
+* ``fll`` (FLL term): state 1 or 2, ``angle_valid`` set and ``first``
+  clear. ``dphi`` is 0 otherwise.
+
+The rules follow from the slot schedule. After a gap of ``G`` samples the
+carrier phase of a slot starts off by the frequency error times ``G``, and
+the lane takes two periods to apply the first answer, so most of that phase
+error stays in every dump of a short slot. An integrator fed by those dumps
+at the gain meant for ``T`` would read it about ``G / T`` times too
+strongly and diverge. The first dump alone measures it, and its term is
+scaled by ``T / G`` (the shift ``g``), which makes it a frequency estimate
+over the gap. Its phase error is unambiguous only when the carried
+frequency is within about ``1 / (8 G)``, hence the 1/8-cycle condition.
+
+The FLL measures the phase change between two dumps that ran on the same
+carrier word. In a live slot these are the first two, so ``angle_valid``
+is set by the first dump only and the FLL takes the second dump. The later
+periods carry the PLL's phase corrections, which the FLL would read as a
+frequency error of the opposite sign, and a pair across a slot gap has a
+range of only ``1 / (4 G)``. A handoff pass runs without a gap, and every
+pair of its dumps is used.
 
 The FLL reads a phase change of more than 1/4 cycle per period as its
 alias, and the Costas error folds at the same point. After a handoff the
-frequency error can be half a Doppler step, so a handoff job must keep the
-step times the pull-in period at 1/8 cycle or less (rejection reason 15),
-which leaves the FLL a residual of at most 1/16 cycle per period. Because
-an answer takes effect two periods after its dump, an FLL gain of 1/2
-(``kf`` of 1) rings and can grow, and the reset gains use ``kf`` of 2.
+frequency error can be half a Doppler step. The pass period keeps the step
+times the period at 1/8 cycle or less for every step the handoff job
+accepts (rejection reason 15), which leaves the FLL a residual of at most
+1/16 cycle per period. Because an answer takes effect two periods after
+its dump, an FLL gain of 1/2 (``kf`` of 1) rings and can grow, and the
+reset gains use ``kf`` of 2.
 
 Lock detectors
 ~~~~~~~~~~~~~~
 
 ::
 
-    ind = ind + ((|phi| - ind) >>> 3)
-    sig = mp and dev = 0                            when not sig_valid,
-                                                    or on a live dump with coarse set
-    sig = sig + ((mp - sig) >>> 3),
-    dev = dev + ((|mp - sig_old| - dev) >>> 3)      otherwise
-    cn0 = 2 * lg(sig) - 2 * lg(dev) - 16 * t        (signed, [16])
+    ind  = |phi|                                    on a live dump with coarse set
+    ind  = ind + ((|phi| - ind) >>> (3 + w))        otherwise
 
-``sig_old`` is ``sig`` before this dump. The handoff pass correlates
-4-bit samples and the live lane 8-bit ones, so the first live dump starts
-the filters again rather than read the change of scale as noise. ``lg(v)`` is 16 times the position
-of the leading one of ``v`` plus the four bits below it (``lg(0) = 0``,
-``lg(1) = 0``, ``lg(3) = 24``). ``cn0`` is the signal-to-noise ratio per
-sample in units of 1/16 of a factor of two, so ``3.0103 * cn0 / 16`` dB plus
-``10 log10`` of the sample rate gives C/N0 in dB-Hz within about 1 dB.
+and on a full dump only::
+
+    sig  = mp, dev = 0, sig_valid = 1               when not sig_valid,
+                                                    or on a live dump with coarse set
+    sig  = mp, dev unchanged                        else on the first dump of a slot
+    sig  = sig + ((mp - sig) >>> 3),
+    dev  = dev + ((|mp - sig_old| - dev) >>> 3)     otherwise
+    cn0  = 2 * lg(sig) - 2 * lg(dev) - 16 * t        (signed, [16])
+
+``sig_old`` is ``sig`` before this dump. A short dump leaves ``sig``,
+``dev``, ``sig_valid``, ``cn0`` and the code lock detector unchanged,
+because its magnitude is smaller by its count over the period and the
+power-of-two weight would leave it off by up to 1.5 times. The handoff pass
+correlates 4-bit samples and the live lane 8-bit ones, so the first live
+dump starts the C/N0 filters again rather than read the change of scale as
+noise (when that dump is short, the filters are not started again). It
+starts ``ind`` again too, because its phase error is the first one carried
+over a slot gap.
+
+The level of the correlation depends on the code's fractional delay, most
+at ``K = 1``, and code Doppler moves that delay by up to about half a chip
+over a slot gap. The first dump of a slot therefore only sets ``sig``, and
+``dev`` measures the changes within a slot. ``lg(v)`` is 16 times the position of the leading one of
+``v`` plus the four bits below it (``lg(0) = 0``, ``lg(1) = 0``,
+``lg(3) = 24``). ``cn0`` is the signal-to-noise ratio per sample in units
+of 1/16 of a factor of two, so ``3.0103 * cn0 / 16`` dB plus ``10 log10``
+of the sample rate gives C/N0 in dB-Hz within about 1 dB.
 
 A detector keeps a lock bit and a disagreement count. A dump agrees with
-carrier lock when ``ind < TRK_PLL_THR`` and with code lock when
-``cn0 >= TRK_CN0_THR``. A dump that agrees with the lock bit clears the
+carrier lock when ``ind < TRK_PLL_THR`` and a full dump agrees with code
+lock when ``cn0 >= TRK_CN0_THR``. A dump that agrees with the lock bit clears the
 count. A dump that disagrees increments it, and when the count reaches
 ``TRK_LOCK_COUNT`` the lock bit flips and the count clears.
 
@@ -371,11 +514,33 @@ The state then follows the locks, in this order:
 * state 3 and carrier lock clear: state 2 (FLL fallback).
 
 In state 1 the locks are updated but the state stays 1 and no interrupt
-fires. The last dump of the pass, full or short, then moves the link to
-state 4 with interrupt 4 if code lock is clear, to state 3 if carrier lock
-is set, and to state 2 otherwise. The period of the next periods follows
-the new state. The FLL term is added in states 1 and 2, and the lock
-comparisons use ``ind`` and ``cn0`` after this dump's update.
+fires. The last dump of the pass, full, short or left out, then moves the
+link to state 4 with interrupt 4 if code lock is clear, and otherwise to
+state 2 with carrier lock and its count cleared. A pass runs without gaps,
+so its carrier lock says nothing about holding the phase across the slot
+gaps, and the link earns carrier lock again in its live slots. The period
+of the next periods follows the new state. The lock comparisons use ``ind`` and
+``cn0`` after this dump's update.
+
+Because ``ind`` takes the first dumps of the slots, whose phase error is
+the one carried over the gap, carrier lock in a slot schedule also means
+that the carried frequency holds the phase across the gap.
+
+Thresholds and noise
+~~~~~~~~~~~~~~~~~~~~
+
+On noise alone ``cn0`` reads about ``30 - 16 * t`` on average (-130 at
+``t`` of 10), and single readings reach about 35 above that. The reset
+``TRK_CN0_THR`` of -96 (0xFFA0) lies 34 above the mean of noise alone at
+``t`` of 10, where fewer than 1 % of its readings reach it, and a link at
+-10 dB per sample reads about -54 at ``t`` of 10 (1 % of readings below
+-86). At the reset settings a link whose signal disappears loses code lock
+within 8 full dumps (``TRK_LOCK_COUNT``), about two slots of 4,500 samples
+at the reset period. With a pull-in period of 256 or 512 samples
+(``t_pull`` of 8 or 9), noise alone reads 32 or 16 higher, and you must
+raise ``TRK_CN0_THR`` by as much to keep it clear. On noise alone ``ind``
+settles near 8,000 (1/8 cycle) and does not fall below about 4,000, so the
+reset ``TRK_PLL_THR`` of 0x0800 is clear of it too.
 
 Handoff
 -------
@@ -392,13 +557,29 @@ context, with the committed ``AID`` of the link when the pass starts, is::
     angle_valid = 0, ind = 0, sig_valid = 0, dev = 0, cn0 = 0,
     carrier_lock = 0, code_lock = 1, counts = 0, coarse = 1
 
+The store writes the pass context with ``gen + 1`` and ``skipped`` cleared.
 The handoff lane reads the ``4*N*K`` samples of the capture in sample order
 (sample ``s`` at the address given by the capture layout of the interface
 specification) through the tracker memory channel, one sample per cycle,
-and runs them as one slot. When its last dump has been written, the
-tracker tells the sequencer, which releases the capture banks. The pass
-takes ``4*N*K`` cycles plus the dumps of its last period, at most about
-70,000 cycles at ``K*N = 16,384``.
+and runs them as one slot on the pass period ``t_pass = log2 N + log2 K -
+2``, 16 periods of ``N*K/4`` samples. After each dump the lane does not
+start the samples of the next period until ``ho_written`` has marked that
+dump finished, so the processor never holds more than one dump of the pass
+and the pass loop has the same one dump of delay as the live lane. When
+its last dump has been written, the tracker tells the sequencer, which
+releases the capture banks. The pass takes ``4*N*K`` cycles plus the work
+of its 16 dumps, at most about 70,000 cycles at ``K*N = 16,384``.
+
+The sequencer refuses a handoff job with rejection reason 15 when
+``JOB_STEP_FCW > 2^(31 - log2 N - log2 K)``, a step above ``1/(2*N*K)``
+cycle per sample, whose half times the pass period would exceed 1/16
+cycle. The rule does not read ``TRK_PERIODS``.
+
+A stop during the pass advances ``gen``, so none of the pass's writes is
+taken. The lane then either stops reading the capture or finishes the
+pass, within ``4*N*K`` cycles plus the dump work in either case, and always
+raises ``ho_done`` so that the banks are released. The link stays in state
+0, and a new job for it is accepted.
 
 Live lane
 ---------
@@ -427,7 +608,9 @@ about 280 cycles behind two queued dumps and another jump. The FIFO holds
 hold outside the RAM wrapper. That covers a slot start at the 40 MS/s input
 of the specification (one beat in about 13 cycles) with a wide margin, and
 at one beat every five cycles.
-Within a slot the lane takes a beat in every cycle. When the beats of a
+Within a slot the lane takes a beat in every cycle, except while both
+live entries of the dump queue are full or the answer that the next period
+needs has not arrived. The FIFO then fills. When the beats of a
 tracked slot arrive faster than the FIFO covers at its start, the FIFO
 drops, the slot restarts at the next beat and drops again, so such a slot
 is not tracked. ``TRK_DROPS`` and interrupt 8 show it.
@@ -445,6 +628,49 @@ is taken, to the strobe time with its steady rates, and a measurement record is 
 to the record FIFO. A strobe that arrives while the records of the previous
 strobe are still being formed is not measured. ``TRK_OVERLAPS`` counts it
 and the next measurement record formed has the overlap flag set.
+
+Ranging accuracy
+----------------
+
+Noise-free input of at least 96 LSB amplitude on the 8-bit scale, with zero
+code Doppler and a carrier offset that turns the phase (1/8,192 cycle per
+sample), is ranged to 1/256 chip at every fractional delay and starting
+carrier phase, at ``K`` of 1, 2 and 4. ``make ranging`` runs the bit-exact
+model over every delay in steps of 1/256 chip and eight starting carrier
+phases, on slots of 8,192 samples back to back at the reset settings, and
+takes the worst error of every dump from the seventh slot on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``K``
+     - 96 LSB, turning (worst delay)
+     - 127 LSB, turning
+     - 96 LSB, static phase
+     - 127 LSB, static phase
+   * - 1
+     - 0.52/256 chip (126/256)
+     - 0.23/256
+     - 1.24/256
+     - 1.15/256
+   * - 2
+     - 0.26/256 (191/256)
+     - 0.11/256
+     - 0.62/256
+     - 0.51/256
+   * - 4
+     - 0.07/256 (255/256)
+     - 0.07/256
+     - 0.30/256
+     - 0.26/256
+
+The floor is a property of 8-bit input, not of the loops. At ``K = 1`` a
+sample that straddles a chip edge moves by ``2A`` LSB per chip of delay at
+an amplitude of ``A`` LSB, and rounding to 8 bits leaves a bias of up to
+``1/(4A)`` chip that no averaging removes, exactly 1/256 chip at 64 LSB.
+With a static carrier phase the steady samples round the same way in every
+code period as well, which gives up to 1.24/256 chip at 96 LSB. A turning
+carrier phase dithers that second error away over the DLL's averaging time.
 
 Ports
 -----

@@ -62,9 +62,10 @@ class FloatTracker:
     carrier cycle, pll_thr the carrier lock threshold in cycles.
     """
 
-    def __init__(self, t=10, t_pull=10, kd=2, kp=2, ki=5, kf=1, aid=0.0, pll_thr=1.0 / 32, lock_count=8):
+    def __init__(self, t=10, t_pull=10, kd=2, kp=2, ki=5, kf=1, aid=0.0, pll_thr=1.0 / 32, lock_count=8, min_shift=2):
         self.t = t
         self.t_pull = t_pull
+        self.min_shift = min_shift
         self.kd, self.kp, self.ki, self.kf = kd, kp, ki, kf
         self.aid = aid
         self.pll_thr = pll_thr
@@ -75,30 +76,34 @@ class FloatTracker:
     def period_log2(self, state):
         return self.t if state == TRACK else self.t_pull
 
-    def loop(self, link, sums, log2t):
+    def loop(self, link, sums, log2t, count, first, elapsed):
+        """Loops on one dump; a short dump counts count/T, and a slot's first dump feeds the integrator
+        over the elapsed time since the link's previous dump."""
         period = float(1 << log2t)
+        weight = count / period
         early, prompt, late = sums
         angle = np.angle(prompt) / (2 * np.pi)
         phi = fold(angle)
-        dphi = fold(angle - link.angle) if link.angle is not None else 0.0
+        fll = link.state == PULL and link.angle is not None and not first
+        dphi = fold(angle - link.angle) if fll else 0.0
         # Early minus late projected on the prompt
         num = np.real((early - late) * np.conj(prompt))
         den = np.real((early + prompt + late) * np.conj(prompt))
         q = num / den if den > 0 else 0.0
-        link.dll = q / (period * 2 ** self.kd)
-        link.pll_int += phi / (period * 2 ** self.ki)
-        if link.state == PULL and link.angle is not None:
-            link.pll_int += dphi / (period * 2 ** self.kf)
-        link.fcw = link.pll_int + phi / (period * 2 ** self.kp)
-        link.angle = angle
-        link.ind += (abs(phi) - link.ind) / 8
+        link.dll = weight * q / (period * 2 ** self.kd)
+        if first and (elapsed < 1.5 * period or abs(phi) < 0.125):
+            link.pll_int += weight * phi / (max(period, elapsed) * 2 ** self.ki)
+        link.pll_int += weight * dphi / (period * 2 ** self.kf)
+        link.fcw = link.pll_int + weight * phi / (period * 2 ** self.kp)
+        link.angle = angle if first else None
+        link.ind += weight * (abs(phi) - link.ind) / 8
         # C/N0 filters, started again on the first live dump after a handoff
-        mp = abs(prompt) / period
+        mp = abs(prompt) / count
         if not link.sig_valid or link.coarse:
             link.sig, link.dev = mp, 0.0
         else:
-            link.dev += (abs(mp - link.sig) - link.dev) / 8
-            link.sig += (mp - link.sig) / 8
+            link.dev += weight * (abs(mp - link.sig) - link.dev) / 8
+            link.sig += weight * (mp - link.sig) / 8
         link.sig_valid = True
         link.cn0 = 16 * np.log2(link.sig ** 2 / (link.dev ** 2 * period)) if link.dev > 0 else np.inf
         agree = link.ind < self.pll_thr
@@ -145,10 +150,12 @@ class FloatTracker:
             p_prev, p_first = phases[count - 1], phases[count]
             theta = theta + count * fcw
             dump = {"time": t0 + position + count, "count": count, "full": count == 1 << log2t}
+            elapsed = dump["time"] - link.time
             link.phase, link.cphase, link.time = p_first % length, theta, dump["time"]
-            if dump["full"]:
-                dump.update(self.loop(link, sums, log2t))
-                answers[period] = (link.rate(self.aid), link.fcw, self.period_log2(link.state))
+            if count >= (1 << log2t) / 2 ** self.min_shift:
+                dump.update(self.loop(link, sums, log2t, count, period == 0, elapsed))
+                if dump["full"]:
+                    answers[period] = (link.rate(self.aid), link.fcw, self.period_log2(link.state))
             else:
                 link.angle = None
             link.coarse = False

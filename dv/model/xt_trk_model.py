@@ -21,6 +21,7 @@ ONE = 1 << 32
 CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0)
 
 OFF, HANDOFF, PULL, TRACK, LOST = 0, 1, 2, 3, 4
+GEN_MASK = 15
 RECORD_TYPE = 0x54
 
 
@@ -34,11 +35,12 @@ def signed(value, width):
 class Settings:
     """Committed tracking settings of one link, decoded from the register words."""
 
-    def __init__(self, periods=0x00000A0A, gains=0x02050202, aid=0, pll_thr=0x0800, cn0_thr=0xFF80, lock_count=8):
+    def __init__(self, periods=0x00020A0A, gains=0x02050202, aid=0, pll_thr=0x0800, cn0_thr=0xFFA0, lock_count=8):
         self.periods = periods
         self.gains = gains
         self.t = max(10, periods & 15)
-        self.t_pull = max(10, (periods >> 8) & 15)
+        self.t_pull = max(8, (periods >> 8) & 15)
+        self.min_shift = (periods >> 16) & 15
         self.kd = gains & 15
         self.kp = (gains >> 8) & 15
         self.ki = (gains >> 16) & 15
@@ -48,13 +50,15 @@ class Settings:
         self.cn0_thr = signed(cn0_thr, 16)
         self.lock_count = max(1, lock_count & 0xFF)
 
-    def period_log2(self, state):
+    def period_log2(self, state, t_pass=None):
+        if state == HANDOFF and t_pass is not None:
+            return t_pass
         return self.t if state == TRACK else self.t_pull
 
     def __repr__(self):
-        return "Settings(t=%d, t_pull=%d, kd=%d, kp=%d, ki=%d, kf=%d, aid=%d, pll_thr=%d, cn0_thr=%d, count=%d)" % (
-            self.t, self.t_pull, self.kd, self.kp, self.ki, self.kf, self.aid, self.pll_thr, self.cn0_thr,
-            self.lock_count)
+        return ("Settings(t=%d, t_pull=%d, min_shift=%d, kd=%d, kp=%d, ki=%d, kf=%d, aid=%d, pll_thr=%d, "
+                "cn0_thr=%d, count=%d)" % (self.t, self.t_pull, self.min_shift, self.kd, self.kp, self.ki, self.kf,
+                                           self.aid, self.pll_thr, self.cn0_thr, self.lock_count))
 
 
 # Context
@@ -64,7 +68,7 @@ class Context:
 
     FIELDS = ("chip", "frac", "rate", "rate0", "cphase", "fcw", "time", "pll_int", "angle", "angle_valid", "ind",
               "sig", "dev", "sig_valid", "cn0", "carrier_lock", "carrier_count", "code_lock", "code_count", "coarse",
-              "state", "log2k")
+              "state", "log2k", "gen", "skipped")
 
     def __init__(self, code, log2k=0, **fields):
         self.code = code
@@ -96,6 +100,11 @@ def aid_term(fcw, aid):
 def steady_rate(pll_int, log2k, aid):
     """Carrier-aided code rate of pll_int without the DLL term."""
     return (nominal_rate(log2k) + aid_term(pll_int, aid)) & MASK34
+
+
+def pass_log2(log2n, log2k):
+    """Period of a handoff pass: NK/4 samples, 16 dumps over the capture."""
+    return log2n + log2k - 2
 
 
 def handoff_context(code, log2k, chips, frac256, fcw, cap_time, settings):
@@ -245,6 +254,11 @@ def lg(v):
     return 16 * p + below
 
 
+def nearest_log2(v):
+    """Exponent of the power of two nearest to v: the leading one, plus one when the bit below it is set."""
+    return (lg(v) + 8) >> 4
+
+
 def update_lock(lock, count, agree_locked, limit):
     """One lock detector step: (lock, count, flipped)."""
     if agree_locked == bool(lock):
@@ -255,51 +269,91 @@ def update_lock(lock, count, agree_locked, limit):
     return lock, count, False
 
 
+def left_out(count, log2t, min_shift):
+    """A dump of fewer than 2^(t - min_shift) samples stays out of the filters and detectors."""
+    return (count >> max(0, log2t - min_shift)) == 0
+
+
 def discriminators(ctx, dump):
-    """Angle, magnitudes and error terms of a full dump."""
+    """Angle, magnitude and error terms of a dump that the loops take."""
     a, mp = cordic(dump["means"][2], dump["means"][3])
     phi = fold(a)
-    dphi = fold(a - ctx.angle) if ctx.angle_valid else 0
+    fll = ctx.state in (HANDOFF, PULL) and ctx.angle_valid == 1 and not dump["first"]
+    dphi = fold(a - ctx.angle) if fll else 0
     q = code_error(dump["means"])
-    return {"a": a, "mp": mp, "phi": phi, "dphi": dphi, "q": q}
+    return {"a": a, "mp": mp, "phi": phi, "dphi": dphi, "fll": fll, "q": q}
 
 
-def loop_full(ctx, dump, settings):
-    """Loop processor answer to a full dump; returns (new context, lost, terms)."""
+# A slot's first dump feeds the PLL integrator only with a phase error below 1/8 cycle
+GATE_PHI = 8192
+
+
+def loop(ctx, dump, settings):
+    """Loop processor answer to a dump; returns (new context, lost, terms or None for a dump left out)."""
     out = ctx.copy()
+    out.chip, out.frac, out.cphase, out.time = dump["chip"], dump["frac"], dump["cphase"], dump["time"]
     t = dump["log2t"]
+    count = dump["count"]
+    if left_out(count, t, settings.min_shift):
+        out.angle_valid = 0
+        out.skipped = min(255, ctx.skipped + 1)
+        return out, False, None
+
+    # Weight of the dump and gap of a slot's first dump
+    w = t - nearest_log2(count)
+    elapsed = (dump["time"] - ctx.time) & MASK48
     d = discriminators(ctx, dump)
-    phi, dphi, q, mp = d["phi"], d["dphi"], d["q"], d["mp"]
+    phi, dphi, q = d["phi"], d["dphi"], d["q"]
+    mp = d["mp"]
+    handoff = dump["lane"] == "handoff"
+    gap = max(0, nearest_log2(elapsed) - t) if dump["first"] else 0
+    if handoff:
+        take = True
+    else:
+        take = dump["first"] and (gap == 0 or abs(phi) < GATE_PHI)
 
     # Filters
-    dll = (q << 17) >> (t + settings.kd)
-    pll_int = signed(ctx.pll_int + ((phi << 16) >> (t + settings.ki)), 32)
-    if ctx.state in (HANDOFF, PULL) and ctx.angle_valid:
-        pll_int = signed(pll_int + ((dphi << 16) >> (t + settings.kf)), 32)
-    fcw = signed(pll_int + ((phi << 16) >> (t + settings.kp)), 32)
+    dll = (q << 17) >> (t + settings.kd + w)
+    pll_int = signed(ctx.pll_int, 32)
+    if take:
+        pll_int = signed(pll_int + ((phi << 16) >> (t + settings.ki + w + gap)), 32)
+    if d["fll"]:
+        pll_int = signed(pll_int + ((dphi << 16) >> (t + settings.kf + w)), 32)
+    fcw = signed(pll_int + ((phi << 16) >> (t + settings.kp + w)), 32)
     out.pll_int = pll_int & MASK32
     out.fcw = fcw & MASK32
     out.rate = (nominal_rate(ctx.log2k) + aid_term(fcw, settings.aid) + dll) & MASK34
     out.rate0 = steady_rate(pll_int, ctx.log2k, settings.aid)
     out.angle = d["a"]
-    out.angle_valid = 1
+    # Keep the angle only where the next dump ran on the same carrier word
+    out.angle_valid = int(handoff or dump["first"])
 
     # Lock detectors
-    out.ind = (ctx.ind + ((abs(phi) - ctx.ind) >> 3)) & MASK16
-    # Restart the C/N0 filters on the first live dump after a handoff, whose samples have another scale
+    # Restart the indicator and the C/N0 filters on the first live dump after a handoff: its samples have
+    # another scale, and its phase error is the first one carried over a slot gap
     restart = not ctx.sig_valid or (dump["lane"] == "live" and ctx.coarse)
-    if restart:
-        out.sig = mp & MASK36
-        out.dev = 0
+    if dump["lane"] == "live" and ctx.coarse:
+        out.ind = abs(phi) & MASK16
     else:
-        out.sig = (ctx.sig + ((mp - ctx.sig) >> 3)) & MASK36
-        out.dev = (ctx.dev + ((abs(mp - ctx.sig) - ctx.dev) >> 3)) & MASK36
-    out.sig_valid = 1
-    out.cn0 = signed(2 * lg(out.sig) - 2 * lg(out.dev) - 16 * t, 16)
+        out.ind = (ctx.ind + ((abs(phi) - ctx.ind) >> (3 + w))) & MASK16
+    # A short dump's magnitude is off by up to 1.5 times, so only full dumps reach the C/N0 estimate
+    if dump["full"]:
+        if restart:
+            out.sig = mp & MASK36
+            out.dev = 0
+            out.sig_valid = 1
+        elif dump["first"]:
+            # The correlation's level moves across a slot gap with the code's fractional delay, so a slot's
+            # first dump sets the level and only the dumps within a slot measure the deviation
+            out.sig = mp & MASK36
+        else:
+            out.sig = (ctx.sig + ((mp - ctx.sig) >> 3)) & MASK36
+            out.dev = (ctx.dev + ((abs(mp - ctx.sig) - ctx.dev) >> 3)) & MASK36
+        out.cn0 = signed(2 * lg(out.sig) - 2 * lg(out.dev) - 16 * t, 16)
+        out.code_lock, out.code_count, _ = update_lock(ctx.code_lock, ctx.code_count,
+                                                       out.cn0 >= settings.cn0_thr, settings.lock_count)
     out.carrier_lock, out.carrier_count, _ = update_lock(ctx.carrier_lock, ctx.carrier_count,
                                                          out.ind < settings.pll_thr, settings.lock_count)
-    out.code_lock, out.code_count, _ = update_lock(ctx.code_lock, ctx.code_count,
-                                                   out.cn0 >= settings.cn0_thr, settings.lock_count)
     fell = ctx.code_lock == 1 and out.code_lock == 0
 
     # State
@@ -312,16 +366,9 @@ def loop_full(ctx, dump, settings):
             out.state = TRACK
         elif ctx.state == TRACK and not out.carrier_lock:
             out.state = PULL
-    out.chip, out.frac, out.cphase, out.time = dump["chip"], dump["frac"], dump["cphase"], dump["time"]
-    d.update({"dll": dll, "fell": fell, "restart": restart})
+    d.update({"dll": dll, "fell": fell, "restart": restart, "weight": w, "gap": gap, "take": take,
+              "elapsed": elapsed})
     return out, lost, d
-
-
-def loop_short(ctx, dump):
-    out = ctx.copy()
-    out.chip, out.frac, out.cphase, out.time = dump["chip"], dump["frac"], dump["cphase"], dump["time"]
-    out.angle_valid = 0
-    return out
 
 
 # Measurement record
@@ -365,6 +412,7 @@ class Tracker:
         self.versions = [[] for _ in range(8)]
         self.dumps = []
         self.lost = []
+        self.log2n = [10] * 8
         self.trace = []
         self.order = 0
 
@@ -372,17 +420,21 @@ class Tracker:
         self.settings[link] = settings
 
     def stop(self, link, time):
-        """Stop command between slots of the link; time is the sample time of the next beat."""
+        """Stop command; time is the sample time of the next beat. A stop of a tracked or lost link advances gen."""
+        tracked = self.state[link] != OFF
         self.state[link] = OFF
         if self.ctx[link] is not None:
             self.ctx[link] = self.ctx[link].copy()
             self.ctx[link].state = OFF
+            if tracked:
+                self.ctx[link].gen = (self.ctx[link].gen + 1) & GEN_MASK
             self.versions[link].append(Version(self.order, time, self.ctx[link].copy(), "stop"))
             self.order += 1
 
     def _write(self, link, ctx, dump_time, source):
-        # Discard a write for a link that is off or lost
-        if self.state[link] in (OFF, LOST):
+        # Discard a write of another generation or for a link that is off or lost
+        stored = self.ctx[link]
+        if self.state[link] in (OFF, LOST) or stored is None or stored.gen != ctx.gen:
             return False
         self.ctx[link] = ctx
         self.state[link] = ctx.state
@@ -390,11 +442,16 @@ class Tracker:
         self.order += 1
         return True
 
-    def _run(self, link, xi, xq, t0, live):
-        """Run one slot or pass from the context of the link; returns the list of dumps."""
+    def _run(self, link, xi, xq, t0, live, stop_at=None, stop_in=None):
+        """Run one slot or pass from the context of the link; returns the list of dumps.
+
+        A stop command arrives before the loop processor takes dump stop_at, which then reads the stopped
+        context, or while it processes dump stop_in, whose write is then dropped.
+        """
         settings = self.settings[link]
         ctx = self.ctx[link]
         code = ctx.code
+        gen = ctx.gen
         signs = code_signs(code).astype(np.int64)
         length = code.length
         log2k = ctx.log2k
@@ -403,7 +460,8 @@ class Tracker:
         p_prev = start.phase()
         p_first = wrap_phase(p_prev + rate, length)
         theta = (start.cphase + fcw) & MASK32
-        log2t_start = settings.period_log2(ctx.state)
+        t_pass = None if live else pass_log2(self.log2n[link], log2k)
+        log2t_start = settings.period_log2(ctx.state, t_pass)
         answers = {}
         dumps = []
         position = 0
@@ -422,17 +480,22 @@ class Tracker:
             full = count == size
             final = position + count == total
             dump = {"link": link, "lane": "live" if live else "handoff", "full": full, "last": final,
-                    "count": count, "log2t": log2t, "sums": sums, "chip": (after >> 32) % length,
-                    "frac": after & MASK32, "cphase": theta_after, "time": (t0 + position + count) & MASK48,
-                    "rate_used": rate, "fcw_used": fcw}
+                    "first": period == 0, "gen": gen, "count": count, "log2t": log2t, "sums": sums,
+                    "means": means(sums, log2t), "chip": (after >> 32) % length, "frac": after & MASK32,
+                    "cphase": theta_after, "time": (t0 + position + count) & MASK48, "rate_used": rate,
+                    "fcw_used": fcw}
+            if stop_at is not None and period == stop_at:
+                self.stop(link, dump["time"])
             current = self.ctx[link]
+            new, lost, terms = loop(current, dump, settings)
+            if stop_in is not None and period == stop_in:
+                self.stop(link, dump["time"])
+            new.gen = gen
+            dump["terms"] = terms
             if full:
-                dump["means"] = means(sums, log2t)
-                new, lost, terms = loop_full(current, dump, settings)
-                dump["terms"] = terms
-                answers[period] = (new.rate, new.fcw, settings.period_log2(new.state))
-            else:
-                new, lost = loop_short(current, dump), False
+                # A pass keeps its own period even after a stop
+                period_next = t_pass if not live else settings.period_log2(new.state)
+                answers[period] = (new.rate, new.fcw, period_next)
             if live:
                 new.coarse = 0
             elif final:
@@ -440,7 +503,10 @@ class Tracker:
                     new.state = LOST
                     lost = True
                 else:
-                    new.state = TRACK if new.carrier_lock else PULL
+                    # Earn carrier lock again in the live slots, across their gaps
+                    new.state = PULL
+                    new.carrier_lock = 0
+                    new.carrier_count = 0
             written = self._write(link, new, dump["time"], dump["lane"])
             if written and lost:
                 self.lost.append((link, dump["time"]))
@@ -453,23 +519,26 @@ class Tracker:
             period += 1
         return dumps
 
-    def handoff(self, link, code, log2n, log2k, chips, frac256, fcw, cap_time, qi, qq):
+    def handoff(self, link, code, log2n, log2k, chips, frac256, fcw, cap_time, qi, qq, stop_at=None, stop_in=None):
         """Handoff pass over the 4*N*K capture samples (4-bit components)."""
         count = 4 << (log2n + log2k)
         ctx = handoff_context(code, log2k, chips, frac256, fcw, cap_time, self.settings[link])
+        ctx.gen = ((self.ctx[link].gen + 1) if self.ctx[link] is not None else 1) & GEN_MASK
         self.ctx[link] = ctx
         self.state[link] = HANDOFF
+        self.log2n[link] = log2n
         self.versions[link].append(Version(self.order, cap_time, ctx.copy(), "handoff start"))
         self.order += 1
         qi = np.asarray(qi[:count], dtype=np.int64)
         qq = np.asarray(qq[:count], dtype=np.int64)
-        return self._run(link, qi, qq, cap_time, live=False)
+        return self._run(link, qi, qq, cap_time, live=False, stop_at=stop_at, stop_in=stop_in)
 
-    def live_slot(self, link, xi, xq, t0):
+    def live_slot(self, link, xi, xq, t0, stop_at=None, stop_in=None):
         """A live slot of a link from sample time t0; served only in states 2 and 3."""
         if self.state[link] not in (PULL, TRACK):
             return None
-        return self._run(link, np.asarray(xi, dtype=np.int64), np.asarray(xq, dtype=np.int64), t0, live=True)
+        return self._run(link, np.asarray(xi, dtype=np.int64), np.asarray(xq, dtype=np.int64), t0, live=True,
+                         stop_at=stop_at, stop_in=stop_in)
 
     def run_stream(self, beats, start=0, stop=None):
         """Serve every slot of a beat stream (arrays i8, q8, link, active, last, time) from index start."""
@@ -511,10 +580,14 @@ class Tracker:
 # Self-test
 
 SELFTEST_GAINS = Settings().gains
-SELFTEST_FRACTIONS = (0.0, 1 / 256, 37 / 256, 0.25, 127 / 256, 0.5, 193 / 256, 255 / 256)
+# The worst delays of the ranging sweep at each K are among these
+SELFTEST_FRACTIONS = (0.0, 1 / 256, 37 / 256, 0.25, 126 / 256, 127 / 256, 0.5, 191 / 256, 193 / 256, 255 / 256)
+# Noise-free ranging to 1/256 chip holds from 96 LSB up: at 64 LSB a sample that straddles a chip edge rounds
+# to the same 8-bit value for every delay within 1/256 chip of half a chip
+SELFTEST_AMPLITUDE = 96.0
 
 
-def ranging_run(log2k, fraction, index, slots=12, amplitude=64.0, carrier=1.0 / 8192):
+def ranging_run(log2k, fraction, index, slots=12, amplitude=SELFTEST_AMPLITUDE, carrier=1.0 / 8192):
     """Noise-free ranging of one fractional delay in both models; returns the errors in 1/256 chip."""
     from xt_trk_float import FloatLink, FloatTracker, phase_error
     from xt_trk_signal import TrackSignal, generate
@@ -555,8 +628,8 @@ def ranging_run(log2k, fraction, index, slots=12, amplitude=64.0, carrier=1.0 / 
 
 
 def _selftest():
-    print("noise-free ranging, 64 LSB, carrier 1/8192 cycle per sample, zero code Doppler, gains 0x%08x" %
-          SELFTEST_GAINS)
+    print("noise-free ranging, %g LSB, carrier 1/8192 cycle per sample, zero code Doppler, gains 0x%08x" % (
+        SELFTEST_AMPLITUDE, SELFTEST_GAINS))
     print("settling rule: dumps of slots 6 to 11 (49,152 samples after the start)")
     failures = 0
     for log2k in (0, 1, 2):

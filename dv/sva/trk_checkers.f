@@ -13,5 +13,7 @@ dv/sva/xt_trk_prop_sva.sv
 dv/sva/xt_trk_prop_bind.sv
 dv/sva/xt_trk_strobe_sva.sv
 dv/sva/xt_trk_strobe_bind.sv
+dv/sva/xt_trk_start_sva.sv
+dv/sva/xt_trk_start_bind.sv
 dv/sva/xt_trk_sva.sv
 dv/sva/xt_trk_bind.sv

@@ -5,6 +5,7 @@ module xt_trk_ctx_sva (
     input wire                          clk,
     input wire                          rst_n,
     input wire                          ho_valid,
+    input wire                          ho_first,
     input wire [                   2:0] ho_link,
     input wire [         `XT_CTX_W-1:0] ho_ctx,
     input wire                          stop_valid,
@@ -12,22 +13,35 @@ module xt_trk_ctx_sva (
     input wire                          wr_valid,
     input wire [                   2:0] wr_link,
     input wire [         `XT_CTX_W-1:0] wr_data,
+    input wire                          wr_taken,
     input wire [                   2:0] rd_link_a,
     input wire [         `XT_CTX_W-1:0] rd_data_a,
     input wire [                   2:0] rd_link_b,
     input wire [         `XT_CTX_W-1:0] rd_data_b,
     input wire [    8*`XT_TSTATE_W-1:0] link_state,
     input wire [8*`XT_TRK_STATUS_W-1:0] link_status,
+    input wire [   8*`XT_TRK_GEN_W-1:0] link_gen,
     input wire [         `XT_CTX_W-1:0] ctx_reg    [0:7]
 );
 
+  localparam GEN_W = `XT_TRK_GEN_W;
+  localparam SKIP_W = `XT_TRK_SKIP_W;
   localparam [`XT_TSTATE_W-1:0] STATE_OFF = `XT_TSTATE_OFF;
   localparam [`XT_TSTATE_W-1:0] STATE_HANDOFF = `XT_TSTATE_HANDOFF;
 
-  function automatic [`XT_CTX_W-1:0] with_state(input [`XT_CTX_W-1:0] value,
-                                                input [`XT_TSTATE_W-1:0] state);
-    with_state = value;
-    with_state[`XT_CTX_STATE] = state;
+  // Mask the fields that a stop changes
+  function automatic [`XT_CTX_W-1:0] kept(input [`XT_CTX_W-1:0] value);
+    kept = value;
+    kept[`XT_CTX_STATE] = STATE_OFF;
+    kept[`XT_CTX_GEN] = {GEN_W{1'b0}};
+  endfunction
+
+  // Pass context as the store must hold it
+  function automatic [`XT_CTX_W-1:0] pass(input [`XT_CTX_W-1:0] value, input [GEN_W-1:0] gen);
+    pass = value;
+    pass[`XT_CTX_STATE] = STATE_HANDOFF;
+    pass[`XT_CTX_SKIPPED] = {SKIP_W{1'b0}};
+    pass[`XT_CTX_GEN] = gen;
   endfunction
 
   // Read one cycle after the address
@@ -52,34 +66,42 @@ module xt_trk_ctx_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid |-> wr_data[`XT_CTX_STATE] <= `XT_TSTATE_LOST);
 
+  a_taken_written :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_taken |-> wr_valid);
+
   genvar link;
   generate
     for (link = 0; link < 8; link = link + 1) begin : g_link
       wire [`XT_CTX_W-1:0] ctx = ctx_reg[link];
       wire [`XT_TSTATE_W-1:0] state = ctx[`XT_CTX_STATE];
+      wire [GEN_W-1:0] gen = ctx[`XT_CTX_GEN];
+      wire closed = state == `XT_TSTATE_OFF || state == `XT_TSTATE_LOST;
       wire stop_here = stop_valid && stop_link == link;
       wire ho_here = ho_valid && ho_link == link && !stop_here;
-      wire wr_here = wr_valid && wr_link == link && !stop_here && !ho_here;
-      wire closed = state == `XT_TSTATE_OFF || state == `XT_TSTATE_LOST;
+      wire ho_new = ho_here && ho_first;
+      wire ho_again = ho_here && !ho_first && state == `XT_TSTATE_HANDOFF &&
+          ho_ctx[`XT_CTX_GEN] == gen;
+      wire wr_here = wr_valid && wr_link == link && !stop_here && !ho_new && !ho_again;
+      wire wr_match = !closed && wr_data[`XT_CTX_GEN] == gen;
 
       // Remember the last cycle's access and context
       reg stop_reg;
-      reg ho_reg;
-      reg discard_reg;
+      reg ho_new_reg;
+      reg ho_again_reg;
       reg land_reg;
       reg untouched_reg;
       reg [`XT_CTX_W-1:0] ctx_past_reg;
-      reg [`XT_CTX_W-1:0] ho_expect_reg;
+      reg [`XT_CTX_W-1:0] ho_ctx_reg;
       reg [`XT_CTX_W-1:0] wr_data_reg;
 
       always @(posedge clk) begin
         stop_reg <= stop_here;
-        ho_reg <= ho_here;
-        discard_reg <= wr_here && closed;
-        land_reg <= wr_here && !closed;
-        untouched_reg <= !stop_here && !ho_here && !wr_here;
+        ho_new_reg <= ho_new;
+        ho_again_reg <= ho_again;
+        land_reg <= wr_here && wr_match;
+        untouched_reg <= !stop_here && !ho_new && !ho_again && !(wr_here && wr_match);
         ctx_past_reg <= ctx;
-        ho_expect_reg <= with_state(ho_ctx, STATE_HANDOFF);
+        ho_ctx_reg <= ho_ctx;
         wr_data_reg <= wr_data;
       end
 
@@ -87,44 +109,60 @@ module xt_trk_ctx_sva (
       a_state_code :
       assert property (@(posedge clk) disable iff (!rst_n) state <= `XT_TSTATE_LOST);
 
-      // Stop clears the state and keeps the rest
+      // Stop clears the state, advances the generation of a link in use and keeps the rest
       a_stop_clears :
-      assert property (@(posedge clk) disable iff (!rst_n) stop_reg |-> state == `XT_TSTATE_OFF);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stop_reg |-> state == `XT_TSTATE_OFF &&
+          gen == ctx_past_reg[`XT_CTX_GEN] + (ctx_past_reg[`XT_CTX_STATE] != `XT_TSTATE_OFF));
 
       a_stop_keeps :
-      assert property (@(posedge clk) disable iff (!rst_n) stop_reg |-> with_state(
-          ctx, STATE_OFF
-      ) === with_state(
-          ctx_past_reg, STATE_OFF
+      assert property (@(posedge clk) disable iff (!rst_n) stop_reg |-> kept(
+          ctx
+      ) === kept(
+          ctx_past_reg
       ));
 
-      // Handoff writes the pass context in state 1
+      // Handoff writes the pass context in state 1 with a new generation
       a_handoff_writes :
-      assert property (@(posedge clk) disable iff (!rst_n) ho_reg |-> ctx === ho_expect_reg);
+      assert property (@(posedge clk) disable iff (!rst_n) ho_new_reg |-> ctx === pass(
+          ho_ctx_reg, ctx_past_reg[`XT_CTX_GEN] + 1'b1
+      ));
 
-      // Loop writes land unless the link is off or lost
-      a_write_discarded :
-      assert property (@(posedge clk) disable iff (!rst_n) discard_reg |-> ctx === ctx_past_reg);
+      a_handoff_rewrites :
+      assert property (@(posedge clk) disable iff (!rst_n) ho_again_reg |-> ctx === pass(
+          ho_ctx_reg, ctx_past_reg[`XT_CTX_GEN]
+      ));
 
+      // Loop writes land only on their own generation of an open link, and say so
       a_write_lands :
       assert property (@(posedge clk) disable iff (!rst_n) land_reg |-> ctx === wr_data_reg);
 
       a_untouched :
       assert property (@(posedge clk) disable iff (!rst_n) untouched_reg |-> ctx === ctx_past_reg);
 
-      // Export state and status
+      a_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_valid && wr_link == link |-> wr_taken == (wr_here && wr_match));
+
+      // Export state, status and generation
       a_state_out :
       assert property (@(posedge clk) disable iff (!rst_n)
           link_state[link*`XT_TSTATE_W+:`XT_TSTATE_W] === state);
 
       a_status_out :
       assert property (@(posedge clk) disable iff (!rst_n)
-          link_status[link*`XT_TRK_STATUS_W+:`XT_TRK_STATUS_W] ===
-          {ctx[`XT_CTX_CN0], ctx[`XT_CTX_COARSE], ctx[`XT_CTX_KLOCK], ctx[`XT_CTX_CLOCK]});
+          link_status[link*`XT_TRK_STATUS_W+:`XT_TRK_STATUS_W] === {
+        ctx[`XT_CTX_SKIPPED], ctx[`XT_CTX_CN0], ctx[`XT_CTX_COARSE], ctx[`XT_CTX_KLOCK], ctx[`XT_CTX_CLOCK]
+      });
 
-      // Leave reset with every link off
+      a_gen_out :
+      assert property (@(posedge clk) disable iff (!rst_n) link_gen[link*GEN_W+:GEN_W] === gen);
+
+      // Leave reset with every link off, generation and skipped count cleared
       a_reset_off :
-      assert property (@(posedge clk) !rst_n |=> state == `XT_TSTATE_OFF);
+      assert property (@(posedge clk)
+          !rst_n |=> state == `XT_TSTATE_OFF && gen == {GEN_W{1'b0}} &&
+          ctx[`XT_CTX_SKIPPED] == {SKIP_W{1'b0}});
     end
   endgenerate
 

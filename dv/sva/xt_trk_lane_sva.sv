@@ -2,26 +2,31 @@
 `include "xt_defs.vh"
 
 module xt_trk_lane_sva (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  load,
-    input wire                  idle,
-    input wire                  s_valid,
-    input wire                  s_ready,
-    input wire [           7:0] s_i,
-    input wire [           7:0] s_q,
-    input wire                  s_last,
-    input wire                  close,
-    input wire                  m_dump_valid,
-    input wire [`XT_DUMP_W-1:0] m_dump,
-    input wire [           1:0] state_reg,
-    input wire                  start_load,
-    input wire                  step,
-    input wire [          33:0] ahead_reg,
-    input wire                  period_end,
-    input wire                  next_match_reg,
-    input wire [           7:1] tok_dump_reg,
-    input wire                  dump_valid_reg
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     load,
+    input wire [`XT_TRK_GEN_W-1:0] load_gen,
+    input wire                     idle,
+    input wire                     dump_free,
+    input wire                     s_valid,
+    input wire                     s_ready,
+    input wire [              7:0] s_i,
+    input wire [              7:0] s_q,
+    input wire                     s_last,
+    input wire                     close,
+    input wire                     m_dump_valid,
+    input wire                     m_dump_ready,
+    input wire [   `XT_DUMP_W-1:0] m_dump,
+    input wire                     dump_written,
+    input wire [              1:0] state_reg,
+    input wire                     start_load,
+    input wire                     step,
+    input wire [             33:0] ahead_reg,
+    input wire                     period_end,
+    input wire                     next_match_reg,
+    input wire                     wait_written_reg,
+    input wire [              7:1] tok_dump_reg,
+    input wire                     dump_valid_reg
 );
 
   localparam [1:0] STATE_RUN = 2'd3;
@@ -30,18 +35,13 @@ module xt_trk_lane_sva (
   reg [31:0] taken_reg;
   reg [31:0] dumped_reg;
   reg [31:0] periods_reg;
+  reg first_due_reg;
+  reg [`XT_TRK_GEN_W-1:0] gen_reg;
   wire accept = s_valid && s_ready;
+  wire handed = m_dump_valid && m_dump_ready;
   wire [16:0] dump_count = m_dump[`XT_DUMP_COUNT];
   wire [3:0] dump_log2t = m_dump[`XT_DUMP_LOG2T];
   wire [16:0] dump_length = 17'd1 << dump_log2t;
-  wire [191:0] dump_means = {
-    m_dump[`XT_DUMP_LQ],
-    m_dump[`XT_DUMP_LI],
-    m_dump[`XT_DUMP_PQ],
-    m_dump[`XT_DUMP_PI],
-    m_dump[`XT_DUMP_EQ],
-    m_dump[`XT_DUMP_EI]
-  };
 
   always @(posedge clk) begin
     if (!rst_n || start_load) begin
@@ -50,7 +50,7 @@ module xt_trk_lane_sva (
       periods_reg <= 32'd0;
     end else begin
       if (accept) taken_reg <= taken_reg + 32'd1;
-      if (m_dump_valid) dumped_reg <= dumped_reg + {15'd0, dump_count};
+      if (handed) dumped_reg <= dumped_reg + {15'd0, dump_count};
       if (period_end) periods_reg <= periods_reg + 32'd1;
     end
   end
@@ -66,8 +66,12 @@ module xt_trk_lane_sva (
   a_sample_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> state_reg == STATE_RUN);
 
-  a_ready_after_prime :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(s_ready) |-> $past(start_load, 3));
+  a_run_after_prime :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      state_reg == STATE_RUN
+  ) |-> $past(
+      start_load, 3
+  ));
 
   a_ready_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -92,15 +96,14 @@ module xt_trk_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       period_end && periods_reg != 32'd0 |-> next_match_reg);
 
-  // Dump a full period with its length, a short one without means
+  // Dump a full period with its length, a short one with fewer samples
   a_full_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dump_valid && m_dump[`XT_DUMP_FULL] |-> dump_count == dump_length);
 
   a_short_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dump_valid && !m_dump[`XT_DUMP_FULL] |->
-      dump_count != 17'd0 && dump_count < dump_length && dump_means == 192'd0);
+      m_dump_valid && !m_dump[`XT_DUMP_FULL] |-> dump_count != 17'd0 && dump_count < dump_length);
 
   a_short_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,7 +111,47 @@ module xt_trk_lane_sva (
 
   a_period_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dump_valid |-> dump_log2t >= `XT_TRK_LOG2T_MIN);
+      m_dump_valid |-> dump_log2t >= `XT_TRK_LOG2TP_MIN);
+
+  // Hold a dump until the loop takes it
+  a_dump_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid && !m_dump_ready |=> m_dump_valid && $stable(
+      m_dump
+  ));
+
+  // Mark the first dump of each slot and carry the generation of its start
+  always @(posedge clk) begin
+    if (!rst_n) first_due_reg <= 1'b0;
+    else if (start_load) first_due_reg <= 1'b1;
+    else if (handed) first_due_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (start_load) gen_reg <= load_gen;
+  end
+
+  a_dump_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid |-> m_dump[`XT_DUMP_FIRST] == first_due_reg);
+
+  a_dump_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid |-> m_dump[`XT_DUMP_GEN] == gen_reg);
+
+  // Take no sample while a pass dump waits for its write, and close only with room
+  a_wait_written :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !wait_written_reg);
+
+  a_close_room :
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> dump_free);
+
+  // Close only a primed slot, whose first sample has been taken
+  a_close_running :
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> state_reg == STATE_RUN);
+
+  a_written_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_written |-> wait_written_reg && !m_dump_valid);
 
   // Dump every sample taken exactly once by the end of the slot
   a_dump_count :
@@ -117,10 +160,10 @@ module xt_trk_lane_sva (
   a_dump_no_excess :
   assert property (@(posedge clk) disable iff (!rst_n) dumped_reg <= taken_reg);
 
-  // Keep at most two dumps in flight, the depth of the dump field store
+  // Keep at most one dump in flight, the depth of the dump field store
   a_dumps_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       {tok_dump_reg, dump_valid_reg}
-  ) <= 2);
+  ) <= 1);
 
 endmodule

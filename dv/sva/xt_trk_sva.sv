@@ -47,20 +47,25 @@ module xt_trk_sva (
     input wire [`XT_LINK_W-1:0] live_ctx_rd_link,
     input wire                  strobe_ctx_gnt,
 
-    input wire [                 1:0] lane_load,
-    input wire [2*`XT_TRK_RATE_W-1:0] lane_load_rate,
-    input wire [            2*32-1:0] lane_load_fcw,
-    input wire [                 1:0] lane_idle,
-    input wire [                 1:0] lane_close,
-    input wire [                 1:0] lane_valid,
-    input wire [                 1:0] lane_ready,
-    input wire [                 1:0] lane_last,
-    input wire [                 1:0] lane_upd_valid,
-    input wire [                 1:0] dump_valid,
-    input wire [    2*`XT_DUMP_W-1:0] dump
+    input wire [                        1:0] lane_load,
+    input wire [       2*`XT_TRK_RATE_W-1:0] lane_load_rate,
+    input wire [                   2*32-1:0] lane_load_fcw,
+    input wire [                        1:0] lane_idle,
+    input wire [                        1:0] lane_close,
+    input wire [                        1:0] lane_valid,
+    input wire [                        1:0] lane_ready,
+    input wire [                        1:0] lane_last,
+    input wire [                        1:0] lane_upd_valid,
+    input wire [                        1:0] dump_valid,
+    input wire [                        1:0] dump_ready,
+    input wire [           2*`XT_DUMP_W-1:0] dump,
+    input wire                               ho_written,
+    input wire [        2*`XT_TRK_GEN_W-1:0] lane_load_gen,
+    input wire [`XT_LINKS*`XT_TRK_GEN_W-1:0] link_gen
 );
 
   localparam HANDOFF = 1;
+  localparam GEN_W = `XT_TRK_GEN_W;
   localparam RATE_W = `XT_TRK_RATE_W;
   localparam COUNT_W = `XT_LOG2NK_MAX + 3;
   localparam [3:0] TAG_LIVE = 4'b1000;
@@ -85,6 +90,9 @@ module xt_trk_sva (
   reg [COUNT_W-1:0] read_count_reg;
   reg [COUNT_W-1:0] sample_count_reg;
   reg last_dump_reg;
+  reg fresh_reg;
+  reg [GEN_W-1:0] pass_gen_reg;
+  reg [1:0] ho_outstanding_reg;
 
   wire [COUNT_W-1:0] pass_length = 1 << (pass_log2n_reg + pass_log2k_reg + 2);
   wire handoff_take = lane_valid[HANDOFF] && lane_ready[HANDOFF];
@@ -107,6 +115,20 @@ module xt_trk_sva (
       if (handoff_take) sample_count_reg <= sample_count_reg + 1'b1;
       if (dump_valid[HANDOFF] && handoff_dump[`XT_DUMP_LAST]) last_dump_reg <= 1'b1;
     end
+  end
+
+  // Generation that the handoff gave the link, and pass dumps not yet written
+  wire handoff_handed = dump_valid[HANDOFF] && dump_ready[HANDOFF];
+
+  always @(posedge clk) begin
+    if (!rst_n) fresh_reg <= 1'b0;
+    else fresh_reg <= s_ho_valid && !pass_open_reg;
+    if (fresh_reg) pass_gen_reg <= link_gen[pass_link_reg*GEN_W+:GEN_W];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) ho_outstanding_reg <= 2'd0;
+    else ho_outstanding_reg <= ho_outstanding_reg + handoff_handed - ho_written;
   end
 
   always @(posedge clk) begin
@@ -303,5 +325,40 @@ module xt_trk_sva (
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ho_done |=> !ho_done);
+
+  // Pass on NK/4 samples a period, with the generation of its own handoff
+  a_pass_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_valid[HANDOFF] |-> handoff_dump[`XT_DUMP_LOG2T] == pass_log2n_reg + pass_log2k_reg - 2);
+
+  a_pass_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_load[HANDOFF] |-> lane_load_gen[HANDOFF*GEN_W+:GEN_W] == pass_gen_reg);
+
+  // Keep one pass dump in the loop at a time, and finish the pass with none
+  a_pass_one_dump :
+  assert property (@(posedge clk) disable iff (!rst_n) ho_outstanding_reg <= 2'd1);
+
+  a_written_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) ho_written |-> ho_outstanding_reg == 2'd1);
+
+  a_pass_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_take |-> ho_outstanding_reg == 2'd0);
+
+  a_done_written :
+  assert property (@(posedge clk) disable iff (!rst_n) ho_done |-> ho_outstanding_reg == 2'd0);
+
+  // Hold each dump until the loop takes it
+  a_live_dump_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_valid[0] && !dump_ready[0] |=> dump_valid[0] && $stable(
+      dump[0+:`XT_DUMP_W]
+  ));
+
+  a_handoff_dump_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_valid[HANDOFF] && !dump_ready[HANDOFF] |=> dump_valid[HANDOFF] && $stable(
+      handoff_dump
+  ));
 
 endmodule

@@ -10,11 +10,13 @@ rtl/trk/xt_trk_code_error.v
 rtl/trk/xt_trk_multiply.v
 rtl/trk/xt_trk_log2.v
 rtl/trk/xt_trk_lock.v
+rtl/trk/xt_trk_loop_queue.v
 rtl/trk/xt_trk_loop.v
 rtl/trk/xt_trk_ctx.v
 rtl/trk/xt_trk_modl.v
 rtl/trk/xt_trk_prop.v
 rtl/trk/xt_trk_strobe.v
+rtl/trk/xt_trk_start.v
 rtl/trk/xt_trk_live.v
 rtl/trk/xt_trk_handoff.v
 rtl/trk/xt_trk.v

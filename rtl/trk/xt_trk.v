@@ -53,6 +53,7 @@ module xt_trk (
   localparam RATE_W = `XT_TRK_RATE_W;
   localparam DUMP_W = `XT_DUMP_W;
   localparam UPD_W = `XT_UPD_W;
+  localparam GEN_W = `XT_TRK_GEN_W;
   localparam TAG_W = 4;
   localparam LANE_LIVE = 0;
   localparam LANE_HANDOFF = 1;
@@ -109,7 +110,10 @@ module xt_trk (
   wire loop_wr_valid;
   wire [LINK_W-1:0] loop_wr_link;
   wire [CTX_W-1:0] loop_wr_data;
+  wire loop_wr_taken;
+  wire [`XT_LINKS*GEN_W-1:0] link_gen;
   wire ho_wr_valid;
+  wire ho_wr_first;
   wire [LINK_W-1:0] ho_wr_link;
   wire [CTX_W-1:0] ho_wr_data;
   wire [LINK_W-1:0] shared_rd_link;
@@ -119,6 +123,7 @@ module xt_trk (
       .clk(clk),
       .rst_n(rst_n),
       .ho_valid(ho_wr_valid),
+      .ho_first(ho_wr_first),
       .ho_link(ho_wr_link),
       .ho_ctx(ho_wr_data),
       .stop_valid(stop_valid),
@@ -126,16 +131,20 @@ module xt_trk (
       .wr_valid(loop_wr_valid),
       .wr_link(loop_wr_link),
       .wr_data(loop_wr_data),
+      .wr_taken(loop_wr_taken),
       .rd_link_a(loop_rd_link),
       .rd_data_a(loop_rd_data),
       .rd_link_b(shared_rd_link),
       .rd_data_b(shared_rd_data),
       .link_state(link_state),
-      .link_status(link_status)
+      .link_status(link_status),
+      .link_gen(link_gen)
   );
 
   wire [1:0] dump_valid;
+  wire [1:0] dump_ready;
   wire [2*DUMP_W-1:0] dump;
+  wire ho_written;
   wire upd_valid;
   wire upd_lane;
   wire [UPD_W-1:0] upd;
@@ -144,18 +153,20 @@ module xt_trk (
       .clk(clk),
       .rst_n(rst_n),
       .s_dump_valid(dump_valid),
+      .s_dump_ready(dump_ready),
       .s_dump(dump),
+      .ho_written(ho_written),
       .pending(pending),
       .ctx_rd_link(loop_rd_link),
       .ctx_rd_data(loop_rd_data),
       .ctx_wr_valid(loop_wr_valid),
       .ctx_wr_link(loop_wr_link),
       .ctx_wr_data(loop_wr_data),
+      .ctx_wr_taken(loop_wr_taken),
       .trk_cfg(trk_cfg),
       .m_upd_valid(upd_valid),
       .m_upd_lane(upd_lane),
       .m_upd(upd),
-      .link_state(link_state),
       .lost_pulse(lost_pulse)
   );
 
@@ -206,7 +217,9 @@ module xt_trk (
   wire [2*CFG_W-1:0] lane_load_cfg;
   wire [2*`XT_LOG2K_W-1:0] lane_load_log2k;
   wire [2*CODE_W-1:0] lane_load_state;
+  wire [2*GEN_W-1:0] lane_load_gen;
   wire [1:0] lane_idle;
+  wire [1:0] lane_dump_free;
   wire [1:0] lane_close;
   wire [1:0] lane_valid;
   wire [1:0] lane_ready;
@@ -257,7 +270,9 @@ module xt_trk (
       .lane_load_cfg(lane_load_cfg[LANE_LIVE*CFG_W+:CFG_W]),
       .lane_load_log2k(lane_load_log2k[LANE_LIVE*`XT_LOG2K_W+:`XT_LOG2K_W]),
       .lane_load_state(lane_load_state[LANE_LIVE*CODE_W+:CODE_W]),
+      .lane_load_gen(lane_load_gen[LANE_LIVE*GEN_W+:GEN_W]),
       .lane_idle(lane_idle[LANE_LIVE]),
+      .lane_dump_free(lane_dump_free[LANE_LIVE]),
       .lane_close(lane_close[LANE_LIVE]),
       .m_smp_valid(lane_valid[LANE_LIVE]),
       .m_smp_ready(lane_ready[LANE_LIVE]),
@@ -273,9 +288,10 @@ module xt_trk (
       .s_ho_cmd(s_ho_cmd),
       .ho_done(ho_done),
       .trk_cfg(trk_cfg),
-      .link_state(link_state),
+      .link_gen(link_gen),
       .pending(pending),
       .ctx_wr_valid(ho_wr_valid),
+      .ctx_wr_first(ho_wr_first),
       .ctx_wr_link(ho_wr_link),
       .ctx_wr_data(ho_wr_data),
       .m_prop_valid(ho_prop_valid),
@@ -304,6 +320,7 @@ module xt_trk (
       .lane_load_cfg(lane_load_cfg[LANE_HANDOFF*CFG_W+:CFG_W]),
       .lane_load_log2k(lane_load_log2k[LANE_HANDOFF*`XT_LOG2K_W+:`XT_LOG2K_W]),
       .lane_load_state(lane_load_state[LANE_HANDOFF*CODE_W+:CODE_W]),
+      .lane_load_gen(lane_load_gen[LANE_HANDOFF*GEN_W+:GEN_W]),
       .lane_idle(lane_idle[LANE_HANDOFF]),
       .m_smp_valid(lane_valid[LANE_HANDOFF]),
       .m_smp_ready(lane_ready[LANE_HANDOFF]),
@@ -315,8 +332,11 @@ module xt_trk (
       .mem_rdata(mem_rdata)
   );
 
-  // The handoff lane ends its pass at the last sample alone
+  // The handoff lane ends its pass at the last sample alone, and only its
+  // dumps are answered by a write pulse
   assign lane_close[LANE_HANDOFF] = 1'b0;
+  wire [1:0] lane_written = {ho_written, 1'b0};
+  wire unused_dump_free = lane_dump_free[LANE_HANDOFF];
 
   // ---------------------------------------------------------------------------
   // Correlator lanes
@@ -350,7 +370,9 @@ module xt_trk (
           .load_cfg(lane_load_cfg[lane*CFG_W+:CFG_W]),
           .load_log2k(lane_load_log2k[lane*`XT_LOG2K_W+:`XT_LOG2K_W]),
           .load_state(lane_load_state[lane*CODE_W+:CODE_W]),
+          .load_gen(lane_load_gen[lane*GEN_W+:GEN_W]),
           .idle(lane_idle[lane]),
+          .dump_free(lane_dump_free[lane]),
           .s_valid(lane_valid[lane]),
           .s_ready(lane_ready[lane]),
           .s_i(lane_i[lane*8+:8]),
@@ -362,7 +384,9 @@ module xt_trk (
           .upd_fcw(upd[`XT_UPD_FCW]),
           .upd_log2t(upd[`XT_UPD_LOG2T]),
           .m_dump_valid(dump_valid[lane]),
-          .m_dump(dump[lane*DUMP_W+:DUMP_W])
+          .m_dump_ready(dump_ready[lane]),
+          .m_dump(dump[lane*DUMP_W+:DUMP_W]),
+          .dump_written(lane_written[lane])
       );
     end
   endgenerate

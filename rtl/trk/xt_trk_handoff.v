@@ -9,10 +9,11 @@ module xt_trk_handoff (
     input  wire [               `XT_HO_W-1:0] s_ho_cmd,
     output wire                               ho_done,
     input  wire [`XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
-    input  wire [ `XT_LINKS*`XT_TSTATE_W-1:0] link_state,
+    input  wire [`XT_LINKS*`XT_TRK_GEN_W-1:0] link_gen,
     input  wire [              `XT_LINKS-1:0] pending,
 
     output wire                  ctx_wr_valid,
+    output wire                  ctx_wr_first,
     output wire [`XT_LINK_W-1:0] ctx_wr_link,
     output wire [ `XT_CTX_W-1:0] ctx_wr_data,
 
@@ -44,6 +45,7 @@ module xt_trk_handoff (
     output wire [`XT_CODE_CFG_W-1:0] lane_load_cfg,
     output wire [   `XT_LOG2K_W-1:0] lane_load_log2k,
     output wire [    `XT_CODE_W-1:0] lane_load_state,
+    output wire [ `XT_TRK_GEN_W-1:0] lane_load_gen,
     input  wire                      lane_idle,
 
     output wire       m_smp_valid,
@@ -58,12 +60,9 @@ module xt_trk_handoff (
 );
 
   localparam LINK_W = `XT_LINK_W;
-  localparam TIME_W = `XT_TIME_W;
-  localparam HALF_W = `XT_TIME_W / 2;
-  localparam CODE_W = `XT_CODE_W;
   localparam RATE_W = `XT_TRK_RATE_W;
-  localparam STATE_W = `XT_TSTATE_W;
   localparam CFG_W = `XT_TRK_CFG_W;
+  localparam GEN_W = `XT_TRK_GEN_W;
   localparam AID_W = 32;
   localparam MUL_W = AID_W + 1;
   localparam M_W = `XT_LOG2NK_MAX;
@@ -73,58 +72,45 @@ module xt_trk_handoff (
   localparam BUF_DEPTH = 8;
   localparam PTR_W = 3;
   localparam OCC_W = 4;
-  localparam [1:0] SETTLE_LAST = 2'd2;
   localparam [RATE_W-1:0] RATE_ONE = 34'h1_0000_0000;
 
   // Pass steps
-  localparam [3:0] H_IDLE = 4'd0;
-  localparam [3:0] H_MUL = 4'd1;
-  localparam [3:0] H_RATE = 4'd2;
-  localparam [3:0] H_WRITE = 4'd3;
-  localparam [3:0] H_PROP = 4'd4;
-  localparam [3:0] H_PROP_WAIT = 4'd5;
-  localparam [3:0] H_JUMP = 4'd6;
-  localparam [3:0] H_JUMP_WAIT = 4'd7;
-  localparam [3:0] H_LOAD = 4'd8;
-  localparam [3:0] H_READ = 4'd9;
-  localparam [3:0] H_DRAIN = 4'd10;
-  localparam [3:0] H_PENDING = 4'd11;
+  localparam [2:0] H_IDLE = 3'd0;
+  localparam [2:0] H_MUL = 3'd1;
+  localparam [2:0] H_RATE = 3'd2;
+  localparam [2:0] H_WRITE = 3'd3;
+  localparam [2:0] H_START = 3'd4;
+  localparam [2:0] H_READ = 3'd5;
+  localparam [2:0] H_DRAIN = 3'd6;
+  localparam [2:0] H_PENDING = 3'd7;
 
-  reg [3:0] state_reg;
-  reg [3:0] state_next;
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
 
   // Command
   reg [`XT_HO_W-1:0] cmd_reg;
   wire [LINK_W-1:0] link = cmd_reg[`XT_HO_LINK];
   wire [`XT_LOG2N_W-1:0] log2n = cmd_reg[`XT_HO_LOG2N];
   wire [`XT_LOG2K_W-1:0] log2k = cmd_reg[`XT_HO_LOG2K];
-  wire [CFG_W-1:0] link_cfg = trk_cfg[link*CFG_W+:CFG_W];
-  wire [STATE_W-1:0] current_state = link_state[link*STATE_W+:STATE_W];
   wire [LINK_W-1:0] new_link = s_ho_cmd[`XT_HO_LINK];
   wire [CFG_W-1:0] new_cfg = trk_cfg[new_link*CFG_W+:CFG_W];
   wire [AID_W-1:0] new_aid = new_cfg[`XT_TCFG_AID];
-  wire [3:0] pull_log2t = link_cfg[`XT_TCFG_LOG2TP];
-  wire unused_cfg = ^{link_cfg, new_cfg};
+  wire unused_cfg = ^new_cfg;
   wire accept = rst_n && s_ho_valid && (state_reg == H_IDLE);
 
   // Carrier aiding product
   reg [RATE_W-1:0] rate_reg;
   reg rewrite_reg;
-  wire [31:0] fcw = cmd_reg[`XT_HO_FCW];
   wire mul_done;
   wire [MUL_W-1:0] aid_term;
   wire [RATE_W-1:0] nominal_rate = RATE_ONE >> log2k;
   wire [RATE_W-1:0] new_nominal_rate = RATE_ONE >> s_ho_cmd[`XT_HO_LOG2K];
 
-  // Pass phases and state
-  reg [TIME_W-1:0] target_reg;
-  reg low_zero_reg;
-  reg [CODE_W-1:0] chip_reg;
-  reg [31:0] frac_reg;
-  reg [31:0] cphase_reg;
-  reg [CODE_W-1:0] code_state_reg;
+  // Generation of the pass, and the pass period of NK/4 samples
+  reg fresh_reg;
+  reg [GEN_W-1:0] gen_reg;
+  wire [3:0] pass_log2t = log2n + {2'd0, log2k} - 4'd2;
   reg done_reg;
-  reg [1:0] settle_reg;
 
   // Capture walk
   reg [1:0] phase_index_reg;
@@ -152,16 +138,11 @@ module xt_trk_handoff (
       H_IDLE: if (s_ho_valid) state_next = H_MUL;
       H_MUL: if (mul_done) state_next = H_RATE;
       H_RATE: state_next = H_WRITE;
-      H_WRITE: state_next = H_PROP;
-      H_PROP: if (m_prop_ready) state_next = H_PROP_WAIT;
-      H_PROP_WAIT: if (prop_resp_valid) state_next = H_JUMP;
-      H_JUMP: if (m_jreq_ready) state_next = H_JUMP_WAIT;
-      H_JUMP_WAIT: if (jresp_valid) state_next = H_LOAD;
-      H_LOAD: if (lane_idle) state_next = H_READ;
+      H_WRITE: state_next = H_START;
+      H_START: if (lane_load) state_next = H_READ;
       H_READ: if (m_smp_valid && m_smp_ready && m_smp_last) state_next = H_DRAIN;
-      H_DRAIN: if (lane_idle && settle_reg == SETTLE_LAST) state_next = H_PENDING;
+      H_DRAIN: if (lane_idle) state_next = H_PENDING;
       H_PENDING: if (!pending[link]) state_next = H_IDLE;
-      default: state_next = H_IDLE;
     endcase
   end
 
@@ -173,6 +154,16 @@ module xt_trk_handoff (
   // Take the command
   always @(posedge clk) begin
     if (accept) cmd_reg <= s_ho_cmd;
+  end
+
+  // Take the generation that the first write gave the link
+  always @(posedge clk) begin
+    if (!rst_n) fresh_reg <= 1'b0;
+    else fresh_reg <= accept;
+  end
+
+  always @(posedge clk) begin
+    if (fresh_reg) gen_reg <= link_gen[link*GEN_W+:GEN_W];
   end
 
   // Multiply the carrier word by the aiding ratio
@@ -191,20 +182,6 @@ module xt_trk_handoff (
     if (state_reg == H_RATE) rate_reg <= nominal_rate + {aid_term[MUL_W-1], aid_term};
   end
 
-  // Step back one sample. The borrow of the lower half is found a cycle
-  // ahead, so no 48-bit carry chain falls in one cycle.
-  wire [TIME_W-1:0] capture_time = cmd_reg[`XT_HO_TIME];
-
-  always @(posedge clk) begin
-    if (state_reg == H_MUL) low_zero_reg <= (capture_time[HALF_W-1:0] == {HALF_W{1'b0}});
-    if (state_reg == H_RATE) begin
-      target_reg <= {
-        capture_time[TIME_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, low_zero_reg},
-        capture_time[HALF_W-1:0] - {{(HALF_W - 1) {1'b0}}, 1'b1}
-      };
-    end
-  end
-
   // Rewrite the context with the aided rate
   always @(posedge clk) begin
     if (!rst_n) rewrite_reg <= 1'b0;
@@ -213,10 +190,8 @@ module xt_trk_handoff (
 
   // The first write goes out in the cycle of the command so that the link
   // shows state 1 with the result. Its rate lacks the aiding term, which is
-  // ready 33 cycles later. The rewrite is skipped when a stop came between.
-  wire rewrite = rewrite_reg && (current_state == `XT_TSTATE_HANDOFF);
-
-  // Form the pass context from the new command or the held one
+  // ready 33 cycles later. The store takes the rewrite only while the link
+  // is still in this pass, so a stop in between is not undone.
   wire [`XT_HO_W-1:0] ctx_cmd = accept ? s_ho_cmd : cmd_reg;
   wire [RATE_W-1:0] ctx_rate = accept ? new_nominal_rate : rate_reg;
   wire unused_ctx_cmd = ^ctx_cmd[`XT_HO_LOG2N];
@@ -236,47 +211,52 @@ module xt_trk_handoff (
     pass_ctx[`XT_CTX_STATE] = `XT_TSTATE_HANDOFF;
     pass_ctx[`XT_CTX_CFG] = ctx_cmd[`XT_HO_CFG];
     pass_ctx[`XT_CTX_LOG2K] = ctx_cmd[`XT_HO_LOG2K];
+    pass_ctx[`XT_CTX_GEN] = gen_reg;
   end
 
-  assign ctx_wr_valid = accept || rewrite;
-  assign ctx_wr_link = ctx_cmd[`XT_HO_LINK];
-  assign ctx_wr_data = pass_ctx;
+  assign ctx_wr_valid = accept || rewrite_reg;
+  assign ctx_wr_first = accept;
+  assign ctx_wr_link  = ctx_cmd[`XT_HO_LINK];
+  assign ctx_wr_data  = pass_ctx;
 
-  // Propagate to the sample before the capture
-  assign m_prop_valid = (state_reg == H_PROP);
-  assign m_prop_ctx = pass_ctx;
-  assign m_prop_target = target_reg;
-
-  always @(posedge clk) begin
-    if (state_reg == H_PROP_WAIT && prop_resp_valid) begin
-      chip_reg   <= prop_resp_chip;
-      frac_reg   <= prop_resp_frac;
-      cphase_reg <= prop_resp_cphase;
-    end
-  end
-
-  // Jump to the propagated chip
-  assign m_jreq_valid = (state_reg == H_JUMP);
-  assign m_jreq_cfg   = cmd_reg[`XT_HO_CFG];
-  assign m_jreq_phase = chip_reg;
-
-  always @(posedge clk) begin
-    if (state_reg == H_JUMP_WAIT && jresp_valid) code_state_reg <= jresp_state;
-  end
-
-  // Load the lane
-  assign lane_load        = (state_reg == H_LOAD) && lane_idle;
-  assign lane_load_link   = link;
-  assign lane_load_chip   = chip_reg;
-  assign lane_load_frac   = frac_reg;
-  assign lane_load_rate   = rate_reg;
-  assign lane_load_cphase = cphase_reg;
-  assign lane_load_fcw    = fcw;
-  assign lane_load_time   = cmd_reg[`XT_HO_TIME];
-  assign lane_load_log2t  = pull_log2t;
-  assign lane_load_cfg    = cmd_reg[`XT_HO_CFG];
-  assign lane_load_log2k  = log2k;
-  assign lane_load_state  = code_state_reg;
+  // Propagate, jump and load the lane on the pass period
+  xt_trk_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(state_reg == H_WRITE),
+      .ctx(pass_ctx),
+      .start_time(cmd_reg[`XT_HO_TIME]),
+      .link(link),
+      .log2t(pass_log2t),
+      .m_prop_valid(m_prop_valid),
+      .m_prop_ready(m_prop_ready),
+      .m_prop_ctx(m_prop_ctx),
+      .m_prop_target(m_prop_target),
+      .prop_resp_valid(prop_resp_valid),
+      .prop_resp_chip(prop_resp_chip),
+      .prop_resp_frac(prop_resp_frac),
+      .prop_resp_cphase(prop_resp_cphase),
+      .m_jreq_valid(m_jreq_valid),
+      .m_jreq_ready(m_jreq_ready),
+      .m_jreq_cfg(m_jreq_cfg),
+      .m_jreq_phase(m_jreq_phase),
+      .jresp_valid(jresp_valid),
+      .jresp_state(jresp_state),
+      .lane_load(lane_load),
+      .lane_load_link(lane_load_link),
+      .lane_load_chip(lane_load_chip),
+      .lane_load_frac(lane_load_frac),
+      .lane_load_rate(lane_load_rate),
+      .lane_load_cphase(lane_load_cphase),
+      .lane_load_fcw(lane_load_fcw),
+      .lane_load_time(lane_load_time),
+      .lane_load_log2t(lane_load_log2t),
+      .lane_load_cfg(lane_load_cfg),
+      .lane_load_log2k(lane_load_log2k),
+      .lane_load_state(lane_load_state),
+      .lane_load_gen(lane_load_gen),
+      .lane_idle(lane_idle)
+  );
 
   // Keep at most BUF_DEPTH samples requested or buffered
   wire pop = m_smp_valid && m_smp_ready;
@@ -303,13 +283,13 @@ module xt_trk_handoff (
     end else begin
       req_reg <= issue;
       occupancy_reg <= occupancy_free + {{(OCC_W - 1) {1'b0}}, issue};
-      if (state_reg == H_LOAD) left_reg <= pass_length;
+      if (state_reg == H_START) left_reg <= pass_length;
       else if (issue) left_reg <= left_reg - {{(LEFT_W - 1) {1'b0}}, 1'b1};
     end
   end
 
   always @(posedge clk) begin
-    if (state_reg == H_LOAD) begin
+    if (state_reg == H_START) begin
       phase_index_reg <= 2'd0;
       position_reg <= {M_W{1'b0}};
       channel_reg <= 1'b0;
@@ -379,12 +359,7 @@ module xt_trk_handoff (
   assign m_smp_q = {{(8 - QS_W) {head[2*QS_W-1]}}, head[2*QS_W-1:QS_W]};
   assign m_smp_last = buf_last_reg[buf_read_reg];
 
-  // Wait for the last dump to reach the loop
-  always @(posedge clk) begin
-    if (!rst_n || state_reg != H_DRAIN || !lane_idle) settle_reg <= 2'd0;
-    else if (settle_reg != SETTLE_LAST) settle_reg <= settle_reg + 2'd1;
-  end
-
+  // Report the pass once its last dump is written and no dump of the link is left
   always @(posedge clk) begin
     if (!rst_n) done_reg <= 1'b0;
     else done_reg <= (state_reg == H_PENDING) && !pending[link];

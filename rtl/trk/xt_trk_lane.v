@@ -19,7 +19,9 @@ module xt_trk_lane #(
     input  wire [`XT_CODE_CFG_W-1:0] load_cfg,
     input  wire [               1:0] load_log2k,
     input  wire [    `XT_CODE_W-1:0] load_state,
+    input  wire [ `XT_TRK_GEN_W-1:0] load_gen,
     output wire                      idle,
+    output wire                      dump_free,
 
     input  wire       s_valid,
     output wire       s_ready,
@@ -34,7 +36,9 @@ module xt_trk_lane #(
     input wire [               3:0] upd_log2t,
 
     output wire                  m_dump_valid,
-    output wire [`XT_DUMP_W-1:0] m_dump
+    input  wire                  m_dump_ready,
+    output wire [`XT_DUMP_W-1:0] m_dump,
+    input  wire                  dump_written
 );
 
   localparam CHIP_W = `XT_CODE_W;
@@ -46,13 +50,14 @@ module xt_trk_lane #(
   localparam PHASE_W = 32;
   localparam LINK_W = 3;
   localparam LOG2T_W = 4;
+  localparam GEN_W = `XT_TRK_GEN_W;
   localparam SAMPLE_W = 9;
   localparam TABLE_W = 15;
   localparam ROT_W = 24;
   localparam Y_W = 16;
   localparam REP_W = 14;
   localparam TAG_W = 2;
-  localparam [LOG2T_W-1:0] LOG2T_MIN = `XT_TRK_LOG2T_MIN;
+  localparam [LOG2T_W-1:0] LOG2T_MIN = `XT_TRK_LOG2TP_MIN;
   localparam [COUNT_W-1:0] COUNT_TWO = 2;
   localparam [REP_W-1:0] REP_ONE = `XT_TRK_REP_ONE;
   localparam signed [ROT_W-1:0] ROT_HALF = 128;
@@ -65,6 +70,9 @@ module xt_trk_lane #(
   // Pipeline depth from a taken sample to its dump
   localparam DEPTH = 7;
 
+  // The handoff lane keeps the pass period and waits for each dump's write
+  localparam PASS = (LANE != 0);
+
   // Slot settings
   reg [1:0] state_reg;
   reg [LINK_W-1:0] link_reg;
@@ -72,6 +80,7 @@ module xt_trk_lane #(
   reg [CHIP_W-1:0] chip_load_reg;
   reg [CHIP_W-1:0] code_state_reg;
   reg [`XT_CODE_CFG_W-1:0] cfg_reg;
+  reg [GEN_W-1:0] gen_reg;
 
   // Code and carrier NCOs
   reg [PHASE_W-1:0] frac_reg;
@@ -87,6 +96,9 @@ module xt_trk_lane #(
   reg count_zero_reg;
   reg near_end_reg;
   reg [TAG_W-1:0] period_reg;
+  reg past_first_reg;
+  reg first_dump_reg;
+  reg wait_written_reg;
 
   // Loop answers, two slots by answer parity
   reg [TAG_W-1:0] answer_count_reg;
@@ -127,29 +139,32 @@ module xt_trk_lane #(
   reg [DEPTH:1] tok_valid_reg;
   reg [5:1] tok_first_reg;
   reg [DEPTH:1] tok_dump_reg;
-  reg [DEPTH:1] tok_full_reg;
-  reg [DEPTH:1] tok_sel_reg;
+  reg tok_full_reg;
   reg tok_last_reg;
+  reg tok_first_dump_reg;
   reg [COUNT_W-1:0] tok_count_reg;
   reg [LOG2T_W-1:0] tok_log2t_reg;
-  reg meta_sel_reg;
 
-  // Dump fields of the two dumps that can be in flight
-  reg [LINK_W-1:0] meta_link_reg[0:1];
-  reg meta_full_reg[0:1];
-  reg meta_last_reg[0:1];
-  reg [COUNT_W-1:0] meta_count_reg[0:1];
-  reg [LOG2T_W-1:0] meta_log2t_reg[0:1];
-  reg [CHIP_W-1:0] meta_chip_reg[0:1];
-  reg [PHASE_W-1:0] meta_frac_reg[0:1];
-  reg [PHASE_W-1:0] meta_cphase_reg[0:1];
-  reg [TIME_W-1:0] meta_time_reg[0:1];
+  // Dump fields of the one dump in flight
+  reg [LINK_W-1:0] meta_link_reg;
+  reg meta_full_reg;
+  reg meta_last_reg;
+  reg meta_first_dump_reg;
+  reg [GEN_W-1:0] meta_gen_reg;
+  reg [COUNT_W-1:0] meta_count_reg;
+  reg [LOG2T_W-1:0] meta_log2t_reg;
+  reg [CHIP_W-1:0] meta_chip_reg;
+  reg [PHASE_W-1:0] meta_frac_reg;
+  reg [PHASE_W-1:0] meta_cphase_reg;
+  reg [TIME_W-1:0] meta_time_reg;
 
   // Dump output
   reg dump_valid_reg;
   reg [LINK_W-1:0] dump_link_reg;
   reg dump_full_reg;
   reg dump_last_reg;
+  reg dump_first_reg;
+  reg [GEN_W-1:0] dump_gen_reg;
   reg [COUNT_W-1:0] dump_count_reg;
   reg [LOG2T_W-1:0] dump_log2t_reg;
   reg [CHIP_W-1:0] dump_chip_reg;
@@ -162,7 +177,7 @@ module xt_trk_lane #(
 
   // Hand-shake and slot end
   wire running = (state_reg == STATE_RUN);
-  wire accept = s_valid && running;
+  wire accept = s_valid && s_ready;
   wire end_slot = running && (close || (accept && s_last));
   wire start_load = load && idle;
   wire gen_load = (state_reg == STATE_START);
@@ -181,8 +196,8 @@ module xt_trk_lane #(
     end else begin
       case (state_reg)
         STATE_IDLE:  if (start_load) state_reg <= STATE_START;
-        STATE_START: state_reg <= close ? STATE_IDLE : STATE_PRIME;
-        STATE_PRIME: state_reg <= close ? STATE_IDLE : STATE_RUN;
+        STATE_START: state_reg <= STATE_PRIME;
+        STATE_PRIME: state_reg <= STATE_RUN;
         default:     if (end_slot) state_reg <= STATE_IDLE;
       endcase
     end
@@ -196,6 +211,7 @@ module xt_trk_lane #(
       chip_load_reg  <= load_chip;
       code_state_reg <= load_state;
       cfg_reg        <= load_cfg;
+      gen_reg        <= load_gen;
     end
   end
 
@@ -260,7 +276,7 @@ module xt_trk_lane #(
       count_zero_reg <= 1'b1;
       near_end_reg   <= 1'b0;
       period_reg     <= period_reg + 1'b1;
-      if (next_match_reg) log2t_reg <= next_log2t_reg;
+      if (next_match_reg && !PASS) log2t_reg <= next_log2t_reg;
     end else if (accept) begin
       count_reg      <= count_after;
       count_zero_reg <= 1'b0;
@@ -414,7 +430,7 @@ module xt_trk_lane #(
   wire [ MEAN_W-1:0] mean_pq;
   wire [ MEAN_W-1:0] mean_li;
   wire [ MEAN_W-1:0] mean_lq;
-  wire [LOG2T_W-1:0] mean_log2t = meta_log2t_reg[tok_sel_reg[6]];
+  wire [LOG2T_W-1:0] mean_log2t = meta_log2t_reg;
 
   xt_trk_lane_acc u_acc_ei (
       .clk          (clk),
@@ -423,11 +439,11 @@ module xt_trk_lane #(
       .replica      (early_reg),
       .product_valid(tok_valid_reg[4]),
       .product_first(tok_first_reg[4]),
-      .product_full (tok_full_reg[4]),
+      .product_dump (tok_dump_reg[4]),
       .carry_valid  (tok_valid_reg[5]),
       .carry_first  (tok_first_reg[5]),
       .log2t        (mean_log2t),
-      .round_full   (tok_full_reg[7]),
+      .round_valid  (tok_dump_reg[7]),
       .mean         (mean_ei)
   );
 
@@ -438,11 +454,11 @@ module xt_trk_lane #(
       .replica      (early_reg),
       .product_valid(tok_valid_reg[4]),
       .product_first(tok_first_reg[4]),
-      .product_full (tok_full_reg[4]),
+      .product_dump (tok_dump_reg[4]),
       .carry_valid  (tok_valid_reg[5]),
       .carry_first  (tok_first_reg[5]),
       .log2t        (mean_log2t),
-      .round_full   (tok_full_reg[7]),
+      .round_valid  (tok_dump_reg[7]),
       .mean         (mean_eq)
   );
 
@@ -453,11 +469,11 @@ module xt_trk_lane #(
       .replica      (prompt_reg),
       .product_valid(tok_valid_reg[4]),
       .product_first(tok_first_reg[4]),
-      .product_full (tok_full_reg[4]),
+      .product_dump (tok_dump_reg[4]),
       .carry_valid  (tok_valid_reg[5]),
       .carry_first  (tok_first_reg[5]),
       .log2t        (mean_log2t),
-      .round_full   (tok_full_reg[7]),
+      .round_valid  (tok_dump_reg[7]),
       .mean         (mean_pi)
   );
 
@@ -468,11 +484,11 @@ module xt_trk_lane #(
       .replica      (prompt_reg),
       .product_valid(tok_valid_reg[4]),
       .product_first(tok_first_reg[4]),
-      .product_full (tok_full_reg[4]),
+      .product_dump (tok_dump_reg[4]),
       .carry_valid  (tok_valid_reg[5]),
       .carry_first  (tok_first_reg[5]),
       .log2t        (mean_log2t),
-      .round_full   (tok_full_reg[7]),
+      .round_valid  (tok_dump_reg[7]),
       .mean         (mean_pq)
   );
 
@@ -483,11 +499,11 @@ module xt_trk_lane #(
       .replica      (late_reg),
       .product_valid(tok_valid_reg[4]),
       .product_first(tok_first_reg[4]),
-      .product_full (tok_full_reg[4]),
+      .product_dump (tok_dump_reg[4]),
       .carry_valid  (tok_valid_reg[5]),
       .carry_first  (tok_first_reg[5]),
       .log2t        (mean_log2t),
-      .round_full   (tok_full_reg[7]),
+      .round_valid  (tok_dump_reg[7]),
       .mean         (mean_li)
   );
 
@@ -498,11 +514,11 @@ module xt_trk_lane #(
       .replica      (late_reg),
       .product_valid(tok_valid_reg[4]),
       .product_first(tok_first_reg[4]),
-      .product_full (tok_full_reg[4]),
+      .product_dump (tok_dump_reg[4]),
       .carry_valid  (tok_valid_reg[5]),
       .carry_first  (tok_first_reg[5]),
       .log2t        (mean_log2t),
-      .round_full   (tok_full_reg[7]),
+      .round_valid  (tok_dump_reg[7]),
       .mean         (mean_lq)
   );
 
@@ -514,60 +530,67 @@ module xt_trk_lane #(
       tok_valid_reg <= {DEPTH{1'b0}};
       tok_first_reg <= 5'd0;
       tok_dump_reg  <= {DEPTH{1'b0}};
-      tok_full_reg  <= {DEPTH{1'b0}};
-      tok_sel_reg   <= {DEPTH{1'b0}};
-      meta_sel_reg  <= 1'b0;
     end else begin
       tok_valid_reg <= {tok_valid_reg[DEPTH-1:1], accept};
       tok_first_reg <= {tok_first_reg[4:1], accept && count_zero_reg};
       tok_dump_reg  <= {tok_dump_reg[DEPTH-1:1], tok_dump};
-      tok_full_reg  <= {tok_full_reg[DEPTH-1:1], period_end};
-      tok_sel_reg   <= {tok_sel_reg[DEPTH-1:2], meta_sel_reg, 1'b0};
-      if (tok_dump_reg[1]) meta_sel_reg <= !meta_sel_reg;
     end
   end
 
   always @(posedge clk) begin
-    tok_last_reg  <= end_slot;
+    tok_full_reg <= period_end;
+    tok_last_reg <= end_slot;
+    tok_first_dump_reg <= first_dump_reg;
     tok_count_reg <= count_after;
     tok_log2t_reg <= log2t_reg;
+  end
+
+  // Mark the first dump of the slot or pass
+  always @(posedge clk) begin
+    if (!rst_n) first_dump_reg <= 1'b0;
+    else if (start_load) first_dump_reg <= 1'b1;
+    else if (tok_dump) first_dump_reg <= 1'b0;
   end
 
   // Record the dump fields one cycle after the last sample, when the
   // phases show the sample after it
   always @(posedge clk) begin
     if (tok_dump_reg[1]) begin
-      meta_link_reg[meta_sel_reg]   <= link_reg;
-      meta_full_reg[meta_sel_reg]   <= tok_full_reg[1];
-      meta_last_reg[meta_sel_reg]   <= tok_last_reg;
-      meta_count_reg[meta_sel_reg]  <= tok_count_reg;
-      meta_log2t_reg[meta_sel_reg]  <= tok_log2t_reg;
-      meta_chip_reg[meta_sel_reg]   <= gen_phase;
-      meta_frac_reg[meta_sel_reg]   <= frac_reg;
-      meta_cphase_reg[meta_sel_reg] <= theta_reg;
-      meta_time_reg[meta_sel_reg]   <= time_reg;
+      meta_link_reg       <= link_reg;
+      meta_full_reg       <= tok_full_reg;
+      meta_last_reg       <= tok_last_reg;
+      meta_first_dump_reg <= tok_first_dump_reg;
+      meta_gen_reg        <= gen_reg;
+      meta_count_reg      <= tok_count_reg;
+      meta_log2t_reg      <= tok_log2t_reg;
+      meta_chip_reg       <= gen_phase;
+      meta_frac_reg       <= frac_reg;
+      meta_cphase_reg     <= theta_reg;
+      meta_time_reg       <= time_reg;
     end
   end
 
-  // Register the dump
-  wire dump_sel = tok_sel_reg[DEPTH];
-
+  // Hold the dump until the loop takes it. The means hold with it, because
+  // no other dump enters the pipeline before this one has left.
   always @(posedge clk) begin
     if (!rst_n) dump_valid_reg <= 1'b0;
-    else dump_valid_reg <= tok_dump_reg[DEPTH];
+    else if (tok_dump_reg[DEPTH]) dump_valid_reg <= 1'b1;
+    else if (m_dump_ready) dump_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
     if (tok_dump_reg[DEPTH]) begin
-      dump_link_reg   <= meta_link_reg[dump_sel];
-      dump_full_reg   <= meta_full_reg[dump_sel];
-      dump_last_reg   <= meta_last_reg[dump_sel];
-      dump_count_reg  <= meta_count_reg[dump_sel];
-      dump_log2t_reg  <= meta_log2t_reg[dump_sel];
-      dump_chip_reg   <= meta_chip_reg[dump_sel];
-      dump_frac_reg   <= meta_frac_reg[dump_sel];
-      dump_cphase_reg <= meta_cphase_reg[dump_sel];
-      dump_time_reg   <= meta_time_reg[dump_sel];
+      dump_link_reg   <= meta_link_reg;
+      dump_full_reg   <= meta_full_reg;
+      dump_last_reg   <= meta_last_reg;
+      dump_first_reg  <= meta_first_dump_reg;
+      dump_gen_reg    <= meta_gen_reg;
+      dump_count_reg  <= meta_count_reg;
+      dump_log2t_reg  <= meta_log2t_reg;
+      dump_chip_reg   <= meta_chip_reg;
+      dump_frac_reg   <= meta_frac_reg;
+      dump_cphase_reg <= meta_cphase_reg;
+      dump_time_reg   <= meta_time_reg;
     end
   end
 
@@ -575,6 +598,8 @@ module xt_trk_lane #(
 
   assign m_dump_valid = dump_valid_reg;
   assign m_dump = {
+    dump_first_reg,
+    dump_gen_reg,
     dump_time_reg,
     dump_cphase_reg,
     dump_frac_reg,
@@ -593,10 +618,28 @@ module xt_trk_lane #(
     dump_link_reg
   };
 
-  // Idle once the last dump of the slot has left
-  wire busy = (|tok_valid_reg) || (|tok_dump_reg) || dump_valid_reg;
+  // Wait for the write of each pass dump before the next period
+  always @(posedge clk) begin
+    if (!rst_n || !PASS) wait_written_reg <= 1'b0;
+    else if (tok_dump) wait_written_reg <= 1'b1;
+    else if (dump_written) wait_written_reg <= 1'b0;
+  end
 
-  assign idle    = (state_reg == STATE_IDLE) && !busy;
-  assign s_ready = running;
+  // Note that the slot has passed its first period
+  always @(posedge clk) begin
+    if (!rst_n || start_load) past_first_reg <= 1'b0;
+    else if (period_end) past_first_reg <= 1'b1;
+  end
+
+  // Take a sample that closes a dump only when nothing else is in flight,
+  // and a sample that starts a period from the third on only once the
+  // answer for it is there. Both stalls are absorbed upstream.
+  wire busy = (|tok_valid_reg) || (|tok_dump_reg) || dump_valid_reg || wait_written_reg;
+  wire closing = near_end_reg || s_last;
+  wire answer_due = near_end_reg && past_first_reg && !next_match_reg;
+
+  assign dump_free = !(|tok_dump_reg) && !dump_valid_reg;
+  assign idle = (state_reg == STATE_IDLE) && !busy;
+  assign s_ready = running && !wait_written_reg && (!closing || (dump_free && !answer_due));
 
 endmodule

@@ -10,11 +10,11 @@ module xt_trk_lane_acc (
 
     input wire       product_valid,
     input wire       product_first,
-    input wire       product_full,
+    input wire       product_dump,
     input wire       carry_valid,
     input wire       carry_first,
     input wire [3:0] log2t,
-    input wire       round_full,
+    input wire       round_valid,
 
     output wire signed [`XT_TRK_MEAN_W-1:0] mean
 );
@@ -24,7 +24,7 @@ module xt_trk_lane_acc (
   localparam PRODUCT_W = 30;
   localparam MEAN_W = `XT_TRK_MEAN_W;
   localparam SHIFT_W = MEAN_W + 1;
-  localparam LOW_SKIP = `XT_TRK_LOG2T_MIN - 1;
+  localparam LOW_SKIP = `XT_TRK_LOG2TP_MIN - 1;
 
   reg signed [    PRODUCT_W-1:0] product_reg;
   reg        [       HALF_W-1:0] low_reg;
@@ -57,9 +57,12 @@ module xt_trk_lane_acc (
     end
   end
 
-  // Keep the lower half of a full period for its mean
+  // Keep the lower half of the dump's sum. A slot closed without a sample
+  // dumps the sum as it stands.
   always @(posedge clk) begin
-    if (product_valid && product_full) dump_low_reg <= low_sum[HALF_W-1:LOW_SKIP];
+    if (product_dump) begin
+      dump_low_reg <= product_valid ? low_sum[HALF_W-1:LOW_SKIP] : low_reg[HALF_W-1:LOW_SKIP];
+    end
   end
 
   // Add the upper half one cycle later
@@ -75,18 +78,20 @@ module xt_trk_lane_acc (
 
   always @(posedge clk) begin
     case (log2t)
-      4'd11:   shifted_reg <= sum[1+SHIFT_W-1:1];
-      4'd12:   shifted_reg <= sum[2+SHIFT_W-1:2];
-      4'd13:   shifted_reg <= sum[3+SHIFT_W-1:3];
-      4'd14:   shifted_reg <= sum[4+SHIFT_W-1:4];
-      4'd15:   shifted_reg <= sum[5+SHIFT_W-1:5];
+      4'd9:    shifted_reg <= sum[1+SHIFT_W-1:1];
+      4'd10:   shifted_reg <= sum[2+SHIFT_W-1:2];
+      4'd11:   shifted_reg <= sum[3+SHIFT_W-1:3];
+      4'd12:   shifted_reg <= sum[4+SHIFT_W-1:4];
+      4'd13:   shifted_reg <= sum[5+SHIFT_W-1:5];
+      4'd14:   shifted_reg <= sum[6+SHIFT_W-1:6];
+      4'd15:   shifted_reg <= sum[7+SHIFT_W-1:7];
       default: shifted_reg <= sum[SHIFT_W-1:0];
     endcase
   end
 
+  // Hold the mean of a dump until the next one
   always @(posedge clk) begin
-    mean_reg <= round_full ? shifted_reg[SHIFT_W-1:1] + {{(MEAN_W - 1) {1'b0}}, shifted_reg[0]} :
-        {MEAN_W{1'b0}};
+    if (round_valid) mean_reg <= shifted_reg[SHIFT_W-1:1] + {{(MEAN_W - 1) {1'b0}}, shifted_reg[0]};
   end
 
   assign mean = mean_reg;

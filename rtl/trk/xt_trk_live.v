@@ -50,7 +50,9 @@ module xt_trk_live (
     output wire [`XT_CODE_CFG_W-1:0] lane_load_cfg,
     output wire [   `XT_LOG2K_W-1:0] lane_load_log2k,
     output wire [    `XT_CODE_W-1:0] lane_load_state,
+    output wire [ `XT_TRK_GEN_W-1:0] lane_load_gen,
     input  wire                      lane_idle,
+    input  wire                      lane_dump_free,
     output wire                      lane_close,
 
     output wire       m_smp_valid,
@@ -62,24 +64,18 @@ module xt_trk_live (
 
   localparam LINK_W = `XT_LINK_W;
   localparam TIME_W = `XT_TIME_W;
-  localparam HALF_W = `XT_TIME_W / 2;
-  localparam CODE_W = `XT_CODE_W;
   localparam STATE_W = `XT_TSTATE_W;
   localparam CFG_W = `XT_TRK_CFG_W;
   localparam [1:0] SETTLE_LAST = 2'd2;
 
   // Slot steps
-  localparam [3:0] L_IDLE = 4'd0;
-  localparam [3:0] L_PENDING = 4'd1;
-  localparam [3:0] L_READ = 4'd2;
-  localparam [3:0] L_READ_WAIT = 4'd3;
-  localparam [3:0] L_PROP = 4'd4;
-  localparam [3:0] L_PROP_WAIT = 4'd5;
-  localparam [3:0] L_JUMP = 4'd6;
-  localparam [3:0] L_JUMP_WAIT = 4'd7;
-  localparam [3:0] L_LOAD = 4'd8;
-  localparam [3:0] L_RUN = 4'd9;
-  localparam [3:0] L_CLOSE = 4'd10;
+  localparam [2:0] L_IDLE = 3'd0;
+  localparam [2:0] L_PENDING = 3'd1;
+  localparam [2:0] L_READ = 3'd2;
+  localparam [2:0] L_READ_WAIT = 3'd3;
+  localparam [2:0] L_START = 3'd4;
+  localparam [2:0] L_RUN = 3'd5;
+  localparam [2:0] L_CLOSE = 3'd6;
 
   // Tell whether the live lane serves a state
   function served;
@@ -89,19 +85,13 @@ module xt_trk_live (
     end
   endfunction
 
-  reg [3:0] state_reg;
-  reg [3:0] state_next;
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
 
   // Slot
   reg [LINK_W-1:0] link_reg;
   reg [TIME_W-1:0] time_reg;
-  reg [TIME_W-1:0] target_reg;
-  reg low_zero_reg;
   reg [`XT_CTX_W-1:0] ctx_reg;
-  reg [CODE_W-1:0] chip_reg;
-  reg [31:0] frac_reg;
-  reg [31:0] cphase_reg;
-  reg [CODE_W-1:0] code_state_reg;
   reg first_owed_reg;
   reg [1:0] settle_reg;
 
@@ -112,11 +102,13 @@ module xt_trk_live (
   wire [3:0] pull_log2t = link_cfg[`XT_TCFG_LOG2TP];
   wire unused_cfg = ^link_cfg;
   wire start = (state_reg == L_IDLE) && s_valid && s_first && !s_marker && served(head_state);
+  wire load_start = (state_reg == L_READ_WAIT) && served(read_state);
 
-  // Beats at the FIFO head while a slot runs
+  // Beats at the FIFO head while a slot runs. A slot end waits until the
+  // lane can hold the dump that it closes.
   wire running = (state_reg == L_RUN);
   wire own_sample = s_valid && !s_marker && (!s_first || first_owed_reg);
-  wire ends = s_valid && (s_marker || (s_first && !first_owed_reg));
+  wire ends = s_valid && (s_marker || (s_first && !first_owed_reg)) && lane_dump_free;
   wire take = running && own_sample && m_smp_ready;
 
   // Next step
@@ -126,12 +118,8 @@ module xt_trk_live (
       L_IDLE: if (start) state_next = L_PENDING;
       L_PENDING: if (!pending[link_reg]) state_next = L_READ;
       L_READ: state_next = L_READ_WAIT;
-      L_READ_WAIT: state_next = served(read_state) ? L_PROP : L_IDLE;
-      L_PROP: if (m_prop_ready) state_next = L_PROP_WAIT;
-      L_PROP_WAIT: if (prop_resp_valid) state_next = L_JUMP;
-      L_JUMP: if (m_jreq_ready) state_next = L_JUMP_WAIT;
-      L_JUMP_WAIT: if (jresp_valid) state_next = L_LOAD;
-      L_LOAD: if (lane_idle) state_next = L_RUN;
+      L_READ_WAIT: state_next = served(read_state) ? L_START : L_IDLE;
+      L_START: if (lane_load) state_next = L_RUN;
       L_RUN: if (ends || (take && s_last)) state_next = L_CLOSE;
       L_CLOSE: if (lane_idle && settle_reg == SETTLE_LAST) state_next = L_IDLE;
       default: state_next = L_IDLE;
@@ -148,18 +136,6 @@ module xt_trk_live (
     if (start) begin
       link_reg <= s_link;
       time_reg <= s_time;
-      low_zero_reg <= (s_time[HALF_W-1:0] == {HALF_W{1'b0}});
-    end
-  end
-
-  // Step back one sample. The borrow of the lower half is found a cycle
-  // ahead, so no 48-bit carry chain falls in one cycle.
-  always @(posedge clk) begin
-    if (state_reg == L_PENDING) begin
-      target_reg <= {
-        time_reg[TIME_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, low_zero_reg},
-        time_reg[HALF_W-1:0] - {{(HALF_W - 1) {1'b0}}, 1'b1}
-      };
     end
   end
 
@@ -171,46 +147,49 @@ module xt_trk_live (
     if (state_reg == L_READ_WAIT) ctx_reg <= ctx_rd_data;
   end
 
-  // Propagate to the sample before the slot
-  assign m_prop_valid  = (state_reg == L_PROP);
-  assign m_prop_ctx    = ctx_reg;
-  assign m_prop_target = target_reg;
-
-  always @(posedge clk) begin
-    if (state_reg == L_PROP_WAIT && prop_resp_valid) begin
-      chip_reg   <= prop_resp_chip;
-      frac_reg   <= prop_resp_frac;
-      cphase_reg <= prop_resp_cphase;
-    end
-  end
-
-  // Jump to the propagated chip
-  assign m_jreq_valid = (state_reg == L_JUMP);
-  assign m_jreq_cfg   = ctx_reg[`XT_CTX_CFG];
-  assign m_jreq_phase = chip_reg;
-
-  always @(posedge clk) begin
-    if (state_reg == L_JUMP_WAIT && jresp_valid) code_state_reg <= jresp_state;
-  end
-
-  // Load the lane
-  assign lane_load = (state_reg == L_LOAD) && lane_idle;
-  assign lane_load_link = link_reg;
-  assign lane_load_chip = chip_reg;
-  assign lane_load_frac = frac_reg;
-  assign lane_load_rate = ctx_reg[`XT_CTX_RATE0];
-  assign lane_load_cphase = cphase_reg;
-  assign lane_load_fcw = ctx_reg[`XT_CTX_PLL_INT];
-  assign lane_load_time = time_reg;
-  assign lane_load_log2t = (ctx_reg[`XT_CTX_STATE] == `XT_TSTATE_TRACK) ? track_log2t : pull_log2t;
-  assign lane_load_cfg = ctx_reg[`XT_CTX_CFG];
-  assign lane_load_log2k = ctx_reg[`XT_CTX_LOG2K];
-  assign lane_load_state = code_state_reg;
+  // Propagate, jump and load the lane
+  xt_trk_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(load_start),
+      .ctx(ctx_reg),
+      .start_time(time_reg),
+      .link(link_reg),
+      .log2t((ctx_reg[`XT_CTX_STATE] == `XT_TSTATE_TRACK) ? track_log2t : pull_log2t),
+      .m_prop_valid(m_prop_valid),
+      .m_prop_ready(m_prop_ready),
+      .m_prop_ctx(m_prop_ctx),
+      .m_prop_target(m_prop_target),
+      .prop_resp_valid(prop_resp_valid),
+      .prop_resp_chip(prop_resp_chip),
+      .prop_resp_frac(prop_resp_frac),
+      .prop_resp_cphase(prop_resp_cphase),
+      .m_jreq_valid(m_jreq_valid),
+      .m_jreq_ready(m_jreq_ready),
+      .m_jreq_cfg(m_jreq_cfg),
+      .m_jreq_phase(m_jreq_phase),
+      .jresp_valid(jresp_valid),
+      .jresp_state(jresp_state),
+      .lane_load(lane_load),
+      .lane_load_link(lane_load_link),
+      .lane_load_chip(lane_load_chip),
+      .lane_load_frac(lane_load_frac),
+      .lane_load_rate(lane_load_rate),
+      .lane_load_cphase(lane_load_cphase),
+      .lane_load_fcw(lane_load_fcw),
+      .lane_load_time(lane_load_time),
+      .lane_load_log2t(lane_load_log2t),
+      .lane_load_cfg(lane_load_cfg),
+      .lane_load_log2k(lane_load_log2k),
+      .lane_load_state(lane_load_state),
+      .lane_load_gen(lane_load_gen),
+      .lane_idle(lane_idle)
+  );
 
   // Hold the first beat at the FIFO head until the lane takes it
   always @(posedge clk) begin
     if (!rst_n) first_owed_reg <= 1'b0;
-    else if (state_reg == L_LOAD) first_owed_reg <= 1'b1;
+    else if (lane_load) first_owed_reg <= 1'b1;
     else if (take) first_owed_reg <= 1'b0;
   end
 
@@ -223,7 +202,7 @@ module xt_trk_live (
 
   // Drop beats that belong to no served slot
   wire drop = (state_reg == L_IDLE) && s_valid && !start;
-  assign s_ready = drop || take || (running && s_valid && s_marker);
+  assign s_ready = drop || take || (running && ends && s_marker);
 
   // Wait for the last dump of the slot to reach the loop
   always @(posedge clk) begin

@@ -1,4 +1,4 @@
-// Dump queue and loop processor
+// Loop processor
 `include "xt_defs.vh"
 
 module xt_trk_loop (
@@ -6,14 +6,17 @@ module xt_trk_loop (
     input  wire                       rst_n,
     // dumps of both lanes
     input  wire [                1:0] s_dump_valid,
+    output wire [                1:0] s_dump_ready,
     input  wire [   2*`XT_DUMP_W-1:0] s_dump,
     output wire [                7:0] pending,
+    output wire                       ho_written,
     // context store
     output wire [                2:0] ctx_rd_link,
     input  wire [      `XT_CTX_W-1:0] ctx_rd_data,
     output wire                       ctx_wr_valid,
     output wire [                2:0] ctx_wr_link,
     output wire [      `XT_CTX_W-1:0] ctx_wr_data,
+    input  wire                       ctx_wr_taken,
     // committed settings
     input  wire [8*`XT_TRK_CFG_W-1:0] trk_cfg,
     // answer to the lane
@@ -21,67 +24,71 @@ module xt_trk_loop (
     output wire                       m_upd_lane,
     output wire [      `XT_UPD_W-1:0] m_upd,
     // lock loss, once the store has taken the write
-    input  wire [ 8*`XT_TSTATE_W-1:0] link_state,
     output wire                       lost_pulse
 );
 
-  localparam LINKS = 8;
   localparam LINK_W = 3;
   localparam DUMP_W = `XT_DUMP_W;
   localparam CTX_W = `XT_CTX_W;
   localparam CFG_W = `XT_TRK_CFG_W;
-  localparam DEPTH = `XT_TRK_DUMP_QUEUE;
-  localparam SLOT_W = 2;
+  localparam LANE_HANDOFF = 1'b1;
   localparam RATE_W = `XT_TRK_RATE_W;
   localparam STATE_W = `XT_TSTATE_W;
+  localparam COUNT_W = `XT_TRK_COUNT_W;
+  localparam TIME_W = `XT_TIME_W;
+  localparam SKIP_W = `XT_TRK_SKIP_W;
   localparam ALU_W = 38;
-  localparam SHIFT_W = 5;
+  localparam SHIFT_W = 7;
+  localparam [SHIFT_W-1:0] SHIFT_MAX = ALU_W - 1;
   localparam MAG_W = 35;
   localparam ANGLE_W = 16;
   localparam PHASE_ERR_W = 15;
   localparam Q_W = 16;
+  localparam FILTER_W = 36;
   localparam LOG_W = 10;
-  localparam FILTER_SHIFT = 3;
-  localparam [3:0] LOG2T_MIN = `XT_TRK_LOG2T_MIN;
+  localparam EXP_W = 6;
+  localparam HALF_TIME_W = TIME_W / 2;
+  localparam [SHIFT_W-1:0] FILTER_SHIFT = 7'd3;
+  localparam [PHASE_ERR_W:0] GATE_PHI = 16'd8192;
+  localparam [SKIP_W-1:0] SKIP_MAX = {SKIP_W{1'b1}};
 
   // Processing steps
   localparam STEP_W = 5;
   localparam [STEP_W-1:0] ST_IDLE = 5'd0;
   localparam [STEP_W-1:0] ST_READ = 5'd1;
   localparam [STEP_W-1:0] ST_LATCH = 5'd2;
-  localparam [STEP_W-1:0] ST_CORDIC = 5'd3;
-  localparam [STEP_W-1:0] ST_DPHI = 5'd4;
-  localparam [STEP_W-1:0] ST_PLL_P = 5'd5;
-  localparam [STEP_W-1:0] ST_PLL_F = 5'd6;
-  localparam [STEP_W-1:0] ST_FCW = 5'd7;
-  localparam [STEP_W-1:0] ST_MULTIPLY = 5'd8;
-  localparam [STEP_W-1:0] ST_IND_DIFF = 5'd9;
-  localparam [STEP_W-1:0] ST_IND = 5'd10;
-  localparam [STEP_W-1:0] ST_SIG_DIFF = 5'd11;
-  localparam [STEP_W-1:0] ST_SIG = 5'd12;
-  localparam [STEP_W-1:0] ST_SIG_ABS = 5'd13;
-  localparam [STEP_W-1:0] ST_DEV_DIFF = 5'd14;
-  localparam [STEP_W-1:0] ST_DEV = 5'd15;
-  localparam [STEP_W-1:0] ST_LOG = 5'd16;
-  localparam [STEP_W-1:0] ST_CN0_LOG = 5'd17;
-  localparam [STEP_W-1:0] ST_CN0 = 5'd18;
-  localparam [STEP_W-1:0] ST_LOCK = 5'd19;
-  localparam [STEP_W-1:0] ST_RATE0 = 5'd20;
-  localparam [STEP_W-1:0] ST_RATE_AID = 5'd21;
-  localparam [STEP_W-1:0] ST_RATE_DLL = 5'd22;
-  localparam [STEP_W-1:0] ST_STATE = 5'd23;
-  localparam [STEP_W-1:0] ST_WRITE = 5'd24;
-
-  // Dump queue
-  reg [DUMP_W-1:0] entry_reg[0:DEPTH-1];
-  reg [DEPTH-1:0] used_reg;
-  reg [SLOT_W-1:0] head_reg;
-  reg [SLOT_W-1:0] tail_reg;
+  localparam [STEP_W-1:0] ST_GAP_LOW = 5'd3;
+  localparam [STEP_W-1:0] ST_GAP_HIGH = 5'd4;
+  localparam [STEP_W-1:0] ST_LOG_GAP = 5'd5;
+  localparam [STEP_W-1:0] ST_WEIGHT = 5'd6;
+  localparam [STEP_W-1:0] ST_CORDIC = 5'd7;
+  localparam [STEP_W-1:0] ST_DPHI = 5'd8;
+  localparam [STEP_W-1:0] ST_PLL_P = 5'd9;
+  localparam [STEP_W-1:0] ST_PLL_F = 5'd10;
+  localparam [STEP_W-1:0] ST_FCW = 5'd11;
+  localparam [STEP_W-1:0] ST_MULTIPLY = 5'd12;
+  localparam [STEP_W-1:0] ST_IND_DIFF = 5'd13;
+  localparam [STEP_W-1:0] ST_IND = 5'd14;
+  localparam [STEP_W-1:0] ST_SIG_DIFF = 5'd15;
+  localparam [STEP_W-1:0] ST_SIG = 5'd16;
+  localparam [STEP_W-1:0] ST_SIG_ABS = 5'd17;
+  localparam [STEP_W-1:0] ST_DEV_DIFF = 5'd18;
+  localparam [STEP_W-1:0] ST_DEV = 5'd19;
+  localparam [STEP_W-1:0] ST_LOG = 5'd20;
+  localparam [STEP_W-1:0] ST_CN0_LOG = 5'd21;
+  localparam [STEP_W-1:0] ST_CN0 = 5'd22;
+  localparam [STEP_W-1:0] ST_LOCK = 5'd23;
+  localparam [STEP_W-1:0] ST_RATE0 = 5'd24;
+  localparam [STEP_W-1:0] ST_RATE_AID = 5'd25;
+  localparam [STEP_W-1:0] ST_RATE_DLL = 5'd26;
+  localparam [STEP_W-1:0] ST_STATE = 5'd27;
+  localparam [STEP_W-1:0] ST_WRITE = 5'd28;
 
   // Processor
   reg [STEP_W-1:0] step_reg;
   reg phase_reg;
   reg [1:0] count_reg;
+  reg cordic_ready_reg;
   reg error_ready_reg;
   reg steady_ready_reg;
   reg aid_ready_reg;
@@ -93,6 +100,14 @@ module xt_trk_loop (
   reg signed [ALU_W-1:0] scratch_reg;
   reg signed [ALU_W-1:0] sig_diff_reg;
   reg signed [PHASE_ERR_W-1:0] dphi_reg;
+  reg [HALF_TIME_W-1:0] elapsed_low_reg;
+  reg [HALF_TIME_W-1:0] elapsed_high_reg;
+  reg borrow_reg;
+  reg [3:0] count_exp_reg;
+  reg [EXP_W-1:0] elapsed_exp_reg;
+  reg [3:0] weight_reg;
+  reg [4:0] base_shift_reg;
+  reg [EXP_W-1:0] gap_reg;
   reg [LOG_W-1:0] log_sig_reg;
   reg [LOG_W-1:0] log_dev_reg;
   reg fell_reg;
@@ -103,63 +118,39 @@ module xt_trk_loop (
   // Shared adder
   reg signed [ALU_W-1:0] operand_a_reg;
   reg signed [ALU_W-1:0] operand_b_reg;
-  reg sub_reg;
+  reg carry_reg;
 
-  // Head of the queue
-  wire [DUMP_W-1:0] head = entry_reg[head_reg];
-  wire head_ready = used_reg[head_reg];
+  // Dump queue
+  wire head_ready;
+  wire head_lane;
+  wire [DUMP_W-1:0] head;
+  wire take_dump = (step_reg == ST_IDLE) && head_ready;
+  wire write_now;
+
+  xt_trk_loop_queue u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_dump_valid(s_dump_valid),
+      .s_dump_ready(s_dump_ready),
+      .s_dump      (s_dump),
+      .pending     (pending),
+      .m_valid     (head_ready),
+      .m_lane      (head_lane),
+      .m_dump      (head),
+      .take        (take_dump),
+      .done        (write_now)
+  );
+
   wire [LINK_W-1:0] head_link = head[`XT_DUMP_LINK];
-  wire head_lane = head[`XT_DUMP_LANE];
   wire head_full = head[`XT_DUMP_FULL];
   wire head_last = head[`XT_DUMP_LAST];
-  wire [3:0] head_log2t = head[`XT_DUMP_LOG2T];
-
-  // Accept dumps in arrival order, lane 0 first
-  wire [DUMP_W-1:0] dump0 = s_dump[0+:DUMP_W];
-  wire [DUMP_W-1:0] dump1 = s_dump[DUMP_W+:DUMP_W];
-  wire [SLOT_W-1:0] slot0 = tail_reg;
-  wire take0 = s_dump_valid[0] && !used_reg[slot0];
-  wire [SLOT_W-1:0] slot1 = tail_reg + {1'b0, take0};
-  wire take1 = s_dump_valid[1] && !used_reg[slot1];
-  wire pop = (step_reg == ST_WRITE);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      used_reg <= {DEPTH{1'b0}};
-      head_reg <= {SLOT_W{1'b0}};
-      tail_reg <= {SLOT_W{1'b0}};
-    end else begin
-      if (pop) begin
-        used_reg[head_reg] <= 1'b0;
-        head_reg <= head_reg + 1'b1;
-      end
-      if (take0) used_reg[slot0] <= 1'b1;
-      if (take1) used_reg[slot1] <= 1'b1;
-      tail_reg <= tail_reg + {1'b0, take0} + {1'b0, take1};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take0) entry_reg[slot0] <= dump0;
-    if (take1) entry_reg[slot1] <= dump1;
-  end
-
-  // Mark links with a dump queued, arriving or in process
-  reg [LINKS-1:0] pending_links;
-  integer e;
-  always @(*) begin
-    pending_links = {LINKS{1'b0}};
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      if (used_reg[e]) pending_links[entry_reg[e][`XT_DUMP_LINK]] = 1'b1;
-    end
-    if (s_dump_valid[0]) pending_links[dump0[`XT_DUMP_LINK]] = 1'b1;
-    if (s_dump_valid[1]) pending_links[dump1[`XT_DUMP_LINK]] = 1'b1;
-  end
-
-  assign pending = pending_links;
+  wire head_first = head[`XT_DUMP_FIRST];
+  wire [COUNT_W-1:0] head_count = head[`XT_DUMP_COUNT];
+  wire [TIME_W-1:0] head_time = head[`XT_DUMP_TIME];
+  wire unused_head_lane = head[`XT_DUMP_LANE];
 
   // Context and settings fields
-  wire [3:0] log2t = head_log2t;
+  wire [3:0] log2t = head[`XT_DUMP_LOG2T];
   wire [3:0] cfg_kd = cfg_reg[`XT_TCFG_KD];
   wire [3:0] cfg_kp = cfg_reg[`XT_TCFG_KP];
   wire [3:0] cfg_ki = cfg_reg[`XT_TCFG_KI];
@@ -168,14 +159,22 @@ module xt_trk_loop (
   wire [15:0] cfg_pll_thr = cfg_reg[`XT_TCFG_PLL_THR];
   wire [15:0] cfg_cn0_thr = cfg_reg[`XT_TCFG_CN0_THR];
   wire [7:0] cfg_lock_count = cfg_reg[`XT_TCFG_LOCK_COUNT];
+  wire [3:0] cfg_min_shift = cfg_reg[`XT_TCFG_MIN_SHIFT];
   wire [STATE_W-1:0] old_state = ctx_reg[`XT_CTX_STATE];
   wire angle_valid = ctx_reg[`XT_CTX_ANGLE_VALID];
   wire sig_valid = ctx_reg[`XT_CTX_SIG_VALID];
   wire coarse = ctx_reg[`XT_CTX_COARSE];
   wire [1:0] log2k = ctx_reg[`XT_CTX_LOG2K];
   wire [31:0] pll_int = ctx_reg[`XT_CTX_PLL_INT];
-  wire [16:0] unused_head_count = head[`XT_DUMP_COUNT];
+  wire [TIME_W-1:0] ctx_time = ctx_reg[`XT_CTX_TIME];
+  wire [SKIP_W-1:0] skipped = ctx_reg[`XT_CTX_SKIPPED];
   wire [RATE_W-1:0] nominal_rate = {2'b01, 32'd0} >> log2k;
+
+  // Leave out a dump of fewer than 2^(t - min_shift) samples
+  // The settings are latched in the read step, so the test is ready with the context.
+  wire [3:0] short_shift = (log2t > cfg_min_shift) ? log2t - cfg_min_shift : 4'd0;
+  wire dump_left_out = (head_count >> short_shift) == {COUNT_W{1'b0}};
+  wire dump_taken = !dump_left_out;
 
   // Discriminator terms
   wire error_done;
@@ -190,15 +189,26 @@ module xt_trk_loop (
     {(ALU_W - PHASE_ERR_W - 16) {dphi_reg[PHASE_ERR_W-1]}}, dphi_reg, 16'd0
   };
   wire signed [ALU_W-1:0] q_scaled = {{(ALU_W - Q_W - 17) {code_error[Q_W-1]}}, code_error, 17'd0};
-  wire pull_in = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL);
-  wire use_fll = pull_in && angle_valid;
 
-  // Restart the C/N0 filters at the first full live dump after a pass
-  // The pass correlates 4-bit samples, so its filter values are of another scale.
-  wire filters_running = sig_valid && (head_lane || !coarse);
+  // Take the FLL between the first two dumps of a slot and between any two of a pass
+  wire pull_in = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL);
+  wire use_fll = pull_in && angle_valid && !head_first;
+
+  // Feed the integrator from the pass, and from a live slot's first dump within 1/8 cycle
+  wire use_integrator = (head_lane == LANE_HANDOFF) ||
+      (head_first && (gap_reg == {EXP_W{1'b0}} || phi_magnitude < GATE_PHI));
+
+  // Start the indicator and the C/N0 filters again at the first live dump after a pass
+  // The pass correlates 4-bit samples without gaps, so neither its level nor its phase error
+  // carries over to the slots.
+  wire live_restart = (head_lane != LANE_HANDOFF) && coarse;
+  wire filters_restart = !sig_valid || live_restart;
+
+  // Set the level alone on a slot's first full dump
+  wire level_only = filters_restart || head_first;
 
   // Vector the prompt mean
-  wire cordic_start = (step_reg == ST_CORDIC) && !phase_reg;
+  wire cordic_start = (step_reg == ST_LATCH) && dump_taken;
   wire cordic_done;
   wire [MAG_W-1:0] cordic_magnitude;
   wire [ANGLE_W-1:0] cordic_angle;
@@ -216,7 +226,7 @@ module xt_trk_loop (
 
   // Project early minus late on the prompt alongside the filters
   // The head entry holds until the write, which keeps the means steady for the discriminator.
-  wire error_start = (step_reg == ST_LATCH) && head_full;
+  wire error_start = (step_reg == ST_LATCH) && dump_taken;
 
   xt_trk_code_error u_code_error (
       .clk       (clk),
@@ -232,20 +242,23 @@ module xt_trk_loop (
       .m_error   (code_error)
   );
 
-  // Note the discriminator and aiding results as they finish
+  // Note the results of the side units as they finish
   wire multiply_done;
   wire steady_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      cordic_ready_reg <= 1'b0;
       error_ready_reg  <= 1'b0;
       steady_ready_reg <= 1'b0;
       aid_ready_reg    <= 1'b0;
     end else if (step_reg == ST_LATCH) begin
+      cordic_ready_reg <= 1'b0;
       error_ready_reg  <= 1'b0;
       steady_ready_reg <= 1'b0;
       aid_ready_reg    <= 1'b0;
     end else begin
+      if (cordic_done) cordic_ready_reg <= 1'b1;
       if (error_done) error_ready_reg <= 1'b1;
       if (steady_done) steady_ready_reg <= 1'b1;
       if (multiply_done) aid_ready_reg <= 1'b1;
@@ -253,8 +266,8 @@ module xt_trk_loop (
   end
 
   // Multiply fcw and pll_int by the aiding ratio side by side
-  // One multiplier taking both products in turn would add 33 cycles to every full dump, and a
-  // slot start waits for the dumps of its link.
+  // One multiplier taking both products in turn would add 33 cycles to every dump the loops take,
+  // and a slot start waits for the dumps of its link.
   wire multiply_start = (step_reg == ST_MULTIPLY);
   wire [32:0] aid;
   wire [32:0] steady_aid;
@@ -279,15 +292,32 @@ module xt_trk_loop (
       .m_high    (steady_aid)
   );
 
+  // Take the logarithms of the count and the gap, then of sig and dev
+  wire [TIME_W-1:0] elapsed = {elapsed_high_reg, elapsed_low_reg};
+  reg  [TIME_W-1:0] log_input;
+
+  always @(*) begin
+    if (step_reg == ST_LOG_GAP) begin
+      log_input = (count_reg == 2'd0) ? {{(TIME_W - COUNT_W) {1'b0}}, head_count} : elapsed;
+    end else begin
+      log_input = (count_reg == 2'd0) ? {{(TIME_W - FILTER_W) {1'b0}}, ctx_reg[`XT_CTX_SIG]} :
+          {{(TIME_W - FILTER_W) {1'b0}}, ctx_reg[`XT_CTX_DEV]};
+    end
+  end
+
   wire [LOG_W-1:0] log_value;
 
   xt_trk_log2 #(
-      .VALUE_W(36)
+      .VALUE_W(TIME_W)
   ) u_log2 (
       .clk    (clk),
-      .s_value(count_reg == 2'd0 ? ctx_reg[`XT_CTX_SIG] : ctx_reg[`XT_CTX_DEV]),
+      .s_value(log_input),
       .m_log  (log_value)
   );
+
+  // Round the logarithm to the nearest power of two
+  // Rounding (lg + 8) >> 4 adds one exactly when the bit below the leading one is set.
+  wire [EXP_W-1:0] log_exp = log_value[LOG_W-1:4] + {{(EXP_W - 1) {1'b0}}, log_value[3]};
 
   // Hold a step until its inputs are there
   wire step_ready = (step_reg == ST_RATE0) ? steady_ready_reg :
@@ -300,6 +330,7 @@ module xt_trk_loop (
   reg signed [ALU_W-1:0] alu_b;
   reg [SHIFT_W-1:0] alu_shift;
   reg alu_sub;
+  reg alu_carry;
 
   always @(*) begin
     alu_step  = 1'b1;
@@ -307,26 +338,40 @@ module xt_trk_loop (
     alu_b     = {ALU_W{1'b0}};
     alu_shift = {SHIFT_W{1'b0}};
     alu_sub   = 1'b0;
+    alu_carry = 1'b0;
     case (step_reg)
+      ST_GAP_LOW: begin
+        alu_a     = {{(ALU_W - HALF_TIME_W) {1'b0}}, head_time[HALF_TIME_W-1:0]};
+        alu_b     = {{(ALU_W - HALF_TIME_W) {1'b0}}, ctx_time[HALF_TIME_W-1:0]};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
+      end
+      ST_GAP_HIGH: begin
+        alu_a     = {{(ALU_W - HALF_TIME_W) {1'b0}}, head_time[TIME_W-1:HALF_TIME_W]};
+        alu_b     = {{(ALU_W - HALF_TIME_W) {1'b0}}, ctx_time[TIME_W-1:HALF_TIME_W]};
+        alu_sub   = 1'b1;
+        alu_carry = !borrow_reg;
+      end
       ST_DPHI: begin
-        alu_a   = {{(ALU_W - ANGLE_W) {1'b0}}, angle_reg};
-        alu_b   = {{(ALU_W - ANGLE_W) {1'b0}}, ctx_reg[`XT_CTX_ANGLE]};
-        alu_sub = 1'b1;
+        alu_a     = {{(ALU_W - ANGLE_W) {1'b0}}, angle_reg};
+        alu_b     = {{(ALU_W - ANGLE_W) {1'b0}}, ctx_reg[`XT_CTX_ANGLE]};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
       ST_PLL_P: begin
         alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
-        alu_b     = phi_scaled;
-        alu_shift = {1'b0, log2t} + {1'b0, cfg_ki};
+        alu_b     = use_integrator ? phi_scaled : {ALU_W{1'b0}};
+        alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_ki} + {1'b0, gap_reg};
       end
       ST_PLL_F: begin
         alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
         alu_b     = use_fll ? dphi_scaled : {ALU_W{1'b0}};
-        alu_shift = {1'b0, log2t} + {1'b0, cfg_kf};
+        alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kf};
       end
       ST_FCW: begin
         alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
         alu_b     = phi_scaled;
-        alu_shift = {1'b0, log2t} + {1'b0, cfg_kp};
+        alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kp};
       end
       ST_RATE0: begin
         alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
@@ -339,66 +384,77 @@ module xt_trk_loop (
       ST_RATE_DLL: begin
         alu_a     = {{(ALU_W - RATE_W) {1'b0}}, ctx_reg[`XT_CTX_RATE]};
         alu_b     = q_scaled;
-        alu_shift = {1'b0, log2t} + {1'b0, cfg_kd};
+        alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kd};
       end
       ST_IND_DIFF: begin
-        alu_a   = {{(ALU_W - PHASE_ERR_W - 1) {1'b0}}, phi_magnitude};
-        alu_b   = {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
-        alu_sub = 1'b1;
+        alu_a     = {{(ALU_W - PHASE_ERR_W - 1) {1'b0}}, phi_magnitude};
+        alu_b     = {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
       ST_IND: begin
-        alu_a     = {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
-        alu_b     = scratch_reg;
-        alu_shift = FILTER_SHIFT;
+        alu_a     = live_restart ? {{(ALU_W - PHASE_ERR_W - 1) {1'b0}}, phi_magnitude} :
+            {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
+        alu_b = live_restart ? {ALU_W{1'b0}} : scratch_reg;
+        alu_shift = FILTER_SHIFT + {3'd0, weight_reg};
       end
       ST_SIG_DIFF: begin
-        alu_a   = {3'd0, prompt_reg};
-        alu_b   = {2'd0, ctx_reg[`XT_CTX_SIG]};
-        alu_sub = 1'b1;
+        alu_a     = {{(ALU_W - MAG_W) {1'b0}}, prompt_reg};
+        alu_b     = {2'd0, ctx_reg[`XT_CTX_SIG]};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
       ST_SIG: begin
-        alu_a     = filters_running ? {2'd0, ctx_reg[`XT_CTX_SIG]} : {3'd0, prompt_reg};
-        alu_b     = filters_running ? sig_diff_reg : {ALU_W{1'b0}};
+        alu_a = level_only ? {{(ALU_W - MAG_W) {1'b0}}, prompt_reg} : {2'd0, ctx_reg[`XT_CTX_SIG]};
+        alu_b = level_only ? {ALU_W{1'b0}} : sig_diff_reg;
         alu_shift = FILTER_SHIFT;
       end
       ST_SIG_ABS: begin
-        alu_b   = sig_diff_reg;
-        alu_sub = sig_diff_reg[ALU_W-1];
+        alu_b     = sig_diff_reg;
+        alu_sub   = sig_diff_reg[ALU_W-1];
+        alu_carry = sig_diff_reg[ALU_W-1];
       end
       ST_DEV_DIFF: begin
-        alu_a   = scratch_reg;
-        alu_b   = {2'd0, ctx_reg[`XT_CTX_DEV]};
-        alu_sub = 1'b1;
+        alu_a     = scratch_reg;
+        alu_b     = {2'd0, ctx_reg[`XT_CTX_DEV]};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
       ST_DEV: begin
-        alu_a     = filters_running ? {2'd0, ctx_reg[`XT_CTX_DEV]} : {ALU_W{1'b0}};
-        alu_b     = filters_running ? scratch_reg : {ALU_W{1'b0}};
+        alu_a     = filters_restart ? {ALU_W{1'b0}} : {2'd0, ctx_reg[`XT_CTX_DEV]};
+        alu_b     = level_only ? {ALU_W{1'b0}} : scratch_reg;
         alu_shift = FILTER_SHIFT;
       end
       ST_CN0_LOG: begin
-        alu_a   = {{(ALU_W - LOG_W - 1) {1'b0}}, log_sig_reg, 1'b0};
-        alu_b   = {{(ALU_W - LOG_W - 1) {1'b0}}, log_dev_reg, 1'b0};
-        alu_sub = 1'b1;
+        alu_a     = {{(ALU_W - LOG_W - 1) {1'b0}}, log_sig_reg, 1'b0};
+        alu_b     = {{(ALU_W - LOG_W - 1) {1'b0}}, log_dev_reg, 1'b0};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
       ST_CN0: begin
-        alu_a   = scratch_reg;
-        alu_b   = {{(ALU_W - 8) {1'b0}}, log2t, 4'd0};
-        alu_sub = 1'b1;
+        alu_a     = scratch_reg;
+        alu_b     = {{(ALU_W - 8) {1'b0}}, log2t, 4'd0};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
       default: alu_step = 1'b0;
     endcase
   end
 
   // Register the shifted and inverted operands, then add in the next cycle
+  // A shift past the width gives the sign alone, so the amount is held at 37.
+  wire [SHIFT_W-1:0] shift_amount = (alu_shift > SHIFT_MAX) ? SHIFT_MAX : alu_shift;
+  wire signed [ALU_W-1:0] shifted_b = alu_b >>> shift_amount;
+
   always @(posedge clk) begin
     if (alu_step && !phase_reg && step_ready) begin
       operand_a_reg <= alu_a;
-      operand_b_reg <= alu_sub ? ~(alu_b >>> alu_shift) : (alu_b >>> alu_shift);
-      sub_reg <= alu_sub;
+      operand_b_reg <= alu_sub ? ~shifted_b : shifted_b;
+      carry_reg <= alu_carry;
     end
   end
 
-  wire signed [ALU_W-1:0] alu_result = operand_a_reg + operand_b_reg + {{(ALU_W - 1) {1'b0}}, sub_reg};
+  wire signed [ALU_W-1:0] alu_result = operand_a_reg + operand_b_reg + {{(ALU_W - 1) {1'b0}}, carry_reg};
   wire alu_write = alu_step && phase_reg;
 
   // Update the lock detectors
@@ -435,10 +491,10 @@ module xt_trk_loop (
 
   // Follow the locks with the state
   // Every dump gets the same rules, including those of a link in state 0 or 4, whose write the
-  // store discards. Only a link in states 1 to 3 raises the loss.
+  // store discards. The last dump of a pass settles the state even when it is left out.
   wire carrier_lock = ctx_reg[`XT_CTX_CLOCK];
   wire code_lock = ctx_reg[`XT_CTX_KLOCK];
-  wire pass_end = head_last && head_lane;
+  wire pass_end = head_last && (head_lane == LANE_HANDOFF);
   wire tracked = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL) ||
       (old_state == `XT_TSTATE_TRACK);
   reg [STATE_W-1:0] state_next;
@@ -446,10 +502,8 @@ module xt_trk_loop (
   always @(*) begin
     state_next = old_state;
     if (pass_end) begin
-      if (!code_lock) state_next = `XT_TSTATE_LOST;
-      else if (carrier_lock) state_next = `XT_TSTATE_TRACK;
-      else state_next = `XT_TSTATE_PULL;
-    end else if (head_full && old_state != `XT_TSTATE_HANDOFF) begin
+      state_next = code_lock ? `XT_TSTATE_PULL : `XT_TSTATE_LOST;
+    end else if (dump_taken && old_state != `XT_TSTATE_HANDOFF) begin
       if (fell_reg) state_next = `XT_TSTATE_LOST;
       else if (old_state == `XT_TSTATE_PULL && carrier_lock) state_next = `XT_TSTATE_TRACK;
       else if (old_state == `XT_TSTATE_TRACK && !carrier_lock) state_next = `XT_TSTATE_PULL;
@@ -458,10 +512,9 @@ module xt_trk_loop (
 
   wire lost_next = tracked && (state_next == `XT_TSTATE_LOST);
 
-  // Give the period of the new state
-  wire [3:0] period_raw = (state_next == `XT_TSTATE_TRACK) ?
-      cfg_reg[`XT_TCFG_LOG2T] : cfg_reg[`XT_TCFG_LOG2TP];
-  wire [3:0] period_log2 = (period_raw < LOG2T_MIN) ? LOG2T_MIN : period_raw;
+  // Give the period of the new state, or keep the pass period on the handoff lane
+  wire [3:0] period_log2 = (head_lane == LANE_HANDOFF) ? log2t :
+      (state_next == `XT_TSTATE_TRACK) ? cfg_reg[`XT_TCFG_LOG2T] : cfg_reg[`XT_TCFG_LOG2TP];
 
   // Step through the dump
   always @(posedge clk) begin
@@ -475,25 +528,25 @@ module xt_trk_loop (
         ST_IDLE: begin
           phase_reg <= 1'b0;
           count_reg <= 2'd0;
-          if (head_ready) begin
+          if (take_dump) begin
             step_reg <= ST_READ;
             link_reg <= head_link;
           end
         end
         ST_READ: step_reg <= ST_LATCH;
-        ST_LATCH: step_reg <= head_full ? ST_CORDIC : ST_STATE;
+        ST_LATCH: step_reg <= dump_taken ? ST_GAP_LOW : ST_STATE;
+        ST_LOG_GAP, ST_LOG: begin
+          count_reg <= count_reg + 1'b1;
+          if (count_reg == 2'd3) step_reg <= step_reg + 1'b1;
+        end
+        ST_WEIGHT: step_reg <= ST_CORDIC;
         ST_CORDIC: begin
-          if (!phase_reg) begin
-            phase_reg <= 1'b1;
-          end else if (cordic_done) begin
-            phase_reg <= 1'b0;
-            step_reg  <= step_reg + 1'b1;
-          end
+          if (cordic_ready_reg) step_reg <= ST_DPHI;
         end
         ST_MULTIPLY: step_reg <= ST_IND_DIFF;
-        ST_LOG: begin
-          count_reg <= count_reg + 1'b1;
-          if (count_reg == 2'd3) step_reg <= ST_CN0_LOG;
+        ST_IND: begin
+          if (phase_reg || step_ready) phase_reg <= !phase_reg;
+          if (phase_reg) step_reg <= head_full ? ST_SIG_DIFF : ST_LOCK;
         end
         ST_LOCK: step_reg <= ST_RATE0;
         ST_STATE: step_reg <= ST_WRITE;
@@ -506,9 +559,26 @@ module xt_trk_loop (
     end
   end
 
+  // Keep the gap, the exponents and the shifts of the weight
+  always @(posedge clk) begin
+    if (alu_write && step_reg == ST_GAP_LOW) begin
+      elapsed_low_reg <= alu_result[HALF_TIME_W-1:0];
+      borrow_reg <= alu_result[ALU_W-1];
+    end
+    if (alu_write && step_reg == ST_GAP_HIGH) elapsed_high_reg <= alu_result[HALF_TIME_W-1:0];
+    if (step_reg == ST_LOG_GAP && count_reg == 2'd2) count_exp_reg <= log_exp[3:0];
+    if (step_reg == ST_LOG_GAP && count_reg == 2'd3) elapsed_exp_reg <= log_exp;
+    if (step_reg == ST_WEIGHT) begin
+      weight_reg <= log2t - count_exp_reg;
+      base_shift_reg <= {1'b0, log2t} + {1'b0, log2t - count_exp_reg};
+      gap_reg <= (head_first && elapsed_exp_reg > {2'd0, log2t}) ?
+          elapsed_exp_reg - {2'd0, log2t} : {EXP_W{1'b0}};
+    end
+  end
+
   // Keep the CORDIC and logarithm results
   always @(posedge clk) begin
-    if (cordic_done) begin
+    if (step_reg == ST_CORDIC && cordic_ready_reg) begin
       angle_reg  <= cordic_angle;
       prompt_reg <= cordic_magnitude;
     end
@@ -530,10 +600,8 @@ module xt_trk_loop (
 
   // Update the context in place
   always @(posedge clk) begin
-    if (step_reg == ST_LATCH) begin
-      ctx_reg <= ctx_rd_data;
-      cfg_reg <= trk_cfg[link_reg*CFG_W+:CFG_W];
-    end
+    if (step_reg == ST_READ) cfg_reg <= trk_cfg[link_reg*CFG_W+:CFG_W];
+    if (step_reg == ST_LATCH) ctx_reg <= ctx_rd_data;
     if (alu_write) begin
       case (step_reg)
         ST_PLL_P, ST_PLL_F: ctx_reg[`XT_CTX_PLL_INT] <= alu_result[31:0];
@@ -550,28 +618,38 @@ module xt_trk_loop (
     if (step_reg == ST_LOCK) begin
       ctx_reg[`XT_CTX_CLOCK]  <= carrier_lock_next;
       ctx_reg[`XT_CTX_CCOUNT] <= carrier_count_next;
-      ctx_reg[`XT_CTX_KLOCK]  <= code_lock_next;
-      ctx_reg[`XT_CTX_KCOUNT] <= code_count_next;
+      if (head_full) begin
+        ctx_reg[`XT_CTX_KLOCK]  <= code_lock_next;
+        ctx_reg[`XT_CTX_KCOUNT] <= code_count_next;
+      end
     end
     if (step_reg == ST_STATE) begin
       ctx_reg[`XT_CTX_CHIP] <= head[`XT_DUMP_CHIP];
       ctx_reg[`XT_CTX_FRAC] <= head[`XT_DUMP_FRAC];
       ctx_reg[`XT_CTX_CPHASE] <= head[`XT_DUMP_CPHASE];
-      ctx_reg[`XT_CTX_TIME] <= head[`XT_DUMP_TIME];
+      ctx_reg[`XT_CTX_TIME] <= head_time;
       ctx_reg[`XT_CTX_STATE] <= state_next;
-      ctx_reg[`XT_CTX_ANGLE_VALID] <= head_full;
-      if (head_full) begin
-        ctx_reg[`XT_CTX_ANGLE] <= angle_reg;
-        ctx_reg[`XT_CTX_SIG_VALID] <= 1'b1;
+      ctx_reg[`XT_CTX_GEN] <= head[`XT_DUMP_GEN];
+      ctx_reg[`XT_CTX_ANGLE_VALID] <= dump_taken && (head_lane == LANE_HANDOFF || head_first);
+      if (dump_taken) ctx_reg[`XT_CTX_ANGLE] <= angle_reg;
+      if (head_full) ctx_reg[`XT_CTX_SIG_VALID] <= 1'b1;
+      if (dump_left_out && skipped != SKIP_MAX) begin
+        ctx_reg[`XT_CTX_SKIPPED] <= skipped + 1'b1;
       end
-      if (!head_lane) ctx_reg[`XT_CTX_COARSE] <= 1'b0;
+      if (head_lane != LANE_HANDOFF) ctx_reg[`XT_CTX_COARSE] <= 1'b0;
+
+      // Leave a pass without carrier lock, to be earned again across the slot gaps
+      if (pass_end && code_lock) begin
+        ctx_reg[`XT_CTX_CLOCK]  <= 1'b0;
+        ctx_reg[`XT_CTX_CCOUNT] <= 8'd0;
+      end
     end
   end
 
   // Hold the outcome for the write
   always @(posedge clk) begin
     if (step_reg == ST_LATCH) fell_reg <= 1'b0;
-    if (step_reg == ST_LOCK) fell_reg <= code_fell;
+    if (step_reg == ST_LOCK) fell_reg <= code_fell && head_full;
     if (step_reg == ST_STATE) begin
       lost_reg  <= lost_next;
       log2t_reg <= period_log2;
@@ -581,7 +659,7 @@ module xt_trk_loop (
   // Write the context and answer a full dump
   // The step register still shows the write in the first cycle of a reset, so the pulses are
   // held low by the reset itself and nothing leaves the processor while it is in reset.
-  wire write_now = (step_reg == ST_WRITE) && rst_n;
+  assign write_now = (step_reg == ST_WRITE) && rst_n;
 
   assign ctx_rd_link = link_reg;
   assign ctx_wr_valid = write_now;
@@ -590,17 +668,15 @@ module xt_trk_loop (
   assign m_upd_valid = write_now && head_full;
   assign m_upd_lane = head_lane;
   assign m_upd = {log2t_reg, ctx_reg[`XT_CTX_FCW], ctx_reg[`XT_CTX_RATE], link_reg};
+  assign ho_written = write_now && (head_lane == LANE_HANDOFF);
 
-  // Report a loss in the cycle after the write, once the store shows state 4
-  // A stop or a handoff in the write cycle wins over the write, and the store then shows state 0
-  // or 1. A link read in states 1 to 3 cannot be in state 4 before this write.
+  // Report a loss in the cycle after a write that the store took
+  // A stop or a handoff of the link since the dump's lane run started leaves the write untaken.
   always @(posedge clk) begin
     if (!rst_n) lost_check_reg <= 1'b0;
-    else lost_check_reg <= write_now && lost_reg;
+    else lost_check_reg <= write_now && lost_reg && ctx_wr_taken;
   end
 
-  wire [STATE_W-1:0] stored_state = link_state[link_reg*STATE_W+:STATE_W];
-
-  assign lost_pulse = lost_check_reg && rst_n && (stored_state == `XT_TSTATE_LOST);
+  assign lost_pulse = lost_check_reg && rst_n;
 
 endmodule

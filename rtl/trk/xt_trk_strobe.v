@@ -87,7 +87,9 @@ module xt_trk_strobe #(
     ctx_rd_data[`XT_CTX_IND],
     ctx_rd_data[`XT_CTX_SIG],
     ctx_rd_data[`XT_CTX_DEV],
-    ctx_rd_data[`XT_CTX_SIG_VALID]
+    ctx_rd_data[`XT_CTX_SIG_VALID],
+    ctx_rd_data[`XT_CTX_GEN],
+    ctx_rd_data[`XT_CTX_SKIPPED]
   };
   wire answer = prop_resp_valid && prop_resp_tag == TAG;
   wire form = phase_reg == PHASE_ANSWER && answer;

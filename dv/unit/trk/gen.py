@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write the command stream, captures and expectations of a tracker unit test"""
 import argparse
+import copy
 import os
 import sys
 
@@ -10,8 +11,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
-from xt_trk_model import (HANDOFF, LOST, MASK32, PULL, TRACK, Settings, Tracker, Version,  # noqa: E402
-                          handoff_context, measurement)
+from xt_trk_model import (GEN_MASK, HANDOFF, LOST, MASK32, PULL, TRACK, Settings, Tracker,  # noqa: E402
+                          Version, handoff_context, measurement)
 from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
 
 MASK48 = (1 << 48) - 1
@@ -28,6 +29,9 @@ READ_BOUND = 1500
 BARRIER = 1 << 22
 # Code lock threshold below the dip that the step from the 4-bit pass to 8-bit live samples causes
 CN0_THR_HANDOFF = 0xFF00
+NOISE_CN0_THR = 0xFFA0
+# Status bits of the skipped count in {status, state}
+SKIPPED_BITS = 0xFF << 22
 GAINS = 0x01050202
 
 CODES = {17: (3, 17), 18: (7, 18), 20: (3, 20)}
@@ -39,14 +43,15 @@ def code_of(degree, init=1):
 
 
 def cfg_word(s):
-    """Committed settings of one link as the 96-bit trk_cfg field."""
+    """Committed settings of one link as the 100-bit trk_cfg field."""
     return (s.t | (s.t_pull << 4) | (s.kd << 8) | (s.kp << 12) | (s.ki << 16) | (s.kf << 20) | (s.aid << 24)
-            | (s.pll_thr << 56) | ((s.cn0_thr & 0xFFFF) << 72) | (s.lock_count << 88))
+            | (s.pll_thr << 56) | ((s.cn0_thr & 0xFFFF) << 72) | (s.lock_count << 88) | (s.min_shift << 96))
 
 
 def status_word(ctx):
     """{status, state} of one link as link_status and link_state show it."""
-    status = ctx.carrier_lock | (ctx.code_lock << 1) | (ctx.coarse << 2) | ((ctx.cn0 & 0xFFFF) << 3)
+    status = (ctx.carrier_lock | (ctx.code_lock << 1) | (ctx.coarse << 2) | ((ctx.cn0 & 0xFFFF) << 3)
+              | (ctx.skipped << 19))
     return (status << 3) | ctx.state
 
 
@@ -86,6 +91,9 @@ class Case:
         self.passes = 0
         self.expect_drops = 0
         self.expect_backward = 0
+        self.expect_dumps = [0, 0]
+        self.count_dumps = [True, True]
+        self.status_mask = (1 << 30) - 1
         self.beats = 0
         for link in range(8):
             self.commit(link)
@@ -127,7 +135,7 @@ class Case:
         self.settings[link] = settings
         self.tracker.set_settings(link, settings)
         word = cfg_word(settings)
-        self.lines.append("g %d %08x %08x %08x" % (link, word >> 64, (word >> 32) & MASK32, word & MASK32))
+        self.lines.append("g %d %x %08x %08x" % (link, word >> 64, (word >> 32) & MASK32, word & MASK32))
         self.cycle += 1
 
     # Stream
@@ -166,8 +174,11 @@ class Case:
         self.cycle += cycles
 
     def slot(self, link, count, kind="signal", last=True, gap_prob=1.0, strobes=None, stop_at=None, stall_at=None,
-             serve=True, sigma=30.0):
-        """A slot of a link; strobes maps a beat index in the slot to strobe offsets before it."""
+             serve=True, sigma=30.0, model_stop=None, model_stop_in=None, paced=None):
+        """A slot of a link; strobes maps a beat index in the slot to strobe offsets before it.
+
+        An armed stop arrives before the loop takes dump model_stop of the slot, or while it processes
+        dump model_stop_in."""
         t0 = self.time
         if kind == "signal":
             _, i8, q8 = generate(self.signals[link], count, t0)
@@ -177,11 +188,19 @@ class Case:
         gaps = (self.rng.random(count) < gap_prob) * self.rng.integers(1, 4, count) if gap_prob else np.zeros(count,
                                                                                                               int)
         # Pace the first beats of a paced slot at one in five cycles, the rate the FIFO covers at a slot start
-        if gap_prob:
+        if gap_prob or paced:
             gaps[:START_BEATS] = np.maximum(gaps[:START_BEATS], START_GAP)
+        served = self.tracker.state[link] in (PULL, TRACK)
+        if stop_at is not None and serve and served:
+            model_stop = self.dump_at(link, i8, q8, t0, stop_at)
         for n in range(count):
             if stop_at is not None and n == stop_at:
-                self.stop(link)
+                # A slot that started before the stop runs on, and its writes are dropped
+                if serve and served:
+                    self.lines.append("s %d" % link)
+                    self.cycle += 1
+                else:
+                    self.stop(link)
             if stall_at is not None and n == stall_at[0]:
                 self.stall(stall_at[1])
             marks = strobes.get(n, ())
@@ -189,9 +208,28 @@ class Case:
             data = ((int(q8[n]) & 0xFF) << 8) | (int(i8[n]) & 0xFF)
             self.beat(data, link, True, last and n == count - 1, gap, marks)
         if serve:
-            self.tracker.live_slot(link, i8, q8, t0)
+            dumps = self.tracker.live_slot(link, i8, q8, t0, stop_at=model_stop, stop_in=model_stop_in)
+            self.expect_dumps[0] += len(dumps or [])
+            # A slot closed by the next beat on a period boundary ends on a full dump that the lane closed
+            # before it knew of the end, so that dump carries no last mark
+            if dumps and dumps[-1]["full"] and not last:
+                dumps[-1]["closed"] = True
             self.stamp(None)
         return t0
+
+    def dump_at(self, link, i8, q8, t0, beat):
+        """Index of the dump of a slot whose period holds a beat, from a trial run of the model."""
+        trial = copy.deepcopy(self.tracker)
+        end = 0
+        for index, dump in enumerate(trial.live_slot(link, i8, q8, t0)):
+            end += dump["count"]
+            if beat < end:
+                return index
+        return None
+
+    def arm_stop(self, link, lane, dump, delay):
+        """Stop the link a number of cycles after the loop takes a dump of a lane, counted from now."""
+        self.lines.append("a %d %d %d %d" % (link, lane, dump, delay))
 
     def stop(self, link):
         self.lines.append("s %d" % link)
@@ -207,8 +245,12 @@ class Case:
     # Handoff
 
     def handoff(self, link, log2n=10, log2k=0, phase_error=3, fcw_error=200, stop_after=None, wait=True,
-                run=True):
-        """Handoff command for a capture of the link's signal that ended just before now."""
+                run=True, model_stop=None, model_stop_in=None):
+        """Handoff command for a capture of the link's signal that ended just before now.
+
+        stop_after stops the link that many cycles after the command, before the loop takes the first dump
+        of the pass. An armed stop arrives before the loop takes dump model_stop of the pass, or while it
+        processes dump model_stop_in."""
         sig = self.signals[link]
         code = sig.code
         count = 4 << (log2n + log2k)
@@ -228,24 +270,32 @@ class Case:
         start = self.cycle
         self.cycle += 1
         self.passes += 1
-        if stop_after is not None or not run:
-            # A pass stopped or reset before its first dump writes only its start context
-            tracker = self.tracker
+        tracker = self.tracker
+        before = len(tracker.versions[link])
+        if not run:
+            # A pass reset before its first dump writes only its start context
             ctx = handoff_context(code, log2k, chips, frac, fcw, cap_time, tracker.settings[link])
+            previous = tracker.ctx[link]
+            ctx.gen = ((previous.gen + 1) if previous is not None else 1) & GEN_MASK
             tracker.ctx[link] = ctx
             tracker.state[link] = HANDOFF
             tracker.versions[link].append(Version(tracker.order, cap_time, ctx.copy(), "handoff start"))
             tracker.order += 1
             self.stamp(start, start + 4)
-            if stop_after is not None:
-                self.wait(stop_after)
-                self.stop(link)
         else:
-            dumps = self.tracker.handoff(link, code, log2n, log2k, chips, frac, fcw, cap_time, qi, qq)
+            if stop_after is not None:
+                model_stop = 0
+            dumps = tracker.handoff(link, code, log2n, log2k, chips, frac, fcw, cap_time, qi, qq,
+                                    stop_at=model_stop, stop_in=model_stop_in)
+            self.expect_dumps[1] += len(dumps)
             self.stamp(start, start + 4)
             # Later versions of the pass come before ho_done
-            for version in self.tracker.versions[link][-len(dumps):]:
+            for version in tracker.versions[link][before:]:
                 version.earliest = start
+            if stop_after is not None:
+                self.wait(stop_after)
+                self.lines.append("s %d" % link)
+                self.cycle += 1
         if wait:
             self.wait_done(count)
         return self.tracker.state[link]
@@ -345,17 +395,33 @@ class Case:
                 for link in range(8):
                     values = [0]
                     for version in tracker.versions[link]:
-                        word = status_word(version.ctx)
+                        word = status_word(version.ctx) & self.status_mask
                         if word != values[-1]:
                             values.append(word)
                     if self.perturb == "status" and len(values) > 1:
                         values[-1] ^= 1 << 3
-                    handle.write("q %d %d %d %s\n" % (epoch, link, len(values), " ".join("%06x" % v for v in values)))
+                    handle.write("q %d %d %d %08x %s\n" % (epoch, link, len(values), self.status_mask,
+                                                            " ".join("%08x" % v for v in values)))
+            for tracker in self.epochs:
+                for dump in tracker.dumps:
+                    lane = int(dump["lane"] == "handoff")
+                    if not self.count_dumps[lane]:
+                        continue
+                    fields = [lane, dump["link"], int(dump["full"]), int(dump["last"] and "closed" not in dump),
+                              int(dump["first"]), dump["gen"], dump["count"], dump["log2t"]]
+                    if self.perturb == "dump":
+                        fields[6] ^= 1
+                    values = [dump["time"], dump["chip"], dump["frac"], dump["cphase"]]
+                    values += [m & MASK32 for m in dump["means"]]
+                    handle.write("u %s %s\n" % (" ".join("%d" % f for f in fields), " ".join("%x" % v for v in values)))
+            dumps = [count if counted else -1 for count, counted in zip(self.expect_dumps, self.count_dumps)]
             counts = {"overlaps": overlaps, "lost": lost, "passes": self.passes, "drops": self.expect_drops,
-                      "backward": self.expect_backward, "epochs": len(self.epochs)}
+                      "backward": self.expect_backward, "epochs": len(self.epochs), "live_dumps": dumps[0],
+                      "pass_dumps": dumps[1]}
             if self.perturb in counts:
                 counts[self.perturb] += 5 if self.perturb == "backward" else 1
-            handle.write("n %(overlaps)d %(lost)d %(passes)d %(drops)d %(backward)d %(epochs)d\n" % counts)
+            handle.write("n %(overlaps)d %(lost)d %(passes)d %(drops)d %(backward)d %(epochs)d %(live_dumps)d "
+                         "%(pass_dumps)d\n" % counts)
         final = [self.tracker.state[link] for link in range(8)]
         print("%s: %d beats, %d strobes, %d overlapped, %d records required and %d optional, %d passes, "
               "%d lock losses, final states %s" % (self.name, self.beats, len(self.strobes), overlaps, required,
@@ -466,6 +532,10 @@ def test_strobe_around_slot_end(case, args):
 
 def test_fifo_overflow(case, args):
     case.say("one beat per cycle with back-to-back slot starts of tracked links: the FIFO overflows")
+    # Every drop restarts a slot, so the lane closes more dumps than the model's slots give, and more of
+    # them are left out and counted
+    case.count_dumps[0] = False
+    case.status_mask &= ~SKIPPED_BITS
     for link, phase in ((3, 1111.1), (4, 2222.2)):
         case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase + 30000 * link, fcw=-0.0001,
                                          amplitude=64.0)
@@ -509,7 +579,7 @@ def test_stop(case, args):
     case.say("stop link 5 mid-pass, before its first dump")
     case.signals[5] = TrackSignal(code_of(17), 1, code_phase=5555.5, fcw=0.0001, amplitude=64.0)
     case.commit(5, cn0_thr=CN0_THR_HANDOFF)
-    case.handoff(5, stop_after=300)
+    case.handoff(5, stop_after=200)
     case.idle(3000, strobe_at=2000)
     case.slot(5, 2048)
     case.slot(2, 2048)
@@ -534,7 +604,7 @@ def test_reset_mid_track(case, args):
     case.reset(5)
     case.handoff(4, wait=False, run=False)
     case.say("reset in the middle of that pass, then a strobe in the first cycle after it")
-    case.wait(500)
+    case.wait(150)
     case.reset(3)
     case.passes -= 1
     case.idle(1, strobe_at=0)
@@ -557,15 +627,210 @@ def test_lock_loss(case, args):
         case.idle(16)
     if case.tracker.state[6] != TRACK:
         raise SystemExit("model: link 6 not in track before the noise (state %d)" % case.tracker.state[6])
-    case.commit(6, cn0_thr=0xFF56, pll_thr=0x1000, lock_count=4)
-    seen = []
+    # At the reset code lock threshold and count, and a carrier threshold of 1/16 cycle, the carrier
+    # lock falls before the code lock
+    case.commit(6, cn0_thr=NOISE_CN0_THR, pll_thr=0x0400, lock_count=8)
+    first = len(case.tracker.versions[6])
     for r in range(10):
         case.slot(6, 5000, kind="noise", strobes={2500: (1,)})
         case.idle(16)
-        seen.append(case.tracker.state[6])
-    print("model: states after the noise slots %s" % seen)
-    if PULL not in seen or seen[-1] != LOST:
+    seen = [state for state in (v.ctx.state for v in case.tracker.versions[6][first:])]
+    seen = [state for n, state in enumerate(seen) if n == 0 or state != seen[n - 1]]
+    print("model: states written in the noise slots %s" % seen)
+    if seen != [TRACK, PULL, LOST]:
         raise SystemExit("model: no track, pull-in, lost sequence")
+    case.idle(3000, strobe_at=2500)
+
+
+def test_stop_generation(case, args):
+    case.say("stops during a pass, between live dumps and while the loop processes a dump")
+    for link, phase in ((1, 4321.5), (5, 23456.25)):
+        case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase, fcw=0.00015, amplitude=64.0,
+                                         carrier_phase=0.3 * link)
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    case.handoff(1)
+    case.idle(2000)
+    case.slot(1, 3072)
+    case.idle(2000, strobe_at=1500)
+
+    # At N = 4,096 a pass period of 1,024 samples outlasts the loop's work on a dump, so a stop 600 cycles
+    # after dump 6 is taken falls between the write of dump 6 and dump 7
+    case.say("stop link 5 in period 7 of its pass")
+    case.arm_stop(5, 1, 6, 600)
+    state = case.handoff(5, log2n=12, model_stop=7)
+    expect_off(case, 5, state)
+    case.slot(1, 2048, strobes={1000: (1,)})
+    case.idle(2000)
+    case.say("stop link 5 while the loop processes dump 9 of a new pass")
+    case.arm_stop(5, 1, 9, 1)
+    state = case.handoff(5, log2n=12, model_stop_in=9)
+    expect_off(case, 5, state)
+    case.say("a stop of link 5 while it is off keeps its generation, which its next pass shows in every dump")
+    case.stop(5)
+    case.idle(200)
+    case.say("link 5 handed off again and tracked")
+    case.handoff(5)
+    case.idle(2000)
+    case.slot(5, 3072, strobes={1500: (1,)})
+    case.idle(2000, strobe_at=1500)
+
+    # A live period of 1,024 beats at two to four cycles a beat leaves about 3,000 cycles between dumps
+    case.say("stop link 1 between dumps 1 and 2 of a live slot")
+    case.arm_stop(1, 0, 1, 1000)
+    case.slot(1, 4096, model_stop=2)
+    expect_off(case, 1, case.tracker.state[1])
+    case.idle(2000, strobe_at=1500)
+    case.say("link 1 handed off again, then stopped while the loop processes dump 2 of a live slot")
+    case.handoff(1)
+    case.idle(2000)
+    case.arm_stop(1, 0, 2, 1)
+    case.slot(1, 4096, model_stop_in=2)
+    expect_off(case, 1, case.tracker.state[1])
+    case.idle(2000, strobe_at=1500)
+    case.say("link 1 handed off a third time and tracked alongside link 5")
+    case.handoff(1)
+    case.idle(2000)
+    for r in range(3):
+        case.slot(1, 3072, strobes={1500: (1,)})
+        case.slot(5, 3072, strobes={1500: (1,)})
+    case.idle(3000, strobe_at=2500)
+    print("model: final states %d and %d, %d lock losses" % (case.tracker.state[1], case.tracker.state[5],
+                                                            len(case.tracker.lost)))
+
+
+def expect_off(case, link, state):
+    if state != 0 or case.tracker.lost:
+        raise SystemExit("model: link %d in state %d after its stop, %d lock losses" % (link, state,
+                                                                                       len(case.tracker.lost)))
+
+
+def test_pass_during_live(case, args):
+    case.say("handoff pass at N K = 16,384 while the live lane streams another link")
+    case.signals[2] = TrackSignal(code_of(18, 3), 1, code_phase=77777.7, fcw=-0.00021, amplitude=64.0,
+                                  carrier_phase=0.7)
+    case.signals[6] = TrackSignal(code_of(20, 11), 4, code_phase=123456.6, fcw=0.00012, amplitude=64.0,
+                                  carrier_phase=2.1)
+    for link in (2, 6):
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    case.handoff(2)
+    case.idle(2000)
+    case.slot(2, 3072)
+    case.idle(1000)
+    # No strobe while the pass runs: the pass's writes have no cycle window here
+    case.handoff(6, log2n=12, log2k=2, wait=False)
+    for r in range(9):
+        case.slot(2, 2500 + 300 * (r % 3), last=(r % 4 != 3))
+        case.idle(200)
+    case.wait_done(4 << 14)
+    case.idle(2000, strobe_at=1000)
+    for r in range(3):
+        case.slot(6, 4096, strobes={2000: (1,)})
+        case.slot(2, 3072, strobes={1500: (1,)})
+    case.idle(3000, strobe_at=2500)
+    print("model: states %d and %d after the pass and live slots" % (case.tracker.state[2], case.tracker.state[6]))
+
+
+def test_pull_short(case, args):
+    case.say("pass and pull-in on periods of 256 samples")
+    case.signals[4] = TrackSignal(code_of(20, 9), 1, code_phase=3333.3, fcw=0.00022, amplitude=64.0,
+                                  carrier_phase=0.9)
+    case.commit(4, periods=0x0002080A, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    case.handoff(4)
+    case.idle(2000)
+    # After the paced start a beat in every cycle: the answer to each dump must come within one period
+    # of 256 cycles, or the lane holds and the FIFO fills
+    case.say("slots at a beat per cycle after the first 64 beats")
+    for r in range(2):
+        case.slot(4, 3000, gap_prob=0.0, paced=True)
+        case.idle(1500)
+    fast = sum(1 for d in case.tracker.dumps if d["lane"] == "live" and d["log2t"] == 8)
+    case.idle(2500, strobe_at=2000)
+    case.say("paced slots")
+    for r in range(10):
+        length = 1536 + 256 * (r % 4) + 13 * r
+        case.slot(4, length, strobes={length // 2: (1,)})
+        case.idle(1500)
+    case.idle(2500, strobe_at=2000)
+    periods = [d["log2t"] for d in case.tracker.dumps if d["lane"] == "live"]
+    print("model: state %d after the live slots, %d of %d live periods of 256 samples, %d at a beat per cycle"
+          % (case.tracker.state[4], periods.count(8), len(periods), fast))
+    if fast == 0:
+        raise SystemExit("model: no period of 256 samples at a beat per cycle")
+
+
+def test_short_left_out(case, args):
+    case.say("slots whose last dump is below the minimum length: left out and counted in skipped")
+    case.signals[3] = TrackSignal(code_of(17), 1, code_phase=9876.5, fcw=0.00018, amplitude=64.0,
+                                  carrier_phase=1.7)
+    case.commit(3, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    case.handoff(3)
+    case.idle(2000)
+    # Last dumps of 100, 300, 255, 256 and 40 samples against a quarter of 1,024
+    for number, tail in enumerate((100, 300, 255, 256, 40)):
+        length = 2048 + tail
+        case.slot(3, length, strobes={1000: (1,)} if number % 2 else None)
+        case.idle(1500)
+    case.say("min_shift 0 leaves out every short dump, min_shift 3 those below an eighth")
+    case.commit(3, periods=0x00000A0A, cn0_thr=CN0_THR_HANDOFF)
+    case.slot(3, 2048 + 900)
+    case.idle(1500)
+    case.commit(3, periods=0x00030A0A, cn0_thr=CN0_THR_HANDOFF)
+    case.slot(3, 2048 + 120)
+    case.idle(1500)
+    case.slot(3, 2048 + 130)
+    case.idle(1500, strobe_at=1000)
+    skipped = case.tracker.ctx[3].skipped
+    print("model: skipped count %d before the stop" % skipped)
+    if skipped == 0:
+        raise SystemExit("model: no dump left out")
+    case.say("stop, then a new handoff clears the count")
+    case.stop(3)
+    case.idle(500)
+    case.handoff(3)
+    case.idle(2000)
+    case.slot(3, 2048 + 50, strobes={1500: (1,)})
+    case.idle(2500, strobe_at=2000)
+    print("model: skipped count %d after the new handoff and a slot" % case.tracker.ctx[3].skipped)
+
+
+def test_strobe_races(case, args):
+    case.say("strobes around slot starts, and stops between a strobe's scan and its context read")
+    for link, phase in ((1, 1212.1), (4, 4545.4), (7, 7878.7)):
+        case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase + 20000 * link, fcw=0.0001 * link,
+                                         amplitude=64.0, carrier_phase=0.4 * link)
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+        case.idle(100)
+        case.handoff(link)
+    case.idle(2000)
+    # Slot starts beat every five cycles, so these strobes fall from four cycles before the first beat to
+    # ten cycles after it, where the live lane reads the context and propagates ahead of the strobe
+    for link in (1, 4, 7):
+        for beat in range(3):
+            for offset in range(5):
+                case.slot(link, 1200, strobes={beat: (offset,)})
+                case.idle(400)
+    case.idle(2000, strobe_at=1000)
+    # With links 4 and 7 served, a strobe scans link 4 five cycles after it, and with link 7 alone, link 7
+    # eight cycles after it. A stop in the cycles around the scan lets the context read find the link off.
+    case.say("stop link 4, then link 7, in the cycles after a strobe")
+    case.stop(1)
+    for link, delays in ((4, range(2, 9)), (7, range(5, 12))):
+        for delay in delays:
+            case.idle(1, strobe_at=0)
+            case.wait(delay)
+            case.stop(link)
+            case.idle(1500)
+            case.handoff(link)
+            case.idle(1000)
+        case.stop(4)
+    case.handoff(4)
+    case.idle(2000, strobe_at=1000)
+    for link in (4, 7):
+        case.slot(link, 2048, strobes={1000: (1,)})
     case.idle(3000, strobe_at=2500)
 
 
@@ -579,6 +844,11 @@ TESTS = {
     "stop": test_stop,
     "reset_mid_track": test_reset_mid_track,
     "lock_loss": test_lock_loss,
+    "stop_generation": test_stop_generation,
+    "pass_during_live": test_pass_during_live,
+    "pull_short": test_pull_short,
+    "short_left_out": test_short_left_out,
+    "strobe_races": test_strobe_races,
 }
 
 

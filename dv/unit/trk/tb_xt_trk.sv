@@ -211,8 +211,13 @@ module tb_xt_trk;
   int pass_log2k;
   int pass_reads;
   int pass_done_count;
+  longint pass_start;
   int ho_done_total = 0;
   int reads_total = 0;
+
+  // Pass length: the capture at one sample per cycle, the dump work of its sixteen periods and its start
+  localparam int PASS_DUMP_CYCLES = 256;
+  localparam int PASS_START_CYCLES = 512;
 
   function automatic int capture_address(int s, int log2n, int log2k);
     int n = 1 << log2n;
@@ -245,9 +250,16 @@ module tb_xt_trk;
         end
       end
       if (ho_done) begin
+        longint cycles;
+        longint bound;
+        cycles = cycle - pass_start;
+        bound  = (4 << (pass_log2n + pass_log2k)) + 16 * PASS_DUMP_CYCLES + PASS_START_CYCLES;
         ho_done_total++;
         pass_done_count++;
         check(pass_open, "ho_done without a running pass");
+        $display("[%0d] ho_done, pass of %0d samples in %0d cycles (bound %0d)", cycle,
+                 4 << (pass_log2n + pass_log2k), cycles, bound);
+        check(cycles <= bound, $sformatf("pass in %0d cycles, bound %0d", cycles, bound));
         check(pass_reads == (4 << (pass_log2n + pass_log2k)) + (perturb == "reads"), $sformatf(
               "ho_done after %0d pass reads, expected 4NK = %0d",
               pass_reads,
@@ -308,6 +320,8 @@ module tb_xt_trk;
   // Expected and observed {status, state} sequences of every link and epoch
   int seq_first[string];
   int seq_count[string];
+  // Status bits compared, the others are masked off before the sequence is formed
+  int seq_mask[string];
   int seq_values[$];
   string obs_key[$];
   int obs_value[$];
@@ -317,6 +331,10 @@ module tb_xt_trk;
   int expect_drops;
   int expect_backward;
   int expect_epochs;
+  int expect_dumps[2];
+
+  // Expected dumps of each lane in order
+  bit [`XT_DUMP_W-1:0] dump_expected[2][$];
 
   function automatic string record_key(int e, longint t, int link);
     return $sformatf("%0d_%0h_%0d", e, t, link);
@@ -356,26 +374,76 @@ module tb_xt_trk;
           alt_backward.push_back(backward != 0);
         end
       end else if (kind == "q") begin
-        int e, link, count, value;
+        int e, link, count, value, mask;
         string k;
-        void'($fscanf(fd, "%d %d %d", e, link, count));
+        void'($fscanf(fd, "%d %d %d %h", e, link, count, mask));
         k = seq_key(e, link);
         seq_first[k] = seq_values.size();
         seq_count[k] = count;
+        seq_mask[k] = mask;
         for (int v = 0; v < count; v++) begin
           void'($fscanf(fd, "%h", value));
           seq_values.push_back(value);
         end
+      end else if (kind == "u") begin
+        int lane, link, full, last, first, gen, count, log2t;
+        longint t;
+        bit [31:0] chip, frac, cphase, m[6];
+        bit [`XT_DUMP_W-1:0] d;
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h",
+            lane,
+            link,
+            full,
+            last,
+            first,
+            gen,
+            count,
+            log2t,
+            t,
+            chip,
+            frac,
+            cphase,
+            m[0],
+            m[1],
+            m[2],
+            m[3],
+            m[4],
+            m[5]
+        ));
+        d = '0;
+        d[`XT_DUMP_LINK] = link[2:0];
+        d[`XT_DUMP_LANE] = lane[0];
+        d[`XT_DUMP_FULL] = full[0];
+        d[`XT_DUMP_LAST] = last[0];
+        d[`XT_DUMP_FIRST] = first[0];
+        d[`XT_DUMP_GEN] = gen[`XT_TRK_GEN_W-1:0];
+        d[`XT_DUMP_COUNT] = count[`XT_TRK_COUNT_W-1:0];
+        d[`XT_DUMP_LOG2T] = log2t[3:0];
+        d[`XT_DUMP_TIME] = t[47:0];
+        d[`XT_DUMP_CHIP] = chip[`XT_CODE_W-1:0];
+        d[`XT_DUMP_FRAC] = frac;
+        d[`XT_DUMP_CPHASE] = cphase;
+        d[`XT_DUMP_EI] = m[0];
+        d[`XT_DUMP_EQ] = m[1];
+        d[`XT_DUMP_PI] = m[2];
+        d[`XT_DUMP_PQ] = m[3];
+        d[`XT_DUMP_LI] = m[4];
+        d[`XT_DUMP_LQ] = m[5];
+        dump_expected[lane].push_back(d);
       end else if (kind == "n") begin
         void'($fscanf(
             fd,
-            "%d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d",
             expect_overlaps,
             expect_lost,
             expect_passes,
             expect_drops,
             expect_backward,
-            expect_epochs
+            expect_epochs,
+            expect_dumps[0],
+            expect_dumps[1]
         ));
       end else begin
         check(0, {"unknown expectation ", kind});
@@ -452,6 +520,45 @@ module tb_xt_trk;
     end
   endfunction
 
+  // Compare a dump taken by the loop with the model's next dump of its lane
+  int dumps_handed[2] = '{0, 0};
+
+  function automatic void check_dump(int lane, bit [`XT_DUMP_W-1:0] got);
+    bit [`XT_DUMP_W-1:0] want;
+    if (dumps_handed[lane] >= dump_expected[lane].size()) begin
+      check(0, $sformatf(
+            "lane %0d dump %0d beyond the model's %0d",
+            lane,
+            dumps_handed[lane],
+            dump_expected[lane].size()
+            ));
+      return;
+    end
+    want = dump_expected[lane][dumps_handed[lane]];
+    check(got == want, $sformatf(
+          "lane %0d dump %0d of link %0d matches the model",
+          lane,
+          dumps_handed[lane],
+          want[`XT_DUMP_LINK]
+          ));
+    if (got != want && errors <= 30) begin
+      $display("  got      count %0d t %0d full %0d last %0d first %0d gen %0d time %0d",
+               got[`XT_DUMP_COUNT], got[`XT_DUMP_LOG2T], got[`XT_DUMP_FULL], got[`XT_DUMP_LAST],
+               got[`XT_DUMP_FIRST], got[`XT_DUMP_GEN], got[`XT_DUMP_TIME]);
+      $display("           phase %0h %08h %08h means %08h %08h %08h %08h %08h %08h",
+               got[`XT_DUMP_CHIP], got[`XT_DUMP_FRAC], got[`XT_DUMP_CPHASE], got[`XT_DUMP_EI],
+               got[`XT_DUMP_EQ], got[`XT_DUMP_PI], got[`XT_DUMP_PQ], got[`XT_DUMP_LI],
+               got[`XT_DUMP_LQ]);
+      $display("  expected count %0d t %0d full %0d last %0d first %0d gen %0d time %0d",
+               want[`XT_DUMP_COUNT], want[`XT_DUMP_LOG2T], want[`XT_DUMP_FULL],
+               want[`XT_DUMP_LAST], want[`XT_DUMP_FIRST], want[`XT_DUMP_GEN], want[`XT_DUMP_TIME]);
+      $display("           phase %0h %08h %08h means %08h %08h %08h %08h %08h %08h",
+               want[`XT_DUMP_CHIP], want[`XT_DUMP_FRAC], want[`XT_DUMP_CPHASE], want[`XT_DUMP_EI],
+               want[`XT_DUMP_EQ], want[`XT_DUMP_PI], want[`XT_DUMP_PQ], want[`XT_DUMP_LI],
+               want[`XT_DUMP_LQ]);
+    end
+  endfunction
+
   // Activity figures
   int jump_requests = 0;
   int record_valid_cycles = 0;
@@ -459,6 +566,41 @@ module tb_xt_trk;
     if (rst_n) begin
       jump_requests += trk_jreq_valid && trk_jreq_ready;
       record_valid_cycles += m_rec_valid;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_trk.dump_valid[lane] && u_trk.dump_ready[lane]) begin
+          if (expect_dumps[lane] >= 0) check_dump(lane, u_trk.dump[lane*`XT_DUMP_W+:`XT_DUMP_W]);
+          dumps_handed[lane]++;
+        end
+      end
+    end
+  end
+
+  // Cycles in which the live lane holds a sample it was offered
+  int live_held = 0;
+  int live_held_run = 0;
+  int live_held_longest = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_trk.lane_valid[0] && !u_trk.lane_ready[0]) begin
+      live_held++;
+      live_held_run++;
+      if (live_held_run > live_held_longest) live_held_longest = live_held_run;
+    end else live_held_run = 0;
+  end
+
+  // Stop armed on a dump: the stop goes out a set number of cycles after the loop takes that dump
+  int arm_lane = -1;
+  int arm_skip;
+  int arm_delay;
+  int arm_link;
+  int stop_due = -1;
+  always @(posedge clk) begin
+    if (rst_n && arm_lane >= 0 && u_trk.dump_valid[arm_lane] && u_trk.dump_ready[arm_lane]) begin
+      if (arm_skip == 0) begin
+        $display("[%0d] lane %0d dump taken by the loop, stop of link %0d in %0d cycles", cycle,
+                 arm_lane, arm_link, arm_delay);
+        stop_due = arm_delay;
+        arm_lane = -1;
+      end else arm_skip--;
     end
   end
 
@@ -499,6 +641,12 @@ module tb_xt_trk;
   // One cycle of stimulus: every input of the cycle is set here, then the clock edge
   task automatic drive(bit valid, bit [15:0] data, bit [7:0] flags, longint t, bit strobe, bit ho,
                        bit stop);
+    if (stop_due == 0) begin
+      $display("[%0d] armed stop of link %0d", cycle, arm_link);
+      stop = 1'b1;
+      stop_link <= arm_link[2:0];
+      stop_due = -1;
+    end else if (stop_due > 0) stop_due--;
     s_smp_valid  <= valid;
     s_smp_data   <= data;
     s_smp_link   <= flags[2:0];
@@ -564,6 +712,7 @@ module tb_xt_trk;
     pass_log2k = log2k;
     pass_reads = 0;
     pass_done_count = 0;
+    pass_start = cycle;
     s_ho_cmd <= cmd;
     drive(1'b0, 16'd0, 8'd0, next_time, 1'b0, 1'b1, 1'b0);
   endtask
@@ -585,7 +734,8 @@ module tb_xt_trk;
         "m": $display("[%0d] %s", cycle, line.substr(2, line.len() - 2));
         "g": begin
           int link;
-          bit [31:0] w2, w1, w0;
+          bit [CFG_W-65:0] w2;
+          bit [31:0] w1, w0;
           void'($sscanf(line, "g %d %h %h %h", link, w2, w1, w0));
           trk_cfg[CFG_W*link+:CFG_W] <= {w2, w1, w0};
           step();
@@ -638,6 +788,11 @@ module tb_xt_trk;
           void'($sscanf(line, "p %h", count));
           stall_left = count;
         end
+        "a": begin
+          void'($sscanf(line, "a %d %d %d %d", arm_link, arm_lane, arm_skip, arm_delay));
+          $display("[%0d] stop of link %0d armed on dump %0d of lane %0d", cycle, arm_link,
+                   arm_skip, arm_lane);
+        end
         "r": begin
           int count;
           void'($sscanf(line, "r %h", count));
@@ -682,19 +837,24 @@ module tb_xt_trk;
         string got = "";
         string want = "";
         int seen = 0;
+        int mask = seq_mask.exists(k) ? seq_mask[k] : -1;
+        int value;
+        int previous = -1;
         bit same = seq_first.exists(k);
         foreach (obs_key[i]) begin
           if (obs_key[i] == k) begin
-            got = {got, $sformatf(" %06h", obs_value[i])};
-            if (!same || seen >= seq_count[k] || obs_value[i] != seq_values[seq_first[k]+seen])
-              same = 0;
+            value = obs_value[i] & mask;
+            if (seen > 0 && value == previous) continue;
+            previous = value;
+            got = {got, $sformatf(" %08h", value)};
+            if (!same || seen >= seq_count[k] || value != seq_values[seq_first[k]+seen]) same = 0;
             seen++;
           end
         end
         if (seq_first.exists(k)) begin
           if (seen != seq_count[k]) same = 0;
           for (int i = 0; i < seq_count[k]; i++)
-          want = {want, $sformatf(" %06h", seq_values[seq_first[k]+i])};
+          want = {want, $sformatf(" %08h", seq_values[seq_first[k]+i])};
         end
         check(same, $sformatf("epoch %0d link %0d {status, state} sequence", e, link));
         if (!same) begin
@@ -721,6 +881,15 @@ module tb_xt_trk;
     else
       check(drops_seen == expect_drops, $sformatf(
             "drop_pulse %0d, expected %0d", drops_seen, expect_drops));
+    for (int lane = 0; lane < 2; lane++) begin
+      if (expect_dumps[lane] >= 0)
+        check(dumps_handed[lane] == expect_dumps[lane], $sformatf(
+              "lane %0d handed %0d dumps to the loop, expected %0d",
+              lane,
+              dumps_handed[lane],
+              expect_dumps[lane]
+              ));
+    end
     if (expect_backward > 0)
       check(backward_matches >= expect_backward, $sformatf(
             "%0d records propagated backward, at least %0d expected",
@@ -734,6 +903,9 @@ module tb_xt_trk;
     $display(
         "%0d memory reads, %0d passes, %0d lock losses, %0d overlaps, %0d drops, FIFO fill up to %0d",
         reads_total, ho_done_total, lost_seen, overlaps_seen, drops_seen, fifo_max_fill);
+    $display(
+        "%0d live and %0d handoff dumps, live lane held a sample for %0d cycles, %0d at most in a row",
+        dumps_handed[0], dumps_handed[1], live_held, live_held_longest);
   endtask
 
   initial begin

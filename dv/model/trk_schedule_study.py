@@ -1,0 +1,557 @@
+#!/usr/bin/env python3
+"""Slotted-schedule studies on the tracker model"""
+import argparse
+import os
+import sys
+from multiprocessing import Pool
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from xt_code import CodeConfig  # noqa: E402
+from xt_ingress import requantize  # noqa: E402
+from xt_trk_float import phase_error  # noqa: E402
+from xt_trk_model import LOST, MASK32, PULL, TRACK, Settings, Tracker, handoff_context, signed  # noqa: E402
+from xt_trk_signal import TrackSignal, generate  # noqa: E402
+
+FRAME = 36000
+SLOT = 4500
+REQUANT_SHIFT = 4
+RESET_GAINS = 0x02050202
+RESET_PERIODS = 0x00020A0A
+RESET_CN0_THR = 0xFFA0
+# Gains of the studies at -10 dB: kf 5 and kd 4 average the FLL and the DLL over more slots
+NOISE_GAINS = 0x05050204
+# Code Doppler per carrier cycle, a 20 Mchip/s code on a 2 GHz carrier
+AID_RATIO = 0.01
+CODES = ((3, 17), (7, 18), (3, 20), (5, 17), (1, 18), (3, 17), (7, 18), (3, 20))
+# Slots a link holds track before its dumps count as settled
+SETTLE_SLOTS = 4
+HOLD_SLOTS = 20
+
+
+def link_code(link):
+    taps = sum(1 << (t - 1) for t in CODES[link % len(CODES)])
+    degree = CODES[link % len(CODES)][-1]
+    return CodeConfig(taps, degree, 1 + 37 * link, (1 << degree) - 1)
+
+
+class Link:
+    """Signal, settings and slot history of one link."""
+
+    def __init__(self, number, sig, settings):
+        self.number = number
+        self.sig = sig
+        self.settings = settings
+        self.slots = []
+
+
+def make_settings(periods=RESET_PERIODS, gains=RESET_GAINS, cn0_thr=RESET_CN0_THR, pll_thr=0x0800, lock_count=8):
+    return Settings(periods, gains, int(round(AID_RATIO * 2 ** 32)), pll_thr, cn0_thr, lock_count)
+
+
+def make_links(count, amplitude, log2k=0, snr_db=None, seed=1, settings=None):
+    """Links with their own codes, delays, Doppler and carrier phases."""
+    rng = np.random.default_rng(seed)
+    links = []
+    for number in range(count):
+        code = link_code(number)
+        sig = TrackSignal(code, 1 << log2k, code_phase=float(rng.uniform(1000, code.length - 1000)),
+                          fcw=float(rng.uniform(-3e-3, 3e-3)), aid_ratio=AID_RATIO,
+                          carrier_phase=float(rng.uniform(0, 2 * np.pi)), amplitude=amplitude,
+                          noise=snr_db is not None, snr_db=snr_db or 0.0, seed=seed * 16 + number)
+        links.append(Link(number, sig, settings or make_settings()))
+    return links
+
+
+def hand_off(tracker, link, cap_time, log2n=10, phase_error_256=3, fcw_error=0):
+    """Handoff pass over a 4-bit capture of the link's signal, with a residual as an acquisition leaves."""
+    sig = link.sig
+    code = sig.code
+    log2k = int(np.log2(sig.k))
+    count = 4 << (log2n + log2k)
+    _, i8, q8 = generate(sig, count, cap_time)
+    qi, _ = requantize(i8, REQUANT_SHIFT)
+    qq, _ = requantize(q8, REQUANT_SHIFT)
+    guess = int(round(sig.phase_at(cap_time) * 256)) + phase_error_256
+    fcw = (int(round(sig.fcw * 2 ** 32)) + int(fcw_error)) & MASK32
+    tracker.set_settings(link.number, link.settings)
+    tracker.handoff(link.number, code, log2n, log2k, (guess // 256) % code.length, guess % 256, fcw, cap_time,
+                    qi, qq)
+    return tracker.state[link.number]
+
+
+def code_error_256(link, dump):
+    truth = link.sig.phase_at(dump["time"])
+    estimate = dump["chip"] + dump["frac"] / 2.0 ** 32
+    return 256 * phase_error(estimate, truth, link.sig.code.length)
+
+
+def freq_error(link, pll_int):
+    return signed(pll_int, 32) / 2 ** 32 - link.sig.fcw
+
+
+def slot_samples(link, count, t0, present=True):
+    """8-bit samples of a slot; without the signal only its noise remains."""
+    sig = link.sig
+    if present:
+        return generate(sig, count, t0)[1:]
+    saved = sig.amplitude
+    sig.amplitude = 0.0 if sig.noise else saved
+    if sig.noise:
+        rng = np.random.default_rng([sig.seed, int(t0)])
+        sigma = saved / np.sqrt(10.0 ** (sig.snr_db / 10.0)) / np.sqrt(2.0)
+        x = (rng.standard_normal(count) + 1j * rng.standard_normal(count)) * sigma
+        sig.amplitude = saved
+        i8 = np.clip(np.round(x.real), -128, 127).astype(np.int8)
+        q8 = np.clip(np.round(x.imag), -128, 127).astype(np.int8)
+        return i8, q8
+    return np.zeros(count, dtype=np.int8), np.zeros(count, dtype=np.int8)
+
+
+def serve(tracker, link, count, t0, r, present=True):
+    i8, q8 = slot_samples(link, count, t0, present)
+    dumps = tracker.live_slot(link.number, i8, q8, t0) or []
+    ctx = tracker.ctx[link.number]
+    for dump in dumps:
+        dump["error"] = code_error_256(link, dump)
+    link.slots.append({"round": r, "t0": t0, "count": count, "state": tracker.state[link.number], "dumps": dumps,
+                       "carrier_lock": ctx.carrier_lock, "code_lock": ctx.code_lock, "cn0": signed(ctx.cn0, 16),
+                       "ind": ctx.ind, "pll_int": ctx.pll_int, "skipped": ctx.skipped, "present": present})
+
+
+def run_turns(tracker, links, rounds, start, slot=SLOT, frame=FRAME, lengths=None, present=None, report=None):
+    """Slots of every link in turn; lengths(link, round) and present(link, round) vary the schedule."""
+    for r in range(rounds):
+        for index, link in enumerate(links):
+            t0 = start + r * frame + index * (frame // len(links))
+            count = lengths(link.number, r) if lengths else slot
+            serve(tracker, link, count, t0, r, present(link.number, r) if present else True)
+        if report:
+            report(r)
+
+
+def start_links(tracker, links, start, frame, residual, seed, log2n=10):
+    """Hand every link off from a capture in its own slot one frame before the live slots."""
+    rng = np.random.default_rng(seed + 100)
+    for index, link in enumerate(links):
+        cap_time = start - frame + index * (frame // len(links))
+        error = int(rng.uniform(-1, 1) * residual * 2 ** 32)
+        state = hand_off(tracker, link, cap_time, log2n=log2n, fcw_error=error)
+        print("  link %d: Doppler %+.3e cycle per sample, handoff residual %+.2e, state %d after the pass" % (
+            link.number, link.sig.fcw, error / 2 ** 32, state))
+
+
+def progress(links, every, rounds):
+    def report(r):
+        if r % every and r != rounds - 1:
+            return
+        parts = []
+        for link in links:
+            s = link.slots[-1]
+            errors = [abs(d["error"]) for d in s["dumps"]]
+            parts.append("%d%s%s %+.0e %.2f" % (s["state"], "c" if s["carrier_lock"] else "-",
+                                                 "k" if s["code_lock"] else "-", freq_error(link, s["pll_int"]),
+                                                 max(errors) if errors else -1))
+        print("  round %3d: %s" % (r, " | ".join(parts)), flush=True)
+    return report
+
+
+def locked(slot):
+    return slot["state"] == TRACK and slot["carrier_lock"] and slot["code_lock"]
+
+
+def summarize(links, tolerance=1.0):
+    """Per link: first slot in track, slots held, lock losses after it and worst error once settled."""
+    ok = True
+    worst_all = 0.0
+    rms = []
+    for link in links:
+        slots = link.slots
+        first = next((n for n, s in enumerate(slots) if locked(s)), None)
+        if first is None:
+            print("  link %d: never in state 3 with both locks" % link.number)
+            ok = False
+            continue
+        after = slots[first:]
+        held = sum(1 for s in after if locked(s))
+        losses = sum(1 for s in after if not locked(s))
+        settled = [d["error"] for s in slots[first + SETTLE_SLOTS:] for d in s["dumps"] if d["terms"] is not None]
+        worst = max((abs(e) for e in settled), default=float("nan"))
+        worst_all = max(worst_all, worst) if settled else worst_all
+        rms.extend(settled)
+        good = losses == 0 and held >= HOLD_SLOTS + 1 and settled and worst <= tolerance
+        ok = ok and bool(good)
+        print("  link %d: track with both locks from slot %d, held %d slots, %d slots without, settled dumps %d, "
+              "worst %.3f/256 chip, rms %.3f/256%s" % (link.number, first, held, losses, len(settled), worst,
+                                                       float(np.sqrt(np.mean(np.square(settled)))) if settled else 0,
+                                                       "" if good else "  MISS"))
+    value = float(np.sqrt(np.mean(np.square(rms)))) if rms else float("nan")
+    return ok, worst_all, value
+
+
+# Studies
+
+def study_eight(args, snr=None, amplitude=96.0, gains=RESET_GAINS, rounds=60, settings=None):
+    settings = settings or make_settings(gains=gains)
+    print("eight links in turn, slot %d of every %d samples, %g LSB, %s, %s" % (
+        SLOT, FRAME, amplitude, "noise-free" if snr is None else "%g dB per sample" % snr, settings))
+    links = make_links(8, amplitude, snr_db=snr, seed=args.seed, settings=settings)
+    tracker = Tracker()
+    start = 1_000_000
+    start_links(tracker, links, start, FRAME, 1e-4, args.seed)
+    run_turns(tracker, links, rounds, start, report=progress(links, 10, rounds))
+    ok, worst, rms = summarize(links, 1.0 if snr is None else 1e9)
+    print("eight links, %s: %s, worst settled error %.3f/256 chip, rms %.3f/256 chip" % (
+        "noise-free" if snr is None else "%g dB" % snr, "every link tracked and held" if ok else "MISSED", worst,
+        rms))
+    return ok
+
+
+def study_two(args, snr, amplitude, gains, settings=None):
+    settings = settings or make_settings(gains=gains)
+    print("two links in turn, slot %d of every %d samples, %g LSB, %s, %s" % (
+        SLOT, 2 * SLOT, amplitude, "noise-free" if snr is None else "%g dB per sample" % snr, settings))
+    links = make_links(2, amplitude, snr_db=snr, seed=args.seed + 1, settings=settings)
+    tracker = Tracker()
+    start = 1_000_000
+    start_links(tracker, links, start, 2 * SLOT, 1e-4, args.seed)
+    rounds = 60
+    run_turns(tracker, links, rounds, start, frame=2 * SLOT, report=progress(links, 15, rounds))
+    ok, worst, rms = summarize(links, 1.0 if snr is None else 1e9)
+    print("two links: %s, worst settled error %.3f/256 chip, rms %.3f/256 chip" % (
+        "both tracked and held" if ok else "MISSED", worst, rms))
+    return ok
+
+
+# Slot lengths that end 1 to 200 samples after a period boundary (left out) or 300 to 700 after it (weighted)
+UNEVEN_TAILS = (1, 37, 200, 300, 5, 700, 100, 255, 256, 511)
+
+
+def study_uneven(args, snr, amplitude, gains):
+    print("two links in turn, slots of 4,096 samples plus a tail, %g LSB, %s, gains 0x%08x" % (
+        amplitude, "noise-free" if snr is None else "%g dB per sample" % snr, gains))
+    settings = make_settings(gains=gains)
+    links = make_links(2, amplitude, snr_db=snr, seed=args.seed + 2, settings=settings)
+    tracker = Tracker()
+    start = 1_000_000
+    frame = 2 * 4900
+    start_links(tracker, links, start, frame, 1e-4, args.seed)
+    rounds = 60
+
+    def lengths(number, r):
+        return 4096 + UNEVEN_TAILS[(r + 3 * number) % len(UNEVEN_TAILS)]
+
+    run_turns(tracker, links, rounds, start, frame=frame, lengths=lengths, report=progress(links, 15, rounds))
+    ok = True
+    for link in links:
+        expected = 0
+        weighted = 0
+        for slot in link.slots:
+            for dump in slot["dumps"]:
+                if not dump["full"]:
+                    if dump["terms"] is None:
+                        expected += 1
+                    else:
+                        weighted += 1
+        skipped = link.slots[-1]["skipped"]
+        print("  link %d: %d short dumps left out, skipped reads %d; %d short dumps weighted" % (
+            link.number, expected, skipped, weighted))
+        ok = ok and skipped == min(255, expected)
+    good, worst, rms = summarize(links, 1.0 if snr is None else 1e9)
+    ok = ok and good
+    print("uneven slots: %s, worst settled error %.3f/256 chip, rms %.3f/256 chip" % (
+        "short dumps counted, lock held" if ok else "MISSED", worst, rms))
+    return ok
+
+
+def study_loss(args, snr, amplitude, gains, gaps=(1, 2, 4, 8)):
+    print("lock loss and fallback, eight links in turn, link 3 without signal for some slots, %g LSB, %s" % (
+        amplitude, "noise-free" if snr is None else "%g dB per sample" % snr))
+    ok = True
+    for missing in gaps:
+        links = make_links(8, amplitude, snr_db=snr, seed=args.seed, settings=make_settings(gains=gains))
+        tracker = Tracker()
+        start = 1_000_000
+        rng_seed = args.seed
+        rng = np.random.default_rng(rng_seed + 100)
+        for index, link in enumerate(links):
+            hand_off(tracker, link, start - FRAME + index * (FRAME // 8),
+                     fcw_error=int(rng.uniform(-1, 1) * 1e-4 * 2 ** 32))
+        settle = 30 if snr is None else 110
+        rounds = settle + missing + 40
+
+        def present(number, r):
+            return number != 3 or not settle <= r < settle + missing
+
+        run_turns(tracker, links, rounds, start, present=present)
+        link = links[3]
+        before = link.slots[settle - 1]
+        states = "".join(str(s["state"]) for s in link.slots[settle - 1:settle + missing + 12])
+        gone = [s for s in link.slots[settle:settle + missing]]
+        fell_carrier = next((n for n, s in enumerate(gone) if not s["carrier_lock"]), None)
+        back = next((n for n, s in enumerate(link.slots[settle + missing:]) if locked(s)), None)
+        lost = any(s["state"] == LOST for s in link.slots[settle:])
+        print("  %d slots without signal: before %s, carrier lock %s, %s, back in track %s; states %s" % (
+            missing, "track" if locked(before) else "not in track",
+            "held" if fell_carrier is None else "fell in missing slot %d" % fell_carrier,
+            "code lock lost (state 4)" if lost else "code lock held",
+            "never" if back is None else "%d slots after the signal returned" % back, states))
+        others = all(locked(s) for other in links if other.number != 3 for s in other.slots[settle:])
+        if not others:
+            print("  another link left track")
+        ok = ok and locked(before) and others and (lost or back is not None)
+    print("lock loss and fallback: %s" % ("as expected" if ok else "MISSED"))
+    return ok
+
+
+def study_pull(args, gains=RESET_GAINS, t_pull=10, slot=SLOT, frame=FRAME, rounds=40):
+    """Handoff at the acquisition's coarsest step with the residual at plus and minus half a step."""
+    print("pull-in at the acquisition's steps: step 2^32/(2NK), residual +-half a step, live slot %d of every %d, "
+          "t_pull %d, gains 0x%08x" % (slot, frame, t_pull, gains))
+    ok = True
+    worst_slots = 0
+    for log2n in (10, 12, 13):
+        for log2k in (0, 1, 2):
+            if log2n + log2k > 14:
+                continue
+            step = (1 << 32) >> (1 + log2n + log2k)
+            for sign in (1, -1):
+                settings = make_settings(periods=(2 << 16) | (t_pull << 8) | 10, gains=gains)
+                links = make_links(1, 96.0, log2k=log2k, seed=args.seed + log2n + 4 * log2k, settings=settings)
+                link = links[0]
+                tracker = Tracker()
+                start = 2_000_000
+                cap_time = start - frame
+                # Largest residual the acquisition leaves: half the step, less one unit
+                error = sign * (step // 2 - 1)
+                state = hand_off(tracker, link, cap_time, log2n=log2n, fcw_error=error)
+                after_pass = freq_error(link, tracker.ctx[0].pll_int)
+                run_turns(tracker, links, rounds, start, slot=slot, frame=frame)
+                first = next((n for n, s in enumerate(link.slots) if locked(s)), None)
+                steady = next((n for n in range(len(link.slots)) if all(locked(s) for s in link.slots[n:])), None)
+                good = state in (PULL, TRACK) and steady is not None and len(link.slots) - steady >= HOLD_SLOTS
+                ok = ok and good
+                if steady is not None:
+                    worst_slots = max(worst_slots, steady + 1)
+                print("  N %5d K %d step %.3e residual %+.3e: pass ends in state %d, %+.1e left, track from live "
+                      "slot %s, for good from slot %s%s" % (
+                          1 << log2n, 1 << log2k, step / 2 ** 32, error / 2 ** 32, state, after_pass,
+                          "never" if first is None else first, "never" if steady is None else steady,
+                          "" if good else "  MISS"), flush=True)
+    print("pull-in: %s, in track for good within %d live slots" % (
+        "every case tracked and held" if ok else "MISSED", worst_slots))
+    return ok
+
+
+def noise_context(code, log2k, settings, state):
+    ctx = handoff_context(code, log2k, 100, 0, 0, 0, settings)
+    ctx.state = state
+    ctx.coarse = 0
+    ctx.carrier_lock = int(state == TRACK)
+    return ctx
+
+
+def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
+    """C/N0 and indicator on noise alone, and dumps to code lock loss when the signal disappears."""
+    print("noise alone: C/N0 estimate and indicator at the reset settings (t and t_pull from 8 to 12)")
+    worst = -1 << 15
+    for t in (8, 10, 12):
+        for sigma in sigmas:
+            settings = make_settings(periods=(2 << 16) | (t << 8) | max(10, t), gains=gains, cn0_thr=0x8000)
+            tracker = Tracker()
+            tracker.set_settings(0, settings)
+            code = link_code(0)
+            tracker.ctx[0] = noise_context(code, 0, settings, PULL if t < 10 else TRACK)
+            tracker.state[0] = tracker.ctx[0].state
+            rng = np.random.default_rng(args.seed + t)
+            values, inds = [], []
+            time = 0
+            for _ in range(400):
+                count = 8 << t
+                x = np.clip(np.round(rng.standard_normal((2, count)) * sigma), -128, 127).astype(np.int8)
+                tracker.live_slot(0, x[0], x[1], time + 1)
+                time += count
+                ctx = tracker.ctx[0]
+                values.append(signed(ctx.cn0, 16))
+                inds.append(ctx.ind)
+            values = values[20:]
+            worst = max(worst, max(values))
+            above = np.mean(np.array(values) >= signed(RESET_CN0_THR, 16)) * 100
+            print("  t %2d, sigma %5.1f LSB: cn0 mean %.1f, highest %d, %.1f %% at or above %d; ind mean %.0f, lowest "
+                  "%d (TRK_PLL_THR %d)" % (t, sigma, np.mean(values), max(values), above, signed(RESET_CN0_THR, 16),
+                                          np.mean(inds[20:]), min(inds[20:]), 0x800), flush=True)
+    print("noise alone: highest C/N0 estimate %d" % worst)
+    return worst
+
+
+DISAPPEAR_CASES = ((None, 8.0), (None, 30.0), (None, 90.0), (-10.0, None), (None, 0.0), (-10.0, None))
+
+
+def study_disappear(args, cn0_thr, lock_count=8, gains=RESET_GAINS):
+    """Dumps from the last slot with signal to code lock loss, eight links in turn, at the reset settings."""
+    print("signal disappears: dumps to code lock loss, TRK_CN0_THR %d, TRK_LOCK_COUNT %d" % (
+        signed(cn0_thr, 16), lock_count))
+    worst = 0
+    for trial, (snr, sigma) in enumerate(DISAPPEAR_CASES):
+        amplitude = 96.0 if snr is None else 32.0
+        links = make_links(8, amplitude, snr_db=snr, seed=args.seed + trial,
+                           settings=make_settings(gains=gains, cn0_thr=cn0_thr, lock_count=lock_count))
+        tracker = Tracker()
+        start = 1_000_000
+        rng = np.random.default_rng(args.seed + trial + 100)
+        for index, link in enumerate(links):
+            hand_off(tracker, link, start - FRAME + index * (FRAME // 8),
+                     fcw_error=int(rng.uniform(-1, 1) * 1e-4 * 2 ** 32))
+        settle = 30 if snr is None else 110
+        # Without the signal, slots of noise (sigma 30 LSB when noise-free before) or of the link's own noise
+        if snr is None:
+            for link in links:
+                link.sig.noise, link.sig.snr_db = False, 0.0
+        run_turns(tracker, links, settle, start)
+        link = links[3]
+        was = link.slots[-1]
+        count = 0
+        for r in range(settle, settle + 40):
+            t0 = start + r * FRAME + 3 * (FRAME // 8)
+            if snr is None:
+                rng2 = np.random.default_rng([trial, r])
+                x = np.clip(np.round(rng2.standard_normal((2, SLOT)) * sigma), -128, 127).astype(np.int8)
+                dumps = tracker.live_slot(3, x[0], x[1], t0) or []
+            else:
+                i8, q8 = slot_samples(link, SLOT, t0, present=False)
+                dumps = tracker.live_slot(3, i8, q8, t0) or []
+            fell = None
+            for dump in dumps:
+                if dump["terms"] is not None and dump["full"]:
+                    count += 1
+                if dump["state_after"] == LOST:
+                    fell = count
+                    break
+            if fell is not None or tracker.state[3] == LOST:
+                break
+        state = tracker.state[3]
+        worst = max(worst, count)
+        print("  trial %d (%s): before state %d cn0 %d; code lock lost after %d full dumps, state %d" % (
+            trial, "noise-free, then noise of %g LSB" % sigma if snr is None else "-10 dB, then its noise alone",
+            was["state"], was["cn0"], count, state), flush=True)
+    print("signal disappears: code lock lost within %d full dumps" % worst)
+    return worst
+
+
+# Settings under noise over several seeds
+
+def link_figures(link, lost, frame):
+    """First slot in track, slots out of it afterwards, lock losses, false-lock slots and settled code errors."""
+    slots = link.slots
+    first = next((n for n, s in enumerate(slots) if locked(s)), None)
+    losses = sum(1 for t in lost if t[0] == link.number)
+    if first is None:
+        return {"first": None, "out": 0, "not_track": 0, "lost": losses, "false": 0, "held": 0, "worst": float("nan"),
+                "rms": float("nan"), "freq": freq_error(link, slots[-1]["pll_int"])}
+    after = slots[first:]
+    # A Costas loop across slot gaps also settles a multiple of 1/(2*frame) away from the carrier
+    false = sum(1 for s in after if s["state"] == TRACK and abs(freq_error(link, s["pll_int"])) > 1.0 / (4 * frame))
+    held = next((n for n, s in enumerate(after) if not locked(s)), len(after))
+    settled = [d["error"] for s in slots[first + SETTLE_SLOTS:] for d in s["dumps"] if d["terms"] is not None]
+    return {"first": first, "out": sum(1 for s in after if not locked(s)),
+            "not_track": sum(1 for s in after if s["state"] != TRACK), "lost": losses, "false": false, "held": held,
+            "worst": max((abs(e) for e in settled), default=float("nan")),
+            "rms": float(np.sqrt(np.mean(np.square(settled)))) if settled else float("nan"),
+            "freq": freq_error(link, slots[-1]["pll_int"])}
+
+
+def noise_seed(task):
+    """Eight links at -10 dB per sample for one noise seed; returns the figures of every link."""
+    seed, words, rounds = task
+    settings = make_settings(*words)
+    links = make_links(8, 32.0, snr_db=-10.0, seed=seed, settings=settings)
+    tracker = Tracker()
+    start = 1_000_000
+    rng = np.random.default_rng(seed + 100)
+    for index, link in enumerate(links):
+        hand_off(tracker, link, start - FRAME + index * (FRAME // 8),
+                 fcw_error=int(rng.uniform(-1, 1) * 1e-4 * 2 ** 32))
+    run_turns(tracker, links, rounds, start)
+    return seed, [link_figures(link, tracker.lost, FRAME) for link in links]
+
+
+def link_good(f, rounds):
+    return (f["first"] is not None and f["out"] == 0 and f["lost"] == 0 and f["false"] == 0
+            and rounds - f["first"] >= HOLD_SLOTS + 1)
+
+
+def study_settings(args):
+    """One setting of every link: eight links at -10 dB over several seeds, then noise-free eight and two links."""
+    words = (args.periods, args.noise_gains, args.cn0_thr, args.pll_thr, args.lock_count)
+    settings = make_settings(*words)
+    print("eight links at -10 dB per sample (32 LSB), seeds %s, %d rounds, %s" % (
+        ",".join(str(seed) for seed in args.seeds), args.rounds, settings), flush=True)
+    tasks = [(seed, words, args.rounds) for seed in args.seeds]
+    ok = True
+    with Pool(max(1, min(4, args.jobs))) as pool:
+        for seed, figures in pool.imap(noise_seed, tasks):
+            good = [link_good(f, args.rounds) for f in figures]
+            ok = ok and all(good)
+            print("  seed %d: %d of 8 links in track and held" % (seed, sum(good)), flush=True)
+            for number, (f, g) in enumerate(zip(figures, good)):
+                print("    link %d: track from slot %s, held %d slots, %d slots without both locks (%d out of state 3), "
+                      "%d lock lost, %d slots in false lock, frequency error %+.1e, worst %.2f/256 chip, "
+                      "rms %.2f/256%s" % (number, "never" if f["first"] is None else f["first"], f["held"], f["out"],
+                                          f["not_track"], f["lost"], f["false"], f["freq"], f["worst"], f["rms"],
+                                          "" if g else "  MISS"), flush=True)
+    results = {"eight links, -10 dB, seeds": ok}
+    results["eight links, noise-free"] = study_eight(args, settings=settings)
+    results["two links, noise-free"] = study_two(args, None, 96.0, args.gains, settings=settings)
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("study", nargs="*", default=["all"],
+                        help="eight, eight-noise, two, uneven, loss, pull, noise, disappear, settings or all")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--gains", type=lambda v: int(v, 0), default=RESET_GAINS)
+    parser.add_argument("--noise-gains", type=lambda v: int(v, 0), default=NOISE_GAINS)
+    parser.add_argument("--cn0-thr", type=lambda v: int(v, 0), default=RESET_CN0_THR)
+    parser.add_argument("--t-pull", type=int, default=10)
+    parser.add_argument("--slot", type=int, default=SLOT, help="live slot of the pull-in study")
+    parser.add_argument("--frame", type=int, default=FRAME, help="live slot period of the pull-in study")
+    parser.add_argument("--periods", type=lambda v: int(v, 0), default=RESET_PERIODS, help="TRK_PERIODS of settings")
+    parser.add_argument("--pll-thr", type=lambda v: int(v, 0), default=0x0800, help="TRK_PLL_THR of settings")
+    parser.add_argument("--lock-count", type=int, default=8, help="TRK_LOCK_COUNT of settings")
+    parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=[1, 2, 3],
+                        help="noise seeds of settings, comma separated")
+    parser.add_argument("--rounds", type=int, default=300, help="rounds of settings at -10 dB")
+    parser.add_argument("--jobs", type=int, default=3, help="processes of settings, at most 4")
+    args = parser.parse_args()
+    studies = args.study
+    every = "all" in studies
+    results = {}
+    if every or "eight" in studies:
+        results["eight links, noise-free"] = study_eight(args, gains=args.gains)
+    if every or "eight-noise" in studies:
+        results["eight links, -10 dB"] = study_eight(args, snr=-10.0, amplitude=32.0, gains=args.noise_gains,
+                                                     rounds=160)
+    if every or "two" in studies:
+        results["two links, noise-free"] = study_two(args, None, 96.0, args.gains)
+        results["two links, -10 dB"] = study_two(args, -10.0, 32.0, args.noise_gains)
+    if every or "uneven" in studies:
+        results["uneven slots, -10 dB"] = study_uneven(args, -10.0, 32.0, args.noise_gains)
+    if every or "loss" in studies:
+        results["lock loss, noise-free"] = study_loss(args, None, 96.0, args.gains)
+    if every or "pull" in studies:
+        results["pull-in"] = study_pull(args, gains=args.gains, t_pull=args.t_pull, slot=args.slot, frame=args.frame)
+    if every or "noise" in studies:
+        study_noise(args)
+    if every or "disappear" in studies:
+        study_disappear(args, args.cn0_thr)
+    if "settings" in studies:
+        results.update(study_settings(args))
+    for name, ok in results.items():
+        print("%-26s %s" % (name, "pass" if ok else "MISS"))
+
+
+if __name__ == "__main__":
+    main()
