@@ -639,10 +639,11 @@ activation resumes at that cell on a fresh capture with ``W'`` moved by the
 elapsed time. Each activation therefore completes at least one cell. When the
 last cell of the last bin is visited, the job ends as not found.
 
-``job_abort`` for a queued job ends it at once. For the armed or active job
-it pulses ``cap_abort`` (armed or capturing) or ``verify_abort``
-(verifying) and then waits 64 cycles, or it stops the search and waits until
-the engine has drained, and ends the job as aborted. During the capture it
+``job_abort`` for a queued job ends it at once. A picked job counts as armed
+from the cycle after its pick, one cycle before ``cap_arm`` rises. For the
+armed or active job it pulses ``cap_abort`` (armed or capturing) or
+``verify_abort`` (verifying) and then waits 64 cycles, or it stops the search
+and waits until the engine has drained, and ends the job as aborted. During the capture it
 does both, because H frames may be in flight. A ``mem_err_pulse`` bit of the ingress, wipe, engine
 output or product port while a job is armed or active ends that job the same
 way with the error state.

@@ -474,8 +474,17 @@ module xt_seq (
           end
         end
         S_ARM: begin
-          capture_use_reg <= USE_INGRESS;
-          state_reg <= S_ARMED;
+          // End the job as in S_ARMED. The setup started here stops in its wait state until
+          // the next pick restarts it, and cap_abort is harmless because cap_arm never rose.
+          if (abort_here || error_here) begin
+            cap_abort   <= 1'b1;
+            outcome_reg <= stop_outcome;
+            state_reg   <= S_QUIESCE;
+            quiet_reg   <= 6'd63;
+          end else begin
+            capture_use_reg <= USE_INGRESS;
+            state_reg <= S_ARMED;
+          end
         end
         S_ARMED: begin
           if (abort_here || error_here) begin

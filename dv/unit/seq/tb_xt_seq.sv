@@ -779,8 +779,9 @@ module tb_xt_seq;
       $display("result at cycle %0d: link %0d state %0d", now, res[`XT_RES_LINK],
                res[`XT_RES_STATE]);
       checks++;
-      if ((res[`XT_RES_STATE] != `XT_JSTATE_ABORTED && res[`XT_RES_STATE] != `XT_JSTATE_REJECTED) ||
-          res[`XT_RES_CYCLES] != 0) begin
+      // A job that ends prior its capture start reports no time
+      if ((res[`XT_RES_STATE] != `XT_JSTATE_ABORTED && res[`XT_RES_STATE] != `XT_JSTATE_REJECTED &&
+           res[`XT_RES_STATE] != `XT_JSTATE_ERROR) || res[`XT_RES_CYCLES] != 0) begin
         if (res[`XT_RES_TIME] != last_cap_time[47:0]) fail("result time is not the capture time");
         if (res[`XT_RES_CYCLES] + 3 < 32'(now - last_cap_start) ||
             res[`XT_RES_CYCLES] > 32'(now - last_cap_start))
@@ -1292,6 +1293,111 @@ module tb_xt_seq;
                sum_end / j_bins);
   endtask
 
+  // Abort or error at each cycle after the pick
+  localparam int WINDOW_OFFSETS = 8;
+  localparam int WINDOW_LIMIT = 200;
+  localparam int WINDOW_QUIET = 2000;
+
+  task automatic end_at_offset(int offset, bit use_error);
+    logic [`XT_JOB_W-1:0] v;
+    int expect_state;
+    int prior;
+    int met_state;
+    longint hit;
+    bit taken = 0;
+    expect_state = use_error ? `XT_JSTATE_ERROR : `XT_JSTATE_ABORTED;
+    v = make_job(2, 10, 3, 0, 2, 1024, 1000, 4096, 'h800, 'h1000_0000, 'h0010_0000, 2, 16, 256, 0);
+    take_job(v);
+    reset_models();
+    prior = results;
+
+    // Find the pick cycle while the job is submitted
+    fork
+      submit(v, 0);
+      begin
+        do @(negedge clk); while (!(dut.can_pick && dut.pick_link == 3'd2));
+      end
+    join
+
+    // Raise the abort or the error offset cycles after the pick
+    repeat (offset) @(negedge clk);
+    met_state = dut.state_reg;
+    hit = now;
+    if (use_error) mem_err_pulse = 6'b000100;
+    else begin
+      job_abort = 1;
+      job_abort_link = 3'd2;
+    end
+    @(negedge clk);
+    job_abort = 0;
+    mem_err_pulse = 0;
+
+    // Wait a bounded time for the result
+    repeat (WINDOW_LIMIT) begin
+      if (results != prior) begin
+        taken = 1;
+        break;
+      end
+      @(negedge clk);
+    end
+    checks++;
+    if (!taken) begin
+      fail($sformatf(
+           "%s at pick + %0d (state %0d): no result within %0d cycles, link state %0d, cap_arm %0d",
+           use_error ? "error" : "abort",
+           offset,
+           met_state,
+           WINDOW_LIMIT,
+           link_state[2*3+:3],
+           cap_arm
+           ));
+      // End the job that ran on
+      prior = results;
+      if (use_error) begin
+        mem_err_pulse = 6'b000100;
+        @(negedge clk);
+        mem_err_pulse = 0;
+      end else abort_link(2);
+      while (results == prior) @(negedge clk);
+      repeat (100) @(negedge clk);
+      return;
+    end
+    $display("%s at pick + %0d (state %0d): result state %0d after %0d cycles",
+             use_error ? "error" : "abort", offset, met_state, last_res[`XT_RES_STATE], now - hit);
+    checks++;
+    if (last_res[`XT_RES_LINK] != 3'd2 || last_res[`XT_RES_STATE] != expect_state[2:0])
+      fail($sformatf(
+           "pick + %0d: result link %0d state %0d, expected link 2 state %0d",
+           offset,
+           last_res[`XT_RES_LINK],
+           last_res[`XT_RES_STATE],
+           expect_state
+           ));
+    checks++;
+    if (link_state[2*3+:3] != expect_state[2:0])
+      fail($sformatf(
+           "pick + %0d: link state %0d does not show the outcome", offset, link_state[2*3+:3]));
+
+    // The ended job must not arm or capture afterwards
+    prior = results;
+    repeat (WINDOW_QUIET) begin
+      @(negedge clk);
+      if (cap_arm || cap_start || results != prior) begin
+        fail($sformatf("pick + %0d: job went on after its end", offset));
+        break;
+      end
+    end
+    checks++;
+    if (bank_owner != '0 || engine_busy || capturing)
+      fail($sformatf("pick + %0d: banks, engine or capture kept after the end", offset));
+  endtask
+
+  task automatic test_end_window(bit use_error);
+    // An error ends only an armed or active job, so it starts one cycle after the pick
+    for (int offset = use_error ? 1 : 0; offset < WINDOW_OFFSETS; offset++)
+      end_at_offset(offset, use_error);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "order_k1_kept";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1484,6 +1590,8 @@ module tb_xt_seq;
         checks++;
         if (bank_owner != '0) fail("banks kept after an error");
       end
+      "abort_window": test_end_window(0);
+      "error_window": test_end_window(1);
       "rate_nth2": test_rate(2);
       "rate_nth4": test_rate(4);
       "rate_split_nth2": test_rate_split(2);
