@@ -7,11 +7,11 @@ JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
 MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold,trk
 
-.PHONY: all ci lint test elab mutants formal coverage loss sweep synth synth-units clean
+.PHONY: all ci lint test elab mutants formal coverage loss sweep ranging synth synth-units clean
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test coverage formal mutants
 
 lint:
 	@echo "lint: Verilator -Wall on xt_top"
@@ -23,8 +23,9 @@ elab:
 	@echo "elab: synthesis read of xt_top (latches, loops, undriven and multiply driven nets)"
 	$(ELAB_CMD)
 
+# The Verilator pass carries coverage, so the coverage target only reads its data
 test:
-	$(PYTHON) dv/run_tests.py --sim $(SIMS) --jobs $(JOBS) --filter '$(FILTER)'
+	$(PYTHON) dv/run_tests.py --sim $(SIMS) --coverage --jobs $(JOBS) --timeout 1800 --filter '$(FILTER)'
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)'
@@ -32,8 +33,8 @@ mutants:
 formal:
 	$(PYTHON) dv/formal/run.py --jobs $(JOBS)
 
+# Needs the data of make test with the same FILTER and fails without it
 coverage:
-	$(PYTHON) dv/run_tests.py --sim verilator --coverage --jobs $(JOBS) --filter '$(FILTER)'
 	$(PYTHON) dv/coverage/report.py --strict --filter '$(FILTER)'
 
 # Whole-design synthesis, setup at the slow corner and hold at the fast one, outside CI
@@ -53,6 +54,9 @@ loss:
 
 sweep:
 	$(PYTHON) dv/model/loss_study.py sweep --cases 200
+
+ranging:
+	$(PYTHON) dv/model/ranging_study.py --jobs $(JOBS)
 
 clean:
 	rm -rf build

@@ -1,31 +1,60 @@
-Code coverage
-=============
+Coverage
+========
 
-Line and branch coverage of the RTL is measured in Verilator over the whole
-test suite, with a target of 90 % for every unit. Only the files under
-``rtl/`` count. Testbenches, checkers and the macro models in ``dv/macros``
-are compiled with coverage too, but the report leaves them out.
+Coverage is measured in the Verilator pass of ``make test``. Every
+testbench is built with line, branch and user coverage, and every test
+writes its own coverage file. ``make coverage`` then merges these files and
+checks three things: line and branch coverage of the RTL, the test plan's
+cover points, and that every listed test left its data. It runs no
+simulation of its own.
 
 Running
 -------
 
-Run the suite with coverage, then the report:
+Run the suite, then the report:
+
+.. code-block:: sh
+
+   make test
+   make coverage
+
+``make coverage`` needs the data of ``make test`` with the same ``FILTER``,
+so run ``make test FILTER=REGEX`` before ``make coverage FILTER=REGEX``.
+Without the data it fails and tells you to run ``make test`` first.
+``make ci`` runs the two in that order, so nothing is simulated twice. The
+same steps without ``make`` are:
 
 .. code-block:: sh
 
    python3 dv/run_tests.py --sim verilator --coverage
-   python3 dv/coverage/report.py
+   python3 dv/coverage/report.py --strict
 
-With ``--coverage`` the runner builds every testbench into ``build/cov/``
-with ``--coverage-line --coverage-user`` and the build configuration
+The runner builds every testbench into ``build/cov/`` with
+``--coverage-line --coverage-user`` and the build configuration
 ``dv/coverage/coverage.vlt``, and each test writes
-``build/runs/verilator/<test>/coverage.dat``. The runner deletes that file
-before the test starts, so a test that dies leaves no stale data. The whole
-run takes about 18 minutes on eight busy cores. Most of it is the C++ compile
-of the two top-level testbenches, whose coverage set-up function is large.
+``build/runs/verilator/<test>/coverage.dat`` next to its ``sim.log``. Set
+``XT_BUILD`` to use another folder than ``build``. Before every Verilator
+run the runner deletes the test's coverage file and log, so a test that
+does not start, crashes or runs without coverage leaves no data behind.
 
-``report.py`` takes the same ``--filter`` as the runner and merges the data
-of the listed tests only. It writes the following into ``build/coverage/``:
+The coverage build keeps its cold set-up code at ``-O0`` and compiles the
+run-time code at ``-O1``. The set-up function of a top-level testbench
+registers every coverage point with one call, about 13,000 calls in one
+function. On a loaded machine that one file took the compiler 12 minutes
+at ``-O1`` and 9 seconds at ``-O0``.
+
+With ``--strict``, which ``make coverage`` uses, the report fails when:
+
+* a listed test has no coverage file;
+* line or branch coverage of all of ``rtl/`` is below 90 %;
+* a unit (a folder under ``rtl/``) is below 90 % of lines or branches;
+* a test plan cover point or event is not hit, or is missing from the data;
+* any other cover property or covergroup bin is not hit;
+* an exclusion has gone stale (see below).
+
+A file below 90 % on its own is listed but does not fail the report.
+
+The report writes the following into ``build/coverage/``:
 
 .. list-table::
    :header-rows: 1
@@ -43,9 +72,6 @@ of the listed tests only. It writes the following into ``build/coverage/``:
      - Per-unit, per-file and total coverage, exclusions and cover points
    * - ``uncovered.txt``
      - Every uncovered point as ``file:line kind``
-
-The report exits with 0 when it could report. With ``--strict`` it also
-fails when a unit is below target.
 
 What the numbers count
 ----------------------
@@ -71,11 +97,103 @@ The arms of one decision can therefore fall under both kinds, and the two
 numbers together count every arm of every procedural ``if``, ``case`` and
 ``?:``. A continuous assignment has no point, so a ``?:`` in an ``assign``
 is not counted. Branch coverage here is arm coverage of procedural
-decisions, not condition or expression coverage. The
-report folds every instance and parameter set of a module into one point
-per source location, and a point is covered when any instance in any test
-reached it. ``verilator_coverage --report summary build/coverage/rtl.dat``
-counts per instance instead and gives slightly different totals.
+decisions, not condition or expression coverage. The report folds every
+instance and parameter set of a module into one point per source location,
+and a point is covered when any instance in any test reached it.
+``verilator_coverage --report summary build/coverage/rtl.dat`` counts per
+instance instead and gives slightly different totals. Only files under
+``rtl/`` count. Testbenches, checkers and the macro models are built with
+coverage too, and the report leaves their line and branch points out.
+
+Cover points
+------------
+
+The test plan's cover points are ``cover property`` statements in two
+cover modules. ``dv/sva/xt_top_cover.sv`` binds itself to ``xt_top`` and is
+listed in ``dv/sva/top_checkers.f``, so every top-level testbench carries
+it. It reads top-level nets and a few internal signals of the sequencer
+(``state_reg``, ``save``) and the verifier (``cand_valid``,
+``group_valid``, ``group_d``). ``dv/sva/xt_trk_cover.sv`` binds itself to
+``xt_trk`` and is listed in ``dv/sva/trk_checkers.f``, so the tracker unit
+testbench and the top-level testbenches both carry it, and a tracker point
+counts whether a unit or a top-level test hits it.
+
+Verilator records each labelled property in the coverage file.
+``get_coverage()`` returns 0 in Verilator, so the report reads the counts
+from the merged data and takes the list of expected points from the labels
+in the two sources. A point is named by its file and label, its counts are
+summed over every instance and test, and a label used in both files stops
+the report. A point that no build carries fails as missing. The summary
+names up to four tests whose own data hits each point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Hit when
+   * - ``c_n_1024`` to ``c_n_8192``
+     - A job is activated (``cap_arm`` rises) with that ``N``
+   * - ``c_f_1``, ``c_f_between``, ``c_f_32``
+     - A job is activated with ``F`` of 1, of 2 to 31, or of 32
+   * - ``c_k_1``, ``c_k_2``, ``c_k_4``
+     - A job is activated with that ``K``
+   * - ``c_nth_1`` to ``c_nth_4``
+     - A job is activated with that ``Nth``
+   * - ``c_degree_5``, ``c_degree_25``
+     - A job is activated with a code of that degree
+   * - ``c_fold_code_end``
+     - The fold takes a replica whose segments run past the code end
+       (code base plus ``F*N`` above ``L``)
+   * - ``c_relpos_zero``
+     - The verifier reports a verified group at relative position
+       ``d = 0``
+   * - ``c_slot_end_mid_search``
+     - The slot of the job's link ends while the sequencer searches its
+       capture (preparation to verification)
+   * - ``c_abort_queued``, ``_armed``, ``_capture``, ``_search``,
+       ``_verify``
+     - ``job_abort`` for a queued job, or for the job in that stage
+       (searching is preparation, search, stop and drain)
+   * - ``c_budget_split``
+     - A job parks with its cursor saved because the budget is spent
+   * - ``c_reason_1`` to ``c_reason_15``
+     - A job is rejected with that reason, at submission or when picked
+   * - ``c_strobe_overlap``, ``c_fifo_drop``
+     - The tracker's overlap or drop pulse
+   * - ``c_trk_0_to_1``, ``1_to_2``, ``1_to_4``, ``2_to_3``, ``3_to_2``,
+       ``2_to_4``, ``3_to_4``
+     - A link of the tracker changes between the two states named
+   * - ``c_trk_stop_to_0``
+     - A link leaves a non-zero state for state 0 within two cycles of a
+       stop of that link
+
+There is no point for a change from state 1 to state 3, because the last
+dump of a handoff pass moves the link to state 2 or 4 and never to state 3
+(xt_trk specification, section Lock detectors).
+
+Some points are known only to the stimulus. The acquisition testbench
+(``dv/acq``) takes them from ``gen.py``, which adds a ``cover_<name> 1``
+line to the expected results of the job, and prints ``COVER <name>`` after
+the job's result has been checked. The report counts these lines in the
+logs of passing Verilator runs only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Printed when
+   * - ``k_one``
+     - A detected signal was injected at ``k = 1``, a whole number of
+       chips one chip before a step base plus a multiple of ``N``
+   * - ``k_n``
+     - The same at ``k = N``
+   * - ``data_transition_in_block``
+     - The injected signal changes its data sign inside a channel of
+       ``2*N*K`` samples, not at its edge
+
+Note that ``k = N`` puts the peaks at relative position 0, so the test that
+prints ``k_n`` also hits ``c_relpos_zero``. The two are kept apart because
+one is read from the stimulus and the other from the verifier.
 
 Exclusions
 ----------
@@ -83,7 +201,10 @@ Exclusions
 Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its file
 and line, the point kind (or ``*``) and a reason. A line number of ``*``
 leaves a whole file out of the coverage build, which ``coverage.vlt`` does
-with ``coverage_off``, and the report stops if the two files disagree.
+with ``coverage_off``, and the report stops if the two files disagree. An
+excluded point must be unreachable, so the report fails on an exclusion
+that matches no point or matches a point that some test reached. That
+catches a line number left behind by an edit of the file.
 
 .. list-table::
    :header-rows: 1
@@ -97,20 +218,18 @@ with ``coverage_off``, and the report stops if the two files disagree.
    * - ``xt_seq_budget.v:18`` else
      - Hold of the activation cycle counter at 2^32 - 1, which takes
        2^32 cycles to reach.
-   * - ``xt_seq.v:627`` default
+   * - ``xt_seq.v:664`` default
      - Default arm of the sequencer state case. Encodings 12 to 15 are
        never loaded.
 
 Results
 -------
 
-Measured with ``make coverage`` over 234 test runs (every test of the
-suite, all passing but the listed known failure ``trk_ranging_k1``, whose
-data is merged too): 989 of 998 line points (99.1 %) and 1,598 of 1,609
-branch points (99.3 %). Every unit is above 97 %. One file is below 90 % on
-its own, ``rtl/trk/xt_trk_strobe.v`` at 20 of 23 lines (87.0 %) and 24 of 26
-branches. The table below is the earlier run over 149 tests, before the
-tracker and the polyphase, queue and tracking tests were added:
+The figures below are from ``make test coverage SIMS=verilator JOBS=4``
+over all 255 tests on one snapshot of the sources, three of them listed
+known failures whose data is merged too. The run took 24 minutes of wall
+time and 77 minutes of processor time, on a machine that other jobs were
+loading at the start.
 
 .. list-table::
    :header-rows: 1
@@ -122,17 +241,20 @@ tracker and the polyphase, queue and tracking tests were added:
      - 29/29 (100.0 %)
      - 72/72 (100.0 %)
    * - common
-     - 2/2 (100.0 %)
-     - 6/6 (100.0 %)
+     - 7/7 (100.0 %)
+     - 8/8 (100.0 %)
    * - csr
-     - 67/67 (100.0 %)
-     - 70/70 (100.0 %)
+     - 93/93 (100.0 %)
+     - 87/88 (98.9 %)
    * - fft
      - 57/57 (100.0 %)
      - 106/106 (100.0 %)
    * - fold
-     - 11/11 (100.0 %)
+     - 12/12 (100.0 %)
      - 41/42 (97.6 %)
+   * - include
+     - 4/4 (100.0 %)
+     - 0/0
    * - ingress
      - 37/37 (100.0 %)
      - 60/60 (100.0 %)
@@ -143,24 +265,28 @@ tracker and the polyphase, queue and tracking tests were added:
      - 22/22 (100.0 %)
      - 89/90 (98.9 %)
    * - seq
-     - 138/140 (98.6 %)
-     - 233/245 (95.1 %)
+     - 140/142 (98.6 %)
+     - 245/249 (98.4 %)
+   * - trk
+     - 331/333 (99.4 %)
+     - 525/526 (99.8 %)
    * - verify
-     - 147/149 (98.7 %)
-     - 228/230 (99.1 %)
+     - 148/150 (98.7 %)
+     - 229/230 (99.6 %)
    * - wipe
-     - 50/50 (100.0 %)
-     - 96/96 (100.0 %)
+     - 47/47 (100.0 %)
+     - 94/94 (100.0 %)
    * - xmul
-     - 54/54 (100.0 %)
+     - 50/50 (100.0 %)
      - 82/82 (100.0 %)
    * - total
-     - 641/645 (99.4 %)
-     - 1,091/1,107 (98.6 %)
+     - 1,004/1,010 (99.4 %)
+     - 1,646/1,655 (99.5 %)
 
-Every unit meets the target. Two files of the sequencer are below it on
-their own: ``xt_seq.v`` at 88.9 % branch and ``xt_seq_setup.v`` at 83.3 %
-branch.
+No file is below 90 % on its own. The lowest is ``xt_seq.v`` at 93.8 % of
+lines and 93.1 % of branches. Coverage does not slow the simulation
+measurably: the same 24 tests of five testbenches took 411 s with coverage
+and 404 s without on three jobs, within the noise of the shared machine.
 
 Uncovered points
 ----------------
@@ -170,80 +296,107 @@ Uncovered points
 
    * - Point
      - Meaning and the test that would reach it
-   * - ``xt_seq.v:500``, ``:514``
+   * - ``xt_seq.v:523``, ``:529``, ``:537``
      - Abort or memory error while the sequencer is in ``S_PREP`` or
-       ``S_PREP_WAIT``. The sequencer testbench aborts at fixed times that
-       fall in other states. A test needs an abort a few cycles after the
-       capture ends.
-   * - ``xt_seq.v:550``, ``:558``
+       ``S_PREP_WAIT``, and ``S_PREP`` entered before the cursor is set.
+       The aborts of ``queue_abort_stages`` fall in other states, so a
+       test needs an abort a few cycles after the capture ends.
+   * - ``xt_seq.v:573``, ``:581``
      - An abort or error that overrides the outcome in ``S_STOP`` or
        ``S_DRAIN``. Same test, with the abort timed to a stop.
-   * - ``xt_seq.v:592``
-     - The budget is spent when a verification fails, so the job parks
-       from ``S_VERIFY``. A budget test with a false alarm in its last
-       affordable cell reaches it.
-   * - ``xt_seq.v:506``
-     - ``S_PREP`` entered with the cursor not yet set, both arms of the
-       ``setup_ready`` wait. No test enters ``S_PREP`` that way.
-   * - ``xt_seq.v:605`` else
-     - ``S_END`` waiting for a busy cursor. The cursor is always idle when
-       a job ends in the current tests.
-   * - ``xt_seq_setup.v:171``, ``:183``, ``:188``, ``:189``
-     - A negative elapsed time (capture before the job's reference time)
-       and the window start wrapping below zero. A job whose reference time
-       lies after the capture reaches them.
-   * - ``xt_seq_cell.v:101`` cond_else
-     - A cell base that crosses the end of the code. A search window that
-       wraps past ``L`` reaches it.
-   * - ``xt_verify_ctrl.v:440``
-     - Refinement to the lower neighbour bin. The verifier case generator
-       always offsets the carrier by one bin upwards, so a downward offset
-       is needed.
-   * - ``xt_verify_decide.v:200``, ``:201``
+   * - ``xt_csr_trk.v:131`` cond_then
+     - ``TRK_LOCK_COUNT`` written as 0, which acts as 1. No test writes 0.
+   * - ``xt_fold.v:207``
+     - Flush in the same cycle as a segment start request is accepted.
+   * - ``xt_peak.v:234``
+     - Flush of the peak search, which is tied low at the top level and in
+       the unit testbench.
+   * - ``xt_trk_loop.v:548`` else
+     - The indicator step waiting for its operand in its second phase.
+   * - ``xt_trk_prop.v:131``, ``xt_trk_strobe.v:132``
+     - Default arms of phase state cases whose unused encodings are never
+       loaded. They are candidates for exclusions.
+   * - ``xt_verify_corr.v:235`` cond_then
+     - Saturation of the sub-block magnitude sum, which needs a sum past the
+       accumulator width.
+   * - ``xt_verify_decide.v:203``, ``:204``
      - Comparison of a group key with a zero mantissa. A cell where a
        candidate position has zero power reaches it.
-   * - ``xt_verify_corr.v:235`` cond_then
-     - Saturation of the sub-block magnitude sum. It needs a sum past the
-       accumulator width, which full-scale samples over the longest
-       segment may reach.
-   * - ``xt_peak.v:234``
-     - Flush of the peak search. No test flushes it, neither the unit
-       testbench (``flush`` is tied low) nor an abort during a search at
-       the top.
-   * - ``xt_fold.v:199``
-     - Flush in the same cycle as the segment start request is accepted.
-       The fold testbench flushes at one fixed offset, so the flush needs
-       a random delay.
 
-The test ``fold_flush_request_pending`` (two segments with memory
-interference, flush after the first frame) was added to reach the other
-flush arm of the fold, ``xt_fold.v:144``, a request accepted after a flush.
+Cover point results
+-------------------
 
-Cover points
-------------
-
-The runner's ``--coverage-user`` records the checkers' ``cover property``
-statements and the covergroup bins of the top-level testbench. The report
-lists every one with its hit count, and all are hit.
+The hits below are from the same run of 255 tests, in which the tracker
+points were still read at ``xt_top`` and no test used ``F`` of 1 or 32.
+That run hit every other test plan point.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cover point
+   * - Point
      - Hits
-   * - ``xt_csr_sva`` ``c_record_sent``
-     - 372
-   * - ``xt_csr_sva`` ``c_write_read_same_cycle``
-     - 1,302 (unit testbench only)
-   * - ``xt_fft_sva`` back-to-back output frames
-     - 240
-   * - ``cg_access.cp_region`` (global, code, job, result, unmapped)
-     - 1,432, 993, 2,257, 2,941, 357
-   * - ``cg_access.cp_kind``, ``cp_strobe``, ``cp_resp``
-     - every bin hit (at least 357)
-   * - ``cg_access.x_region_kind`` (10 bins)
-     - every bin hit (at least 178)
+   * - ``c_n_1024``, ``c_n_2048``, ``c_n_4096``, ``c_n_8192``
+     - 222, 24, 71, 10
+   * - ``c_f_between``
+     - 327
+   * - ``c_k_1``, ``c_k_2``, ``c_k_4``
+     - 240, 43, 44
+   * - ``c_nth_1`` to ``c_nth_4``
+     - 16, 258, 15, 38
+   * - ``c_degree_5``, ``c_degree_25``
+     - 1, 4
+   * - ``c_fold_code_end``, ``c_relpos_zero``
+     - 23, 9
+   * - ``c_slot_end_mid_search``
+     - 290
+   * - ``c_abort_queued``, ``_armed``, ``_capture``, ``_search``,
+       ``_verify``
+     - 1, 65, 1, 2, 1
+   * - ``c_budget_split``
+     - 23
+   * - ``c_reason_1`` to ``c_reason_13``
+     - 5 each, 6 for reason 9
+   * - ``c_reason_14``, ``c_reason_15``
+     - 2, 12
+   * - ``c_strobe_overlap``
+     - 1
+   * - ``c_trk_0_to_1``, ``1_to_2``
+     - 109, 109
+   * - ``c_trk_2_to_3``, ``3_to_2``, ``2_to_4``, ``3_to_4``
+     - 103, 11, 2, 1
+   * - ``c_trk_stop_to_0``
+     - 23
+   * - ``k_one``, ``k_n``, ``data_transition_in_block``
+     - 4, 4, 2
 
-The acquisition scenarios of the test plan (Nth, F, N, peak positions,
-fold across the code end, data transitions, window ends, false alarm and
-noise only) are covered by the choice of tests rather than by cover points.
+The points that run missed are hit by the tests below, each run on its own
+with coverage. The tracker unit tests now add their hits to every tracker
+point, so the tracker counts of a full run will be higher than above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Test
+     - Hits
+   * - ``c_f_1``
+     - ``top_acq_f1`` (``N`` = 1,024, ``Nth`` = 1, step ``N``)
+     - 1
+   * - ``c_f_32``
+     - ``top_acq_f32`` (``N`` = 1,024, ``Nth`` = 2, step ``30*N``)
+     - 1
+   * - ``c_fifo_drop``
+     - ``trk_fifo_overflow``
+     - 6,160
+   * - ``c_trk_1_to_4``
+     - ``trk_handoff_noise``, a handoff pass over a capture of noise alone
+       that must end in state 4 with interrupt 4
+     - 1
+
+Note that the pass correlates 4-bit samples, so its C/N0 estimate of noise
+reads between about -20 and -90, above the reset ``TRK_CN0_THR`` of -96.
+At the reset settings a pass over noise therefore keeps code lock and ends
+in state 2. ``trk_handoff_noise`` sets the threshold to 0 for its link.
+
+The other cover properties of the checkers and the register access
+covergroup of ``dv/tb`` are all hit.

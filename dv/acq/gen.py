@@ -296,6 +296,27 @@ def truth_tolerance(case):
     return 64 if case.snr_db >= -3.0 else 96
 
 
+def cover_events(case, cells, result, reason):
+    """Test plan points that only the stimulus shows: k of the detected signal and data transitions."""
+    if reason != 0 or not case.signals:
+        return []
+    job = case.job
+    n = 1 << job["log2n"]
+    block = 2 * n << job["log2k"]
+    sig = case.signals[0]
+    points = []
+    found = [c for c in cells if c.get("verify", {}).get("confirmed")]
+    if result["state"] == 3 and found and sig.phase == int(sig.phase):
+        k = (found[0]["base"] - int(sig.phase)) % n or n
+        if k == 1:
+            points.append("k_one")
+        if k == n:
+            points.append("k_n")
+    if any(0 < flip < 2 * block and flip % block != 0 for flip in sig.flips):
+        points.append("data_transition_in_block")
+    return points
+
+
 def write_case(out, index, case, time, name):
     job = case.job
     n = 1 << job["log2n"]
@@ -343,6 +364,9 @@ def write_case(out, index, case, time, name):
             error = (result["chips"] * 256 + result["frac"] - theta) % (case.code.length * 256)
             error = min(error, case.code.length * 256 - error)
             print("  model phase error against the injected phase: %d/256 chip" % error)
+    for point in cover_events(case, cells, result, reason):
+        fields["cover_" + point] = 1
+        print("  cover event %s" % point)
     if name == "random":
         x = (i8[:capture_len] + 1j * q8[:capture_len]).astype(np.complex128)
         bins = [(b, ((b * job["step_fcw"]) & MASK32) / 2.0 ** 32) for b in bin_order(job["bins"])]

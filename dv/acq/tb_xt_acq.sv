@@ -273,6 +273,12 @@ xt_env env;
     env.wait_cycles(4);
     rec = env.records.records[index];
     check_result(index, exp, rec);
+
+    // Report the test plan points of this job
+    foreach (exp[key]) begin
+      if (key.len() > 6 && key.substr(0, 5) == "cover_" && exp[key] != 0)
+        $display("COVER %s", key.substr(6, key.len() - 1));
+    end
     job_cycles.push_back(rec[3][63:32]);
     job_bins.push_back(field(exp, "bins"));
     job_capture.push_back(capture_cycles);

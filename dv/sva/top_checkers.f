@@ -30,3 +30,4 @@ dv/sva/xt_fold_sva.sv
 dv/sva/xt_fold_bind.sv
 dv/sva/xt_verify_modl_sva.sv
 dv/sva/xt_verify_modl_bind.sv
+dv/sva/xt_top_cover.sv

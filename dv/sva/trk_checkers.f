@@ -17,3 +17,4 @@ dv/sva/xt_trk_start_sva.sv
 dv/sva/xt_trk_start_bind.sv
 dv/sva/xt_trk_sva.sv
 dv/sva/xt_trk_bind.sv
+dv/sva/xt_trk_cover.sv

@@ -270,6 +270,12 @@ def build_case(name, seed, args):
         job["bins"] = int(args.get("bins", "4"))
         job["conf_thr"] = 0xFFFFFFFF
         return Case(name, job, CodeConfig(), 0, signal=False, seed=seed)
+    if name == "f1":
+        # One fold has coverage only at Nth = 1, one step of N
+        return poly_case(name, 0, 10, 1, 1, 300, 0, 0, seed, snr_db=0.0)
+    if name == "f32":
+        # Largest fold, a step of 30N, signal in segment 15
+        return poly_case(name, 0, 10, 32, 2, 300, 15, 0, seed, snr_db=-3.0)
     if name == "random":
         return random_case(seed)
     if name == "random_full":
