@@ -209,7 +209,7 @@ def study_eight(args, snr=None, amplitude=96.0, gains=RESET_GAINS, rounds=60, se
     return ok
 
 
-def study_two(args, snr, amplitude, gains, settings=None):
+def study_two(args, snr, amplitude, gains, settings=None, rounds=60):
     settings = settings or make_settings(gains=gains)
     print("two links in turn, slot %d of every %d samples, %g LSB, %s, %s" % (
         SLOT, 2 * SLOT, amplitude, "noise-free" if snr is None else "%g dB per sample" % snr, settings))
@@ -217,7 +217,6 @@ def study_two(args, snr, amplitude, gains, settings=None):
     tracker = Tracker()
     start = 1_000_000
     start_links(tracker, links, start, 2 * SLOT, 1e-4, args.seed)
-    rounds = 60
     run_turns(tracker, links, rounds, start, frame=2 * SLOT, report=progress(links, 15, rounds))
     ok, worst, rms = summarize(links, 1.0 if snr is None else 1e9)
     print("two links: %s, worst settled error %.3f/256 chip, rms %.3f/256 chip" % (
@@ -502,8 +501,10 @@ def study_settings(args):
                                           f["not_track"], f["lost"], f["false"], f["freq"], f["worst"], f["rms"],
                                           "" if g else "  MISS"), flush=True)
     results = {"eight links, -10 dB, seeds": ok}
-    results["eight links, noise-free"] = study_eight(args, settings=settings)
-    results["two links, noise-free"] = study_two(args, None, 96.0, args.gains, settings=settings)
+    # Give a long lock count the slots it needs to set carrier lock, and the held slots after it
+    rounds = 60 + args.lock_count // 2
+    results["eight links, noise-free"] = study_eight(args, settings=settings, rounds=rounds)
+    results["two links, noise-free"] = study_two(args, None, 96.0, args.gains, settings=settings, rounds=rounds)
     return results
 
 

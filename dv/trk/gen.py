@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
-from xt_model import Acquisition, correlate, coverage, wipe_stream  # noqa: E402
+from xt_model import Acquisition, check_job, correlate, coverage, wipe_stream  # noqa: E402
 from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, TRACK, Settings, Tracker, measurement,  # noqa: E402
                           propagate)
 from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
@@ -25,12 +25,16 @@ TRK_CMD = 0x034
 TRK_TRACKED = 0x038
 JOB_CTRL = 0x200
 TRK_PERIODS, TRK_GAINS, TRK_AID, TRK_PLL_THR, TRK_CN0_THR, TRK_LOCK_COUNT, TRK_STATUS = 0, 4, 8, 12, 16, 20, 24
+JOB_ACCEPTED = 0x101
 
 IRQ_DETECTED, IRQ_REJECTED, IRQ_LOST = 0, 3, 4
 
 # Loop gains, committed explicitly: kd 2, kp 2, ki 5, kf 1
 GAINS = 0x01050202
-# Code lock threshold, the reset value
+# Reset values of the period and gain settings
+RESET_PERIODS = 0x00020A0A
+RESET_GAINS = 0x02050202
+# Code lock threshold of the tests that commit their settings (the reset value is -96)
 CN0_THR = 0xFF80
 REQUANT_SHIFT = 4
 IDLE = 400
@@ -41,6 +45,8 @@ WINDOW_AFTER = 1024
 SETTLE_TOLERANCE = 1 << 24
 # Strobes closer than this could find the previous strobe's records still being formed
 STROBE_SPACING = 1200
+# A stop within this many beats after a period boundary finds that period's dump in the loop processor
+STOP_IN_LOOP = 128
 
 # Codes of the links: degree -> taps
 CODES = {17: (3, 17), 18: (7, 18), 20: (3, 20)}
@@ -57,6 +63,18 @@ def trk_reg(link, offset):
 
 def res_state(link):
     return 0x400 + 0x20 * link
+
+
+def status_word(ctx, state):
+    """TRK_STATUS of a link from its model context."""
+    return ((state & 7) | ((ctx.code_lock & 1) << 4) | ((ctx.carrier_lock & 1) << 5) | ((ctx.coarse & 1) << 6)
+            | ((ctx.skipped & 0xFF) << 8) | ((ctx.cn0 & 0xFFFF) << 16))
+
+
+# Bits flipped in every expected record by +perturb=record_<field>, to show that the field is compared
+RECORD_FIELDS = {"type": (0, 56), "link": (0, 53), "state": (0, 50), "overlap": (0, 49), "coarse": (0, 48),
+                 "time": (0, 0), "chip": (1, 32), "frac": (1, 0), "cphase": (2, 32), "fcw": (2, 0), "rate": (3, 30),
+                 "code_lock": (3, 17), "carrier_lock": (3, 16), "cn0": (3, 0)}
 
 
 def parse_plusargs(words):
@@ -81,8 +99,10 @@ class Strobe:
 class Scenario:
     """Register script, beat stream, strobes and the tracker model run along them."""
 
-    def __init__(self, name, seed):
+    def __init__(self, name, seed, perturb=""):
         self.name = name
+        # Deliberately wrong expectation, to show that a check fires
+        self.perturb = perturb
         self.rng = np.random.default_rng(seed)
         self.commands = []
         self.tdata = []
@@ -131,7 +151,24 @@ class Scenario:
         self.commands.append("C %x" % cycles)
 
     def submit(self, result, what):
+        if self.perturb == "job_result" and result != JOB_ACCEPTED:
+            result ^= 1 << 4
         self.commands.append("U %08x %s" % (result, what))
+
+    def wait_beat(self, index):
+        """Hold the script until beat index of the background stream has been driven."""
+        self.commands.append("A %x" % index)
+
+    def mark(self, name):
+        self.commands.append("Z %s" % name)
+
+    def since(self, name, limit, what):
+        """Check the cycles since a mark."""
+        self.commands.append("Y %s %x %s" % (name, limit, what))
+
+    def poll_beat(self, low, high, what):
+        """Check the beat position at which the last poll matched."""
+        self.commands.append("G %x %x %s" % (low, high, what))
 
     def stream(self, background=False):
         """Drive every beat appended so far; in the background the script goes on."""
@@ -249,6 +286,8 @@ class Scenario:
 
     def _apply(self, kind, payload):
         tracker = self.tracker
+        if kind == "stop_in_slot":
+            return
         if kind == "settings":
             link, settings = payload
             tracker.set_settings(link, settings)
@@ -264,9 +303,10 @@ class Scenario:
                 version.dump_time = payload["confirmed"] - WINDOW_BEFORE
         elif kind == "stop":
             link, time = payload
+            before = len(tracker.versions[link])
             tracker.stop(link, time)
             # The stop is written while the stream waits, so every later strobe sees it
-            if tracker.versions[link]:
+            if len(tracker.versions[link]) > before:
                 tracker.versions[link][-1].dump_time = time - WINDOW_BEFORE
         elif kind == "reset":
             fresh = Tracker()
@@ -303,7 +343,13 @@ class Scenario:
                 continue
             if slot is not None and slot[1] <= index and slot[3]:
                 begin, end, link, _ = slot
-                self.tracker.live_slot(link, data["i8"][begin:end], data["q8"][begin:end], int(data["times"][begin]))
+                stop_at = self._stop_in_slot(link, begin, end)
+                if stop_at is None:
+                    self.tracker.live_slot(link, data["i8"][begin:end], data["q8"][begin:end],
+                                           int(data["times"][begin]))
+                else:
+                    self.tracker.live_slot(link, data["i8"][begin:end], data["q8"][begin:end],
+                                           int(data["times"][begin]), stop_at=stop_at)
                 self.model_pos = end
                 continue
             while event is not None and event[0] <= index:
@@ -312,14 +358,59 @@ class Scenario:
                 event = self.events[self.event_pos] if self.event_pos < len(self.events) else None
             return
 
+    def _stop_in_slot(self, link, begin, end):
+        """Dump of a slot during whose loop processing, or before whose end, a stop of its link arrives.
+
+        A stop that comes a few beats after a period boundary finds the dump of the period that has
+        just closed in the loop processor; a later stop comes before the dump of its own period.
+        """
+        settings = self.tracker.settings[link]
+        for number in range(self.event_pos, len(self.events)):
+            index, kind, payload = self.events[number]
+            if kind == "stop" and payload[0] == link and begin <= index < end:
+                log2t = settings.period_log2(self.tracker.state[link])
+                offset = index - begin
+                period, within = offset >> log2t, offset & ((1 << log2t) - 1)
+                self.events[number] = (index, "stop_in_slot", payload)
+                self.tracker.trace.append(("stop", link, index))
+                return period - 1 if within < STOP_IN_LOOP and period > 0 else period
+        return None
+
     def state(self, link):
         self.model_to(self.count)
         return self.tracker.state[link]
 
+    def expect_status(self, link, what, require=None):
+        """Read TRK_STATUS against the model after every streamed slot; require is a state the
+        specification asks for, checked with both lock bits."""
+        self.model_to(self.count)
+        state = self.tracker.state[link]
+        ctx = self.tracker.ctx[link]
+        if ctx is None or state == OFF:
+            value, mask = OFF, 7
+        else:
+            value, mask = status_word(ctx, state), MASK32
+        if self.perturb == "status":
+            value ^= 1
+        if self.perturb == "skipped" and mask == MASK32:
+            value ^= 1 << 8
+        self.read(trk_reg(link, TRK_STATUS), value, mask, "%s: TRK_STATUS of link %d as the model, state %d, "
+                  "skipped %d" % (what, link, state, getattr(ctx, "skipped", 0) if ctx else 0))
+        if require is not None:
+            self.read(trk_reg(link, TRK_STATUS), require | 0x30, 0x37, "%s: link %d in state %d with code and "
+                      "carrier lock" % (what, link, require))
+        return state
+
+    def stop(self, link, index=None):
+        """Stop command for a link; with index, the stop is timed at that beat of the background stream."""
+        self.write(TRK_CMD, 2 | (link << 4))
+        self.event("stop", (link, int(self.arrays()["times"][index]) if index is not None else self.time),
+                   index)
+
     # Acquisition and handoff
 
     def acquire(self, link, log2k=0, log2n=10, folds=4, nth=2, step_fcw=1 << 18, center=None, handoff=True,
-                wait_pass=True, result=0x101, extra=0, background=False):
+                wait_pass=True, result=0x101, extra=0, background=False, hold=0):
         """Queue a job for the link, stream an idle run and the slot it captures, and model the outcome."""
         sig = self.signals[link]
         code = sig.code
@@ -354,6 +445,8 @@ class Scenario:
         self.write(REQUANT, REQUANT_SHIFT)
         self.write_job(job)
         self.submit(result, "job of link %d" % link)
+        if hold:
+            self.wait(hold)
         self.stream(background)
         self.acq_expect.append((link, 3, cap_time, outcome["fcw"], outcome["bin"] & 0xFF, outcome["ns"],
                                 outcome["segment"] & 0xFF, outcome["chips"], outcome["frac"], outcome["metric"]))
@@ -431,8 +524,9 @@ class Scenario:
             handle.write("".join(lines))
             handle.write("overlaps %d\n" % self.overlaps)
         print("%s: %d beats, %d strobes (%d left out for spacing), %d commands, %d records expected, "
-              "%d optional" % (self.name, self.count, len(self.strobes), getattr(self, "skipped", 0),
-                               len(self.commands), summary[0], summary[1]))
+              "%d optional, %d checked against the injected signal" % (
+                  self.name, self.count, len(self.strobes), getattr(self, "skipped", 0), len(self.commands),
+                  summary[0], summary[1], self.truth_count))
         for k, errors in sorted(self.truth_k.items()):
             if errors:
                 print("model ranging K %d: worst %.3f/256 chip over %d records, carrier word %d, code rate %d, "
@@ -444,7 +538,7 @@ class Scenario:
         with open(path, "w") as handle:
             for epoch, (_, tracker) in enumerate(self.epochs):
                 for dump in tracker.dumps:
-                    terms = dump.get("terms", {})
+                    terms = dump.get("terms") or {}
                     handle.write("epoch %d link %d %s time %d count %d t %d full %d means %s a %s mp %s phi %s "
                                  "dphi %s q %s dll %s written %d state %d\n" % (
                                      epoch, dump["link"], dump["lane"], dump["time"], dump["count"], dump["log2t"],
@@ -491,6 +585,10 @@ class Scenario:
                 mode = int(absent) | (2 if free else 0)
                 lines.append("meas %x %d %d %d\n" % (strobe.time, link, mode, len(alternatives)))
                 for beats in alternatives:
+                    beats = list(beats)
+                    if self.perturb.startswith("record_"):
+                        beat, bit = RECORD_FIELDS[self.perturb[7:]]
+                        beats[beat] ^= 1 << bit
                     lines.append("%016x %016x %016x %016x\n" % tuple(beats))
                 if absent:
                     optional += 1
@@ -502,6 +600,9 @@ class Scenario:
                 sig = self.signals.get(link)
                 if link in strobe.settle and sig is not None:
                     lines.append(self.truth_line(strobe.time, link, sig, versions))
+                    self.truth_count += 1
+                    if absent:
+                        raise SystemExit("model: record of settled link %d at %d may be absent" % (link, strobe.time))
             if strobe.gap > 0:
                 self.overlaps += 1
                 pending_overlap = True
@@ -528,10 +629,17 @@ class Scenario:
                 abs(m.rate0 - rate) > self.rate_tolerance)
             self.worst_fcw = max(self.worst_fcw, fcw_error)
             self.worst_rate = max(self.worst_rate, abs(m.rate0 - rate))
-        return "truth %x %d %x %x %x %x %x %x %x %d\n" % (
-            time, link, fixed, length, self.phase_tolerance, fcw, self.fcw_tolerance, rate, self.rate_tolerance, k)
+        tolerance = 0 if self.perturb == "truth" else self.phase_tolerance
+        state = self.settle_state
+        if self.perturb == "settled_state" and state >= 0:
+            state = PULL
+        return "truth %x %d %x %x %x %x %x %x %x %d %d\n" % (
+            time, link, fixed, length, tolerance, fcw, self.fcw_tolerance, rate, self.rate_tolerance, k, state)
 
     model_misses = 0
+    truth_count = 0
+    # State that a settled record must show with both locks, or -1
+    settle_state = -1
     worst_fcw = 0
     worst_rate = 0
     phase_tolerance = SETTLE_TOLERANCE
@@ -578,21 +686,31 @@ def test_ranging(sc, args):
     amplitude = float(args.get("amplitude", "64"))
     k = 1 << log2k
     fractions = [0.0, 1 / 256, 37 / 256, 0.25, 127 / 256, 0.5, 193 / 256, 255 / 256]
-    sc.say("noise-free ranging at K %d, %d LSB, eight links at eight fractional delays" % (k, amplitude))
+    if "delays" in args:
+        fractions = [int(word) / 256.0 for word in args["delays"].split(",")]
+    reset = args.get("settings") == "reset"
+    slot = int(args.get("slot", "4500"))
+    rounds = int(args.get("rounds", "10"))
+    settle = int(args.get("settle", "5"))
+    sc.say("noise-free ranging at K %d, %d LSB, %d links at fractional delays %s/256" % (
+        k, amplitude, len(fractions), ",".join(str(round(f * 256)) for f in fractions)))
     sc.write(IRQ_ENABLE, 0x1FF)
     for link, fraction in enumerate(fractions):
         sc.signals[link] = TrackSignal(code_of(17), k, code_phase=11000 + 7919 * link + fraction,
                                        fcw=1.0 / 8192, amplitude=amplitude, carrier_phase=0.3 + link)
     # Each link is tracked alone in its turn; the others stay tracked without slots
-    for link in range(8):
+    for link in range(len(fractions)):
         sc.say("link %d, delay fraction %d/256" % (link, round(fractions[link] * 256)))
-        sc.commit(link)
+        if reset:
+            sc.commit(link, periods=RESET_PERIODS, gains=RESET_GAINS)
+        else:
+            sc.commit(link)
         sc.acquire(link, log2k=log2k)
-        sc.rotation([link], 4500, 10, strobe_every=1, settle_after=5)
+        sc.rotation([link], slot, rounds, strobe_every=1, settle_after=settle)
         sc.stream()
     sc.wait(3000)
     sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
-    sc.read(TRK_TRACKED, 0xFF, 0xFF, "every link tracked")
+    sc.read(TRK_TRACKED, (1 << len(fractions)) - 1, 0xFF, "every link tracked")
 
 
 def test_doppler(sc, args):
@@ -688,7 +806,13 @@ def test_lock_loss(sc, args):
     sc.signals[4] = TrackSignal(code_of(17), 1, code_phase=9999.9, fcw=base, amplitude=64.0)
     sc.commit(4)
     sc.acquire(4)
-    sc.rotation([4], 5000, 6, strobe_every=1)
+    # Slots until the model has the link in track, then two more
+    for number in range(40):
+        sc.rotation([4], 5000, 1, strobe_every=1)
+        if sc.state(4) == TRACK:
+            sc.rotation([4], 5000, 2, strobe_every=1)
+            print("model: link 4 in track after %d slots" % (number + 1))
+            break
     sc.stream()
     state = sc.state(4)
     sc.read(trk_reg(4, TRK_STATUS), TRACK, 7, "link 4 in track before the jump")
@@ -710,7 +834,7 @@ def test_lock_loss(sc, args):
     print("model: fallback to pull-in within %d slots of the jump" % (seen_pull + 1))
     sc.stream()
     sc.say("signal replaced by noise, with the reset code lock threshold")
-    sc.commit(4, cn0_thr=0xFF80)
+    sc.commit(4, cn0_thr=CN0_THR)
     sc.write(IRQ_STATUS, 0x1FF)
     for r in range(10):
         sc.slot(4, 5000, kind="noise")
@@ -790,22 +914,27 @@ def test_pullin_limit(sc, args):
             sc.strobe_at(start + 25000 + 50000 * n, tag="pull-in")
         sc.stream()
         state = sc.state(link)
-        if state != TRACK:
-            print("model: link %d did not reach track (state %d)" % (link, state))
-        sc.read(trk_reg(link, TRK_STATUS), TRACK | (1 << 5), 7 | (1 << 5), "link %d in track with carrier lock" % link)
-    sc.say("a handoff job whose step breaks the pull-in limit")
+        print("model: link %d in state %d after 400,000 samples of pull-in" % (link, state))
+        sc.expect_status(link, "after pull-in", require=TRACK)
+    sc.say("a handoff job whose step breaks the pull-in limit of the pass, 2^21 at N 1,024 and K 1")
     sc.signals[0] = TrackSignal(code_of(17), 1, code_phase=100.0, amplitude=64.0)
     sc.commit(0, periods=0x0C0A)
+    limit = acquisition_step(10, 0)
     job = {"link": 0, "log2n": 10, "folds": 4, "log2k": 0, "nth": 2, "handoff": 1, "step": 2048, "win_start": 0,
-           "span": 2048, "ref_time": 0, "center_fcw": 0, "step_fcw": step + 1, "bins": 1, "excl": 16,
+           "span": 2048, "ref_time": 0, "center_fcw": 0, "step_fcw": limit + 1, "bins": 1, "excl": 16,
            "peak_thr": 0, "conf_thr": 1000, "budget": 0}
     sc.write(IRQ_STATUS, 0x1FF)
     sc.write_job(job)
     sc.submit(0x102 | (15 << 4), "step above the limit, reason 15")
     sc.read(IRQ_STATUS, 1 << IRQ_REJECTED, 1 << IRQ_REJECTED, "interrupt 3 rejected")
-    job["step_fcw"] = step
+    job["step_fcw"] = limit
     sc.write_job(job)
     sc.submit(0x101, "step at the limit accepted")
+    sc.abort(0)
+    # The committed pull-in period no longer limits the step
+    job["step_fcw"] = step + 1
+    sc.write_job(job)
+    sc.submit(0x101, "step above 1/8 cycle per pull-in period of 4,096 samples accepted")
     sc.abort(0)
 
 
@@ -880,6 +1009,438 @@ def test_reset_mid_track(sc, args):
     sc.stream()
 
 
+# Slotted schedules
+
+# Carrier step of the acquisitions that hand the slotted links off, and the slot schedule
+SLOTTED_STEP = 1 << 20
+# Code Doppler per carrier cycle of the slotted links
+AID_RATIO = 2.0 ** -7
+SLOT_LENGTH = 4500
+FRAME = 36000
+# Rounds after a link first reaches track from which its records must show track and the injected delay
+SETTLE_ROUNDS = 1
+# Slots of every link in track after the last one locks
+HOLD_ROUNDS = 21
+NOISE_SIGMA = 30.0
+
+
+def signed32(value):
+    return (int(value) + (1 << 31)) % (1 << 32) - (1 << 31)
+
+
+def slotted_signals(sc, links, amplitude, snr_db=None):
+    """Signals of the links, each with its own code, delay, carrier and code Doppler and carrier phase."""
+    for n, link in enumerate(links):
+        degree = (17, 18, 20)[n % 3]
+        code = code_of(degree, init=1 + 6 * n)
+        sc.signals[link] = TrackSignal(code, 1, code_phase=3000 + 9973 * n + (29 * n + 5) / 256.0,
+                                       fcw=-0.0015 + 0.00043 * n, aid_ratio=AID_RATIO, amplitude=amplitude,
+                                       carrier_phase=0.9 * n, noise=snr_db is not None, snr_db=snr_db or 0.0,
+                                       seed=100 + link)
+
+
+def hand_off_slotted(sc, links, log2n=10):
+    """Acquire every link in turn, each bin centre off the signal by up to 0.44 of the carrier step."""
+    for n, link in enumerate(links):
+        sig = sc.signals[link]
+        offset = int(((3 * n) % 8 - 3.5) / 8.0 * SLOTTED_STEP)
+        sc.acquire(link, log2n=log2n, step_fcw=SLOTTED_STEP, center=int(round(sig.fcw * 2 ** 32)) + offset)
+
+
+def commit_slotted(sc, links, gains=RESET_GAINS):
+    for link in links:
+        sc.commit(link, periods=RESET_PERIODS, gains=gains, aid=int(round(AID_RATIO * 2 ** 32)))
+
+
+def check_states(sc, links, what, require=None):
+    """Let the loops finish, then compare TRK_STATUS of every link with the model."""
+    sc.stream()
+    sc.wait(3000)
+    for link in links:
+        sc.expect_status(link, what, require)
+
+
+def run_slotted(sc, links, max_rounds, hold=HOLD_ROUNDS, frame=FRAME, lengths=None, kinds=None,
+                check_every=5):
+    """Slots of the links in turn, one per link in every frame, with a strobe in each slot, until every
+    link has been in track for hold rounds. Returns the round in which each link first reached track."""
+    per = frame // len(links)
+    locked = {}
+    rounds = 0
+    while True:
+        settled = [link for link in links if link in locked and rounds >= locked[link] + SETTLE_ROUNDS]
+        for link in links:
+            size = lengths(link, rounds) if lengths else SLOT_LENGTH
+            kind = kinds(link, rounds) if kinds else "signal"
+            start = sc.slot(link, size, kind, sigma=NOISE_SIGMA)
+            if per > size:
+                sc.idle(per - size)
+            offset = int(sc.rng.integers(64, min(size, per - 1200 - 64)))
+            sc.strobe_at(start + offset, settle=settled, tag="slotted")
+        rounds += 1
+        sc.model_to(sc.count)
+        for link in links:
+            if link not in locked and sc.tracker.state[link] == TRACK:
+                locked[link] = rounds
+                sc.say("model: link %d in track after %d rounds" % (link, rounds))
+        if check_every and rounds % check_every == 0:
+            check_states(sc, links, "round %d" % rounds)
+        if len(locked) == len(links) and rounds >= max(locked.values()) + hold:
+            break
+        if rounds >= max_rounds:
+            print("model: links %s not in track for %d rounds after %d rounds" % (
+                [link for link in links if link not in locked or rounds < locked[link] + hold], hold, rounds))
+            break
+    # The model must hold track once reached, with no lock loss
+    for link in links:
+        states = [v.ctx.state for v in sc.tracker.versions[link] if v.source == "live"]
+        first = states.index(TRACK) if TRACK in states else None
+        left = 0 if first is None else sum(1 for state in states[first:] if state != TRACK)
+        sc.say("model: link %d, %d live writes, first in track at write %s, %d writes out of track after it" % (
+            link, len(states), first, left))
+    lost = [event for event in sc.tracker.lost if event[0] in links]
+    if lost:
+        print("model: lock lost %s" % lost)
+    return locked, rounds
+
+
+def test_slotted(sc, args):
+    count = int(args.get("links", "8"))
+    links = list(range(count)) if count == 8 else [1, 6][:count]
+    snr = args.get("snr")
+    snr_db = float(snr) if snr is not None else None
+    amplitude = float(args.get("amplitude", "96" if snr_db is None else "32"))
+    gains = int(args.get("gains", "0x%x" % RESET_GAINS), 0)
+    uneven = args.get("uneven", "0") == "1"
+    max_rounds = int(args.get("rounds", "40"))
+    sc.say("%d links in turn, slots of %d samples in every %d, %s, %d LSB, gains 0x%08x%s" % (
+        count, SLOT_LENGTH, FRAME, "noise-free" if snr_db is None else "%g dB per sample" % snr_db, amplitude, gains,
+        ", uneven slots that end just after a period starts" if uneven else ""))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    slotted_signals(sc, links, amplitude, snr_db)
+    commit_slotted(sc, links, gains)
+    # Noise needs the longer coherent capture of N = 2,048 for a detection
+    hand_off_slotted(sc, links, 10 if snr_db is None else 11)
+    sc.settle_state = TRACK
+    if snr_db is not None:
+        # Noise sets the spread; this bound only catches a slip of the code phase
+        sc.phase_tolerance = 64 << 24
+        sc.fcw_tolerance = 1 << 20
+        sc.rate_tolerance = 1 << 16
+    lengths = None
+    if uneven:
+        # Whole periods and a few samples more, most of them fewer than the 256 that a dump needs at reset
+        tails = (3, 17, 1, 60, 130, 255, 400, 9, 700, 31)
+
+        def lengths(link, number):
+            return 1024 * (3 + (number + link) % 2) + tails[(number * 3 + link) % len(tails)]
+    run_slotted(sc, links, max_rounds, lengths=lengths)
+    sc.say("every link in track")
+    check_states(sc, links, "end", require=TRACK)
+    sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(TRK_TRACKED, sum(1 << link for link in links), 0xFF, "every link tracked")
+    skipped = {link: sc.tracker.ctx[link].skipped for link in links}
+    sc.say("model: dumps left out %s" % skipped)
+    if uneven and not any(skipped.values()):
+        raise SystemExit("model: no dump left out with uneven slots")
+
+
+def test_slotted_loss(sc, args):
+    links = [2, 5]
+    removals = [int(word) for word in args.get("removed", "2,12").split(",")]
+    sc.say("two links in turn, link 2's signal replaced by noise for %s slots, then restored" % removals)
+    sc.write(IRQ_ENABLE, 0x1FF)
+    slotted_signals(sc, links, 96.0)
+    commit_slotted(sc, links)
+    hand_off_slotted(sc, links)
+    sc.settle_state = TRACK
+    run_slotted(sc, links, 40, hold=2)
+    check_states(sc, links, "before the removal", require=TRACK)
+    for removed in removals:
+        sc.write(IRQ_STATUS, 0x1FF)
+        lost_before = len(sc.tracker.lost)
+        path = []
+        # Slots of noise, then of signal until the model is back in track or has lost the link
+        for number in range(removed + 10):
+            kind = "noise" if number < removed else "signal"
+            for link in links:
+                start = sc.slot(link, SLOT_LENGTH, kind if link == 2 else "signal", sigma=NOISE_SIGMA)
+                sc.idle(FRAME // 2 - SLOT_LENGTH)
+                sc.strobe_at(start + 2000, tag="removal")
+            sc.stream()
+            sc.wait(3000)
+            path.append(sc.expect_status(2, "%s slot %d" % (kind, number)))
+            if path[-1] == LOST or (number >= removed + 2 and path[-1] == TRACK):
+                break
+        lost = [event for event in sc.tracker.lost[lost_before:] if event[0] == 2]
+        sc.say("model: link 2 states after each slot of a removal of %d slots: %s, lock lost at %s" % (
+            removed, path, [event[1] for event in lost]))
+        sc.read(IRQ_STATUS, (1 << IRQ_LOST) if lost else 0, 1 << IRQ_LOST,
+                "interrupt 4 %s" % ("raised" if lost else "not raised"))
+        if lost:
+            sc.read(TRK_TRACKED, 0, 1 << 2, "link 2 no longer tracked")
+            break
+    sc.expect_status(5, "link 5 unaffected", require=TRACK)
+
+
+# Pull-in at the acquisition's Doppler steps
+
+def acquisition_step(log2n, log2k):
+    """Carrier step of the acquisition, 1/(2NK) cycle per sample, and the largest a handoff job may use."""
+    return 1 << (31 - log2n - log2k)
+
+
+def step_signal(sc, link, log2n, log2k, sign, step, center, code_phase, amplitude):
+    """A signal whose refined bin leaves a carrier residual of about half a step with the wanted sign."""
+    for back in (1 / 64.0, 1 / 32.0, 1 / 16.0, 1 / 8.0):
+        word = center + sign * step * (0.5 - back)
+        signal = TrackSignal(code_of(17), 1 << log2k, code_phase=code_phase, amplitude=amplitude,
+                             fcw=word / 2.0 ** 32, carrier_phase=0.5 + link)
+        trial = Scenario("trial", 1)
+        trial.verbose = False
+        trial.signals = {link: signal}
+        trial.time = sc.time
+        _, outcome = trial.acquire(link, log2n=log2n, log2k=log2k, step_fcw=step, center=center)
+        residual = signed32(round(word) - outcome["fcw"])
+        if residual * sign > 0:
+            print("link %d: carrier residual %d, %.3f of the step %d" % (link, residual, residual / float(step), step))
+            return signal
+    raise SystemExit("model: no residual of sign %d near half a step" % sign)
+
+
+def reason15_checks(sc, link, log2n, log2k):
+    """A handoff job just above the step limit is refused with reason 15, one at it is accepted."""
+    limit = acquisition_step(log2n, log2k)
+    job = {"link": link, "log2n": log2n, "folds": 4, "log2k": log2k, "nth": 2, "handoff": 1,
+           "step": coverage(4, 2, log2n), "win_start": 0, "span": 2048, "ref_time": 0, "center_fcw": 0,
+           "step_fcw": limit + 1, "bins": 1, "excl": 16, "peak_thr": 0, "conf_thr": 1000, "budget": 0}
+    code = code_of(17)
+    if check_job(job, code) != 15:
+        raise SystemExit("model: step %d at N %d K %d not refused with reason 15" % (limit + 1, 1 << log2n,
+                                                                                      1 << log2k))
+    sc.write(IRQ_STATUS, 0x1FF)
+    sc.write_job(job)
+    sc.submit(0x102 | (15 << 4), "N %d K %d step %d, above 2^%d, reason 15" % (
+        1 << log2n, 1 << log2k, limit + 1, 31 - log2n - log2k))
+    sc.read(IRQ_STATUS, 1 << IRQ_REJECTED, 1 << IRQ_REJECTED, "interrupt 3 rejected")
+    job["step_fcw"] = limit
+    if check_job(job, code) != 0:
+        raise SystemExit("model: step at the limit refused")
+    sc.write_job(job)
+    sc.submit(JOB_ACCEPTED, "N %d K %d step %d at the limit" % (1 << log2n, 1 << log2k, limit))
+    sc.abort(link)
+    # The same step is no handoff limit for a job that does not hand off
+    job["step_fcw"] = 4 * limit
+    job["handoff"] = 0
+    sc.write_job(job)
+    sc.submit(JOB_ACCEPTED, "N %d K %d step %d without handoff" % (1 << log2n, 1 << log2k, 4 * limit))
+    sc.abort(link)
+
+
+def pull_in_slots(sc, link, max_slots, frame=9000, extra=2):
+    """Single-link slots until the model has the link in track for extra more slots."""
+    for number in range(max_slots):
+        start = sc.slot(link, SLOT_LENGTH)
+        sc.idle(frame - SLOT_LENGTH)
+        sc.strobe_at(start + 3000, tag="pull-in")
+        sc.model_to(sc.count)
+        if sc.tracker.state[link] == TRACK:
+            extra -= 1
+            if extra < 0:
+                sc.say("model: link %d in track, %d live slots after the handoff" % (link, number + 1))
+                return number + 1
+    sc.say("model: link %d not in track after %d live slots (state %d)" % (link, max_slots, sc.tracker.state[link]))
+    return None
+
+
+def test_pullin_steps(sc, args):
+    log2n = int(args.get("log2n", "10"))
+    amplitude = float(args.get("amplitude", "96"))
+    max_slots = int(args.get("slots", "24"))
+    ks = [log2k for log2k in range(3) if log2n + log2k <= 14]
+    sc.say("handoff at plus and minus half the acquisition step 2^32/(2NK), N %d, K of %s" % (
+        1 << log2n, [1 << log2k for log2k in ks]))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    center = 0x00100000
+    link = 0
+    for log2k in ks:
+        step = acquisition_step(log2n, log2k)
+        for sign in (1, -1):
+            sc.say("link %d: N %d K %d, step %d, residual of sign %d" % (link, 1 << log2n, 1 << log2k, step, sign))
+            sc.commit(link, periods=RESET_PERIODS, gains=RESET_GAINS)
+            sc.signals[link] = step_signal(sc, link, log2n, log2k, sign, step, center, 3000.3 + 17001 * link,
+                                           amplitude)
+            sc.acquire(link, log2n=log2n, log2k=log2k, step_fcw=step, center=center)
+            pull_in_slots(sc, link, max_slots)
+            check_states(sc, [link], "after pull-in", require=TRACK)
+            sc.stop(link)
+            sc.read(TRK_TRACKED, 0, 1 << link, "link %d stopped" % link)
+            link += 1
+    sc.say("reason 15 at each K, with the longest pull-in period committed")
+    sc.commit(7, periods=0x00020F0A)
+    for log2k in ks:
+        reason15_checks(sc, 7, log2n, log2k)
+
+
+# Handoff pass beside a live link
+
+def test_pass_beside_live(sc, args):
+    log2n = int(args.get("log2n", "12"))
+    log2k = int(args.get("log2k", "2"))
+    limit = int(args.get("pass_cycles", "70000"))
+    if sc.perturb == "pass_cycles":
+        limit = 10000
+    live, other = 1, 5
+    sc.say("handoff pass at N %d K %d (N*K %d) while link %d streams" % (1 << log2n, 1 << log2k,
+                                                                        1 << (log2n + log2k), live))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[live] = TrackSignal(code_of(17), 1, code_phase=777.7, fcw=0.0002, amplitude=96.0)
+    sc.signals[other] = TrackSignal(code_of(18, 5), 1 << log2k, code_phase=4321.1, fcw=-0.00004, amplitude=96.0,
+                                    carrier_phase=2.5)
+    sc.commit(live, periods=RESET_PERIODS, gains=RESET_GAINS)
+    sc.commit(other, periods=RESET_PERIODS, gains=RESET_GAINS)
+    sc.acquire(live)
+    sc.rotation([live], 3500, 4, strobe_every=1)
+    sc.stream()
+    info, _ = sc.acquire(other, log2n=log2n, log2k=log2k, step_fcw=acquisition_step(log2n, log2k) >> 1,
+                         wait_pass=False, background=True)
+    sc.join()
+    sc.rotation([live], 3500, 80, strobe_every=2)
+    sc.stream(background=True)
+    sc.poll(res_state(other), 3, 7, 2000000, "link %d detected" % other)
+    sc.mark("detected")
+    info["confirmed"] = sc.time
+    sc.event("handoff", info)
+    state = sc.state(other)
+    sc.poll(trk_reg(other, TRK_STATUS), state, 7, 400000, "link %d handoff pass ends in state %d" % (other, state))
+    sc.since("detected", limit, "handoff pass of N*K %d beside a live link, detection to the end of state 1" %
+             (1 << (log2n + log2k)))
+    sc.still_streaming("link %d slots still streaming when the pass has ended" % live)
+    sc.join()
+    sc.say("both links live")
+    sc.rotation([live, other], 3500, 8, strobe_every=2)
+    check_states(sc, [live, other], "both live")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS, no sample of link %d lost" % live)
+    sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
+
+
+# Generations
+
+def stop_in_slot(sc, link, offset, what):
+    """A slot of a tracked link, streamed in the background, with a stop at a beat offset into it."""
+    start = sc.slot(link, 6000)
+    sc.idle(2000)
+    sc.strobe_at(sc.count - 600, tag="after stop")
+    sc.stream(background=True)
+    sc.wait_beat(start + offset)
+    sc.say("stop link %d %s, beat %d of its slot" % (link, what, offset))
+    sc.stop(link, start + offset)
+    sc.wait(600)
+    sc.read(trk_reg(link, TRK_STATUS), TRACK if sc.perturb == "stopped" else OFF, 7,
+            "link %d off after the stop" % link)
+    sc.read(TRK_TRACKED, 0, 1 << link, "TRK_TRACKED of link %d clear" % link)
+    sc.still_streaming("the stop came inside the slot")
+    sc.join()
+    sc.read(trk_reg(link, TRK_STATUS), OFF, 7, "link %d still off after its slot" % link)
+
+
+def track_again(sc, link, slots=5, **kw):
+    """A new job for a stopped link: accepted, detected, handed off and tracked."""
+    sc.acquire(link, **kw)
+    for number in range(slots):
+        start = sc.slot(link, 4500)
+        sc.idle(3000)
+        sc.strobe_at(start + 2500, tag="again")
+    check_states(sc, [link], "link %d tracked again" % link)
+
+
+def test_generations(sc, args):
+    sc.say("stops during a handoff pass, during a live slot and while a dump is in the loop processor")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    for link, degree in ((2, 17), (4, 18), (6, 20)):
+        sc.signals[link] = TrackSignal(code_of(degree, link), 1 << (2 if link == 2 else 0),
+                                       code_phase=1000.4 + 30011 * link, fcw=0.00005 * (link - 3), amplitude=96.0,
+                                       carrier_phase=link)
+        sc.commit(link, periods=RESET_PERIODS, gains=RESET_GAINS)
+    for link in (4, 6):
+        sc.acquire(link)
+        sc.rotation([link], 4500, 3, strobe_every=1)
+    sc.stream()
+
+    sc.say("stop during the handoff pass of link 2 (N*K 16,384)")
+    info, _ = sc.acquire(2, log2n=12, log2k=2, step_fcw=1 << 16, wait_pass=False)
+    sc.poll(res_state(2), 3, 7, 2000000, "link 2 detected")
+    sc.poll(trk_reg(2, TRK_STATUS), HANDOFF, 7, 1000, "link 2 in handoff")
+    # The pass reads 65,536 samples at one a cycle, so it is still running after 30,000 cycles
+    sc.wait(30000)
+    sc.read(trk_reg(2, TRK_STATUS), HANDOFF, 7, "link 2 still in its handoff pass")
+    info["confirmed"] = sc.time
+    sc.event("handoff", info)
+    sc.stop(2)
+    sc.read(trk_reg(2, TRK_STATUS), OFF, 7, "link 2 off during its pass")
+    sc.read(TRK_TRACKED, 0, 1 << 2, "TRK_TRACKED of link 2 clear")
+    sc.idle(3000)
+    sc.strobe_at(sc.count - 1500, tag="after pass stop")
+    sc.stream()
+    sc.say("a new job for link 2, submitted while the stopped pass may still run")
+    track_again(sc, 2, log2k=2, hold=80000)
+
+    sc.say("stop of link 4 in the middle of a period of a live slot")
+    stop_in_slot(sc, 4, 1536, "mid-period")
+    track_again(sc, 4)
+
+    for offset in (3, 10, 40, 120):
+        sc.say("stop of link 6 %d beats after a period boundary, with the period's dump in the loop" % offset)
+        stop_in_slot(sc, 6, 2048 + offset, "after a boundary")
+        track_again(sc, 6, slots=3)
+    sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
+
+
+# Lock loss on noise at the reset settings
+
+def test_noise_loss(sc, args):
+    loss_dumps = int(args["loss_dumps"])
+    link = 3
+    sc.say("signal of a tracked link replaced by noise at the reset settings, code lock lost within %d dumps" %
+           loss_dumps)
+    sc.write(IRQ_ENABLE, 0x1FF)
+    reset = Settings()
+    for offset, value, name in ((TRK_PERIODS, reset.periods, "TRK_PERIODS"), (TRK_GAINS, reset.gains, "TRK_GAINS"),
+                                (TRK_PLL_THR, reset.pll_thr, "TRK_PLL_THR"),
+                                (TRK_CN0_THR, reset.cn0_thr & 0xFFFF, "TRK_CN0_THR"),
+                                (TRK_LOCK_COUNT, reset.lock_count, "TRK_LOCK_COUNT")):
+        sc.read(trk_reg(link, offset), value, MASK32, "%s reset value of the model" % name)
+    sc.signals[link] = TrackSignal(code_of(17), 1, code_phase=2222.2, fcw=0.00013, amplitude=96.0)
+    sc.acquire(link)
+    pull_in_slots(sc, link, 24, frame=9000, extra=3)
+    check_states(sc, [link], "before the noise", require=TRACK)
+    sc.say("noise only from here")
+    period = 1 << reset.t
+    removal = sc.count
+    sc.slot(link, (loss_dumps + 16) * period, "noise", sigma=NOISE_SIGMA)
+    sc.idle(GUARD)
+    sc.model_to(sc.count)
+    lost = [event for event in sc.tracker.lost if event[0] == link]
+    if not lost:
+        raise SystemExit("model: link %d keeps code lock on noise" % link)
+    dumps = (lost[0][1] - int(sc.arrays()["times"][removal])) // period
+    sc.say("model: code lock lost at noise dump %d, the specification allows %d" % (dumps, loss_dumps))
+    sc.stream(background=True)
+    sc.poll(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, 2 * (loss_dumps + 16) * period + 20000,
+            "interrupt 4 lock lost")
+    allowed = loss_dumps - 1 if sc.perturb == "loss_dumps" else loss_dumps
+    sc.poll_beat(removal, removal + allowed * period + 400, "lock lost within %d dumps of noise" % allowed)
+    at = lost[0][1] - int(sc.arrays()["times"][removal]) + removal
+    sc.poll_beat(at, at + 400, "lock lost at the dump of the model")
+    sc.join()
+    sc.wait(3000)
+    sc.expect_status(link, "after the loss")
+    sc.read(TRK_TRACKED, 0, 1 << link, "link %d no longer tracked" % link)
+    sc.say("a new job for the lost link")
+    track_again(sc, link)
+
+
 TESTS = {
     "handoff_track": test_handoff_track,
     "ranging": test_ranging,
@@ -892,6 +1453,12 @@ TESTS = {
     "job_during_handoff": test_job_during_handoff,
     "tracked_reject": test_tracked_reject,
     "reset_mid_track": test_reset_mid_track,
+    "slotted": test_slotted,
+    "slotted_loss": test_slotted_loss,
+    "pullin_steps": test_pullin_steps,
+    "pass_beside_live": test_pass_beside_live,
+    "generations": test_generations,
+    "noise_loss": test_noise_loss,
 }
 
 
@@ -904,7 +1471,7 @@ def main():
     name = args.get("test", "handoff_track")
     if name not in TESTS:
         raise SystemExit("unknown test " + name)
-    sc = Scenario(name, options.seed)
+    sc = Scenario(name, options.seed, args.get("perturb", ""))
     TESTS[name](sc, args)
     sc.finish(options.out)
     return 0

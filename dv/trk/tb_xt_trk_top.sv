@@ -18,6 +18,15 @@ xt_scoreboard sb;
   int seed;
   longint max_cycles;
 
+  // Event under the watchdog, its start cycle and its cycle limit
+  string watch_what = "";
+  longint watch_start = 0;
+  longint watch_limit = 0;
+
+  // Cycle of named marks, and beat position of the last poll match
+  longint mark_cycle[string];
+  longint poll_beat;
+
   // Stop a test that runs too long
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
@@ -25,6 +34,24 @@ xt_scoreboard sb;
     $display("TEST FAILED: watchdog after %0d cycles", max_cycles);
     $finish;
   end
+
+  // Fail an event that does not finish within its limit
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (watch_limit > 0 && vif.cycle - watch_start > watch_limit) begin
+        $display("TEST FAILED: watchdog, %s not done within %0d cycles (beat %0d)", watch_what,
+                 watch_limit, stream.pos);
+        $finish;
+      end
+    end
+  end
+
+  task automatic watch(string what, longint limit);
+    watch_what  = what;
+    watch_start = vif.cycle;
+    watch_limit = limit;
+  endtask
 
   // Report progress
   initial begin
@@ -84,11 +111,13 @@ xt_scoreboard sb;
     bit [31:0] data;
     longint start = vif.cycle;
     do reg_read(addr, data); while ((data & mask) != value && vif.cycle - start < limit);
+    poll_beat = stream.pos;
     sb.check(
         (data & mask) == value, $sformatf(
         "%s: 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, addr, data, value, mask
         ));
-    $display("[%0d] %s after %0d cycles", vif.cycle, what, vif.cycle - start);
+    $display("[%0d] %s after %0d cycles, at beat %0d", vif.cycle, what, vif.cycle - start,
+             stream.pos);
   endtask
 
   // Wait until the last beat given to the driver has been accepted
@@ -143,6 +172,7 @@ xt_scoreboard sb;
     )) begin
       if ($sscanf(line, "%s", command) != 1) continue;
       lines++;
+      watch({command, " command of script line ", $sformatf("%0d", lines)}, 20000);
       case (command)
         "M": $display("[%0d] %s", vif.cycle, words_after(line, 1));
         "W": begin
@@ -165,6 +195,7 @@ xt_scoreboard sb;
         end
         "P": begin
           void'($sscanf(line, "P %h %h %h %h", addr, value, mask, limit));
+          watch(words_after(line, 5), limit + 20000);
           poll(12'(addr), value, mask, limit, words_after(line, 5));
         end
         "U": begin
@@ -177,27 +208,78 @@ xt_scoreboard sb;
         "S": begin
           void'($sscanf(line, "S %h", count));
           stream.limit += int'(count);
+          watch($sformatf("stream up to beat %0d", stream.limit),
+                (stream.limit - stream.pos) * (stream.start_gap + 2) + 100000);
           wait_stream();
+        end
+        "A": begin
+          void'($sscanf(line, "A %h", count));
+          sb.check(count < stream.limit, $sformatf("beat %0d lies in the streamed range", count));
+          watch($sformatf("beat %0d", count),
+                (count - stream.pos) * (stream.start_gap + 2) + 100000);
+          while (stream.pos <= count && count < stream.limit) @(posedge clk);
+          $display("[%0d] beat %0d driven", vif.cycle, count);
+        end
+        "Z": begin
+          void'($sscanf(line, "Z %s", what));
+          mark_cycle[what] = vif.cycle;
+        end
+        "Y": begin
+          void'($sscanf(line, "Y %s %h", what, limit));
+          sb.check(mark_cycle.exists(what), {"mark ", what});
+          if (mark_cycle.exists(what)) begin
+            $display("[%0d] %s: %0d cycles (limit %0d)", vif.cycle, words_after(line, 3),
+                     vif.cycle - mark_cycle[what], limit);
+            sb.check(vif.cycle - mark_cycle[what] <= limit, $sformatf(
+                     "%s: %0d cycles, limit %0d",
+                     words_after(
+                         line, 3
+                     ),
+                     vif.cycle - mark_cycle[what],
+                     limit
+                     ));
+          end
+        end
+        "G": begin
+          void'($sscanf(line, "G %h %h", count, limit));
+          $display("[%0d] %s: last poll matched at beat %0d, expected %0d to %0d", vif.cycle,
+                   words_after(line, 3), poll_beat, count, limit);
+          sb.check(poll_beat >= count && poll_beat <= limit, $sformatf(
+                   "%s: last poll matched at beat %0d, expected %0d to %0d",
+                   words_after(
+                       line, 3
+                   ),
+                   poll_beat,
+                   count,
+                   limit
+                   ));
         end
         "B": begin
           void'($sscanf(line, "B %h", count));
           stream.limit += int'(count);
         end
-        "J": wait_stream();
+        "J": begin
+          watch("end of the background stream",
+                (stream.limit - stream.pos) * (stream.start_gap + 2) + 100000);
+          wait_stream();
+        end
         "K": sb.check(stream.pos < stream.limit, words_after(line, 1));
         "C": begin
           void'($sscanf(line, "C %h", count));
+          watch("wait", count + 100);
           repeat (count) @(posedge clk);
         end
         "Q": begin
           longint start = vif.cycle;
           void'($sscanf(line, "Q %h %h", count, limit));
+          watch("records", limit + 100);
           while (records.records.size() < count && vif.cycle - start < limit) @(posedge clk);
           sb.check(records.records.size() >= count, $sformatf(
                    "%0d records within %0d cycles", count, limit));
         end
         "X": begin
           void'($sscanf(line, "X %h %h %h %h", count, addr, value, mask));
+          watch("reset", count + 20000);
           reset_and_read(int'(count), 12'(addr), value, mask, words_after(line, 5));
         end
         "I": begin
@@ -211,6 +293,7 @@ xt_scoreboard sb;
         default: sb.check(0, {"unknown script command ", command});
       endcase
     end
+    watch("", 0);
     $fclose(fd);
     $display("%0d script lines run, %0d strobes sent", lines, stream.strobes_sent);
   endtask
@@ -231,9 +314,10 @@ xt_scoreboard sb;
     if (!$value$plusargs("beat_gap=%d", stream.beat_gap)) stream.beat_gap = 1;
     if (!$value$plusargs("start_gap=%d", stream.start_gap)) stream.start_gap = 11;
     if (!$value$plusargs("start_beats=%d", stream.start_beats)) stream.start_beats = 64;
+    if (!$value$plusargs("idle_gap=%d", stream.idle_gap)) stream.idle_gap = 0;
     $display(
-        "sample pacing: %0d idle cycles after a beat, %0d after each of the first %0d beats of a slot",
-        stream.beat_gap, stream.start_gap, stream.start_beats);
+        "sample pacing: %0d idle cycles after a beat in a slot, %0d after each of the first %0d beats of a slot, %0d after a beat outside slots",
+        stream.beat_gap, stream.start_gap, stream.start_beats, stream.idle_gap);
     axil.valid_delay_max = 2;
     axil.ready_delay_max = 2;
     axil.idle();

@@ -18,6 +18,7 @@ package xt_trk_tb_pkg;
     int beat_gap;
     int start_gap;
     int start_beats;
+    int idle_gap;
 
     function new(virtual xt_tb_if vif, xt_scoreboard sb);
       this.vif = vif;
@@ -113,7 +114,8 @@ package xt_trk_tb_pkg;
         prev_active = beats[pos].tuser[3];
         prev_last   = beats[pos].tlast;
         prev_link   = beats[pos].tuser[2:0];
-        pace_left   = (beats[pos].tuser[3] && slot_beats <= start_beats) ? start_gap : beat_gap;
+        if (!beats[pos].tuser[3]) pace_left = idle_gap;
+        else pace_left = (slot_beats <= start_beats) ? start_gap : beat_gap;
         vif.sample_tvalid <= 1;
         vif.sample_tdata  <= beats[pos].tdata;
         vif.sample_tuser  <= beats[pos].tuser;
@@ -153,10 +155,13 @@ package xt_trk_tb_pkg;
     longint truth_rate[$];
     longint truth_rtol[$];
     int truth_k[$];
+    int truth_state[$];
 
     int overlaps;
     bit epoch_break[int];
     real worst[int];
+    real square_sum[int];
+    real error_sum[int];
     int worst_count[int];
     real worst_limit[int];
 
@@ -213,10 +218,10 @@ package xt_trk_tb_pkg;
           end
         end else if (kind == "truth") begin
           longint t, phase, length, tol, fcw, ftol, rate, rtol;
-          int link, k;
+          int link, k, state;
           void'($fscanf(
               fd,
-              "%h %d %h %h %h %h %h %h %h %d",
+              "%h %d %h %h %h %h %h %h %h %d %d",
               t,
               link,
               phase,
@@ -226,7 +231,8 @@ package xt_trk_tb_pkg;
               ftol,
               rate,
               rtol,
-              k
+              k,
+              state
           ));
           truth_index[key(t, link)] = truth_phase.size();
           truth_phase.push_back(phase);
@@ -237,6 +243,7 @@ package xt_trk_tb_pkg;
           truth_rate.push_back(rate);
           truth_rtol.push_back(rtol);
           truth_k.push_back(k);
+          truth_state.push_back(state);
         end else if (kind == "overlaps") begin
           void'($fscanf(fd, "%d", overlaps));
         end else begin
@@ -253,19 +260,25 @@ package xt_trk_tb_pkg;
       longint modulus = truth_length[t] << 32;
       longint phase = (longint'(rec[1][56:32]) << 32) | longint'(rec[1][31:0]);
       longint error = phase - truth_phase[t];
+      longint signed_error;
       int fcw_error = int'(rec[2][31:0] - 32'(truth_fcw[t]));
       longint rate_error = longint'(rec[3][63:30]) - truth_rate[t];
       real in_steps;
       int k = truth_k[t];
       if (error > modulus / 2) error -= modulus;
       if (error < -modulus / 2) error += modulus;
+      signed_error = error;
       if (error < 0) error = -error;
       in_steps = real'(error) / real'(longint'(1) << 24);
       if (!worst.exists(k)) begin
         worst[k] = 0.0;
+        square_sum[k] = 0.0;
+        error_sum[k] = 0.0;
         worst_count[k] = 0;
       end
       if (in_steps > worst[k]) worst[k] = in_steps;
+      square_sum[k] += in_steps * in_steps;
+      error_sum[k] += real'(signed_error) / real'(longint'(1) << 24);
       worst_count[k]++;
       worst_limit[k] = real'(truth_tol[t]) / real'(longint'(1) << 24);
       sb.check(error <= truth_tol[t], $sformatf(
@@ -291,6 +304,17 @@ package xt_trk_tb_pkg;
                rate_error,
                truth_rate[t]
                ));
+      // Settled links hold track with both locks
+      if (truth_state[t] >= 0)
+        sb.check(rec[0][52:50] == 3'(truth_state[t]) && rec[3][17] && rec[3][16], $sformatf(
+                 "link %0d at %0d: state %0d, code lock %0d, carrier lock %0d, expected state %0d with both locks",
+                 rec[0][55:53],
+                 rec[0][47:0],
+                 rec[0][52:50],
+                 rec[3][17],
+                 rec[3][16],
+                 truth_state[t]
+                 ));
     endfunction
 
     function automatic void check_acq(int number, bit [63:0] rec[4]);
@@ -384,9 +408,13 @@ package xt_trk_tb_pkg;
                meas_count_seen, acq_count);
       foreach (worst[k])
       $display(
-          "ranging K %0d: worst error %.3f/256 chip over %0d records (limit %.3f)",
+          "ranging K %0d: worst error %.3f/256 chip, mean %.3f, rms %.3f over %0d records (limit %.3f)",
           k,
           worst[k],
+          error_sum[k] / worst_count[k],
+          $sqrt(
+              square_sum[k] / worst_count[k]
+          ),
           worst_count[k],
           worst_limit[k]
       );

@@ -834,6 +834,23 @@ def test_strobe_races(case, args):
     case.idle(3000, strobe_at=2500)
 
 
+def test_handoff_noise(case, args):
+    case.say("handoff pass on a capture that holds no signal")
+    case.signals[5] = TrackSignal(code_of(17), 1, code_phase=52000.6, fcw=0.0002, amplitude=0.3, noise=True,
+                                  snr_db=-40.0, seed=int(case.rng.integers(1 << 30)))
+    # Raise the code lock threshold to 0, because the pass correlates 4-bit samples and its noise reads
+    # about -20 to -90, above the reset threshold of -96
+    case.commit(5, cn0_thr=0x0000)
+    case.idle(200)
+    state = case.handoff(5)
+    print("model: pass ends in state %d with %d lock losses" % (state, len(case.tracker.lost)))
+    if state != LOST or len(case.tracker.lost) != 1:
+        raise SystemExit("model: the pass on noise did not end in state %d with one lock loss" % LOST)
+    # The live lane serves no lost link
+    case.slot(5, 3000, kind="noise", strobes={1500: (1,)})
+    case.idle(3000, strobe_at=2500)
+
+
 TESTS = {
     "handoff": test_handoff,
     "live_back_to_back": test_live_back_to_back,
@@ -849,6 +866,7 @@ TESTS = {
     "pull_short": test_pull_short,
     "short_left_out": test_short_left_out,
     "strobe_races": test_strobe_races,
+    "handoff_noise": test_handoff_noise,
 }
 
 
