@@ -16,6 +16,7 @@ setundef -zero
 
 [files]
 rtl/include/xt_defs.vh
+rtl/include/xt_sat_count.vh
 rtl/csr/xt_csr_axil.v
 rtl/csr/xt_csr_rec_fifo.v
 rtl/csr/xt_csr_trk.v
