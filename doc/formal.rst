@@ -15,14 +15,28 @@ Running the proofs
 
 Run every proof from the repository root with::
 
-    python3 dv/formal/run.py
+    make formal
 
-and a subset with ``--filter REGEX``. The runner calls ``sby`` in each
-folder under ``dv/formal``, writes its work to ``build/formal/<proof>``,
-prints the engine and the kind of each proof as it starts, then its
-result and run time, and ends with ``N passed, N failed``. A proof that
-fails, errors or exceeds ``--timeout`` (900 s by default) counts as
-failed. An undecided proof is a failure, never a pass.
+which calls ``python3 dv/formal/run.py --jobs $(JOBS)``. Add ``--filter
+REGEX`` to run some proofs, ``--jobs N`` to give the runner ``N`` cores (all
+cores by default) and ``--timeout S`` to change the limit of one task (900
+s by default). The runner starts every task of every proof in parallel, as
+many at once as fit on the cores, counting two cores for a k-induction task
+because it runs its base case and its step at once. It starts the longest
+tasks first, by the times of the last run kept in ``times.json`` beside the
+work folders, and without them the single proofs before the tasks of the
+split ones. Each task works in a folder of its own,
+``$XT_BUILD/formal/<folder>/<proof>_<task>`` (``build/formal/...`` when
+``XT_BUILD`` is not set), because tasks that share one status database
+remove it under each other.
+
+The runner prints the engine and the kind of each proof as it starts, each
+task's result and time as it ends, then for each proof its result, its kind
+(unbounded, or bounded at a stated depth) and its wall time, the total wall
+time and ``N passed, N failed``. A proof passes only when every task passed.
+A failed assertion, an undecided result, an error and a time-out all count
+as failed. The runner sets ``TMPDIR`` to ``/tmp`` when it is unset or long,
+because the solver can stall on a long one.
 
 Each folder holds the harness (``<proof>_formal.sv``) and the ``.sby``
 file. The harness instantiates the unit and the checker, holds reset in
@@ -36,7 +50,12 @@ Reading the checkers in simulation
 A checker binds itself to its unit when ``FORMAL`` is not defined, so you
 add it to a test by listing the file after the unit's own checker. A
 checker that follows one chosen item (a record or a word) picks it with a
-free input in the proof and with an LFSR in simulation.
+free input in the proof and with an LFSR in simulation, and the sequencer
+checkers follow every buffer and every link in simulation. The rules that a
+proof assumes of the unit's neighbours (named ``r_*``) are assertions in
+simulation, so every test checks that the real neighbours keep them. The
+sequencer's unit tests and the tracker's unit tests list the three newer
+checkers.
 
 .. list-table::
    :header-rows: 1
@@ -53,9 +72,20 @@ free input in the proof and with an LFSR in simulation.
      - ``xt_ingress``
    * - ``dv/sva/xt_trk_fifo_formal_sva.sv``
      - ``xt_trk_fifo``
+   * - ``dv/sva/xt_seq_banks_formal_sva.sv``
+     - ``xt_seq_banks``
+   * - ``dv/sva/xt_seq_formal_sva.sv``
+     - ``xt_seq``
+   * - ``dv/sva/xt_trk_gen_formal_sva.sv``
+     - ``xt_trk_ctx``
 
 Proofs
 ------
+
+The run times are the wall times of each proof within one ``make formal``
+on 8 cores, with the tasks of all proofs sharing them; the whole run took
+380 s. Other jobs were running on the machine (load near 9), and a proof's
+time varies by a factor of a few from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -63,44 +93,66 @@ Proofs
    * - Proof
      - Unit and size
      - Engine
-     - Result
+     - Kind
      - Run time
    * - ``mem_access``
      - ``xt_mem``, 16 channels, 28 banks, free bank read data, 4 data bits
-       and 2 row bits per request, one task per bank
+       and 2 row bits per request, one task per bank (28 tasks)
      - smtbmc yices
-     - unbounded, k-induction depth 5
-     - 390 s (6 tasks at once)
+     - unbounded, k-induction at depth 5
+     - 178 s (500 s of task time)
    * - ``mem_read``
      - As ``mem_access``, one task per channel and one for ``err_pulse``
+       (17 tasks)
      - smtbmc yices
-     - unbounded, k-induction depth 5
-     - 490 s (6 tasks at once)
+     - unbounded, k-induction at depth 5
+     - 194 s (488 s of task time)
    * - ``rec_fifo``
      - ``xt_csr_rec_fifo``, 8 records of 4 beats, 2-bit beats
      - abc pdr
      - unbounded
-     - 85 to 350 s
+     - 37 s
    * - ``jump``
      - ``xt_codegen_jump``, full size
      - abc pdr
      - unbounded
-     - 300 to 480 s
+     - 164 s
    * - ``ingress``
      - ``xt_ingress``, full size, ``log2 N`` 10 to 13
-     - abc pdr
+     - abc scorr, pdr
      - unbounded
-     - 10 to 100 s
+     - 8 s
    * - ``ingress_small``
      - ``xt_ingress`` with ``N`` = 4 (``log2 N`` = 2), ``K`` of 1, 2 or 4
      - smtbmc yices
      - bounded, depth 40
-     - 80 s
+     - 41 s
    * - ``trk_fifo``
      - ``xt_trk_fifo`` with 4 entries (``DEPTH`` 4; 58 in the design)
      - abc pdr
-     - unbounded (pdr)
-     - 38 s
+     - unbounded
+     - 39 s
+   * - ``seq_banks``
+     - ``xt_seq_banks``, full size, every job size
+     - abc pdr
+     - unbounded
+     - 44 s
+   * - ``seq_states``
+     - ``xt_seq`` with free walker, arithmetic and budget flag, jobs of
+       one to three steps and bins on two links
+     - abc pdr
+     - unbounded
+     - 23 s
+   * - ``seq_visits``
+     - As ``seq_states``, without the answer times
+     - abc bmc3
+     - bounded, depth 30
+     - 129 s
+   * - ``trk_gen``
+     - ``xt_trk_ctx``, full size, one task per link (8 tasks)
+     - abc pdr
+     - unbounded
+     - 55 s (210 s of task time)
 
 A task of a proof checks the assertions of one bank or one channel (the
 macros ``XT_MEM_FORMAL_GROUP``, ``XT_MEM_FORMAL_BANK`` and
@@ -109,8 +161,10 @@ every assertion), and
 the runner counts the proof as passed only when every task passed. The
 memory proofs are split this way because one solver call over all 101
 assertions did not finish in 10 minutes, while one bank takes under a
-minute. Run times were measured on a shared machine with other jobs running, and
-vary by a factor of a few from run to run. The proofs at a reduced width
+minute. The ingress proof runs a sequential simplification of the model
+(``scorr``) before pdr. Without it the run took from 3 s to over 900 s,
+depending on the load of the machine, because pdr gives each assertion a
+time slice in turn. The proofs at a reduced width
 rely on the RTL treating every data and row bit alike (each is the same
 AND-OR of the grant), so a wider word adds no behaviour. The bounded proof
 covers every trace of 40 cycles from reset. That includes every complete
@@ -129,7 +183,18 @@ the sample FIFO, a restart mark that a marker clears
 (``a_tracked_data``), a head that advances without ``m_ready``
 (``a_head_hold``), a FIFO that reports full one entry early
 (``a_drop_full``) and a ``m_valid`` raised by an input beat
-(``a_valid_count``). Note that
+(``a_valid_count``). For the bank map, an engine that takes a bank while
+readers remain (``a_engine_no_reader``), a buffer offered before it is
+written (``a_ready_written``), a map with the channel and phase of ``K`` =
+2 swapped (``a_engine_granted``, ``a_engine_writing``) and an engine that
+gives a bank back at any written frame (``a_engine_held``). For the job
+state machine, an end state that waits on an input that can stay high
+(``a_state_bound``), and a cursor that steps by two (``a_visit_order``, in
+the proof and in ``seq_order_k1_kept``). For the context store, a loop
+write taken without the generation (``a_gen_rule``, ``a_stale_ignored``), a
+stop that keeps the generation (``a_gen_rule``), a pass rewrite taken
+without its generation (``a_rewrite_stale``) and a loop write taken on a
+closed link (``a_taken_current``). Note that
 a clocked assertion is checked one cycle after the values it samples, so a
 bounded proof needs a depth one larger than the cycle of the event.
 
@@ -215,6 +280,118 @@ pointers wrap at ``DEPTH - 1`` at every depth, so the reduced unit runs the
 same logic. The same checker is bound at 58 entries in the tracker's unit
 and top-level tests.
 
+Sequencer bank map
+~~~~~~~~~~~~~~~~~~
+
+Every input of ``xt_seq_banks`` is free, within the rules that the
+sequencer keeps: a job size that is legal and fixed while the buffers are
+on, frame events only while they are on and at least three cycles apart,
+one write of a buffer at a time, its end only after its start, a product
+frame only for a buffer that the unit reports ready, at most three readers
+of a buffer in flight, no write or reader left when the buffers are turned
+off, and a clear only with the buffers off. The checker computes from the
+frame base addresses which banks hold each X buffer and each replica slot,
+follows the write and the readers of every buffer, and asserts that the two
+lanes of a bank have the same owner, that the capture banks belong to the
+port of the capture, the banks of a buffer in use to the engine or the
+product and every other bank to no port. It asserts that the engine owns a
+bank only while the write of its buffer is open and no reader is in
+flight, that it keeps the bank until the write has ended, that it gets the
+bank two cycles after the last reader has left, and that a buffer offered
+to readers is written, not being rewritten, owned by the product and, for
+a replica slot, tagged with the step that was written last.
+
+Sequencer jobs
+~~~~~~~~~~~~~~
+
+Both proofs run ``xt_seq`` with its job store, cursor, bank map and state
+machine, and replace three parts by free values (files in
+``dv/formal/seq_job``, which holds both proofs): the frame walker, whose
+``input_idle`` and ``drained`` are free, the activation arithmetic, whose ``ready`` and
+replica mode are free, and the budget counter, whose ``spent`` flag is free,
+so a search can be parked after any cell. Jobs have ``N`` = 1,024, ``F`` =
+4, ``Nth`` = 2 and ``K`` = 1, steps of 1,024 chips, one to three steps and
+one to three bins, on links 0 and 1. Submissions, aborts, capture starts,
+ends and drops, memory errors, cell results, candidates and verification
+results are free, within the rules of the neighbours: one submission or
+abort at a time and aborts at least three cycles apart (the register block
+holds every write until the answer), a capture start only when armed and
+one end per capture, a cell result in ``S_SEARCH`` only when the cursor has
+settled, and a verification result only after a grant.
+
+The ``seq_visits`` proof follows one link chosen freely. From the
+acceptance of its job to its final result, it computes the cell that the
+pass must visit next, in the order of the unit page (every step of a bin,
+then the next bin), and asserts that every cell result taken (a result in
+``S_SEARCH`` that is not a candidate, or the end of a verification) is taken
+at that cell with the cursor at rest, that no cell beyond the grid is
+taken, and that a pass ends not found only after its last cell. It is
+bounded at 30 cycles from reset. In that time a pass reaches its second
+visit (at cycle 20), but a park and the resume after it take longer. An
+unbounded run, by property-directed reachability and by k-induction with
+helper invariants on the job store and the cursor, did not close within 25
+minutes. The same assertions run in every sequencer unit test for all eight
+links, and ``seq_budget`` and ``seq_rate_split_nth2`` and
+``seq_rate_split_nth4`` park and resume passes in them, so the order across
+parks and resumes is checked in simulation only.
+
+The ``seq_states`` proof adds the answer times of the neighbours (capture end 8
+cycles after the start, activation arithmetic 6 cycles after the capture
+start, cell result 8 cycles after the previous one or the start of the
+search, ``input_idle`` 4 cycles after the walker stops, ``drained`` 6 cycles
+after the flush, verification result 8 cycles after the grant, and
+``input_idle`` and ``drained`` kept while the walker is stopped) and asserts
+that every state of the job state machine is left, or the next cell
+visited, within the time of the neighbour it waits for:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Left within (cycles)
+   * - ``S_CAPTURE``
+     - capture end, 8
+   * - ``S_PREP``
+     - activation arithmetic, 6
+   * - ``S_SEARCH``
+     - next cell result, 8
+   * - ``S_STOP``
+     - walker idle, 4
+   * - ``S_DRAIN``
+     - three steps, the 63-cycle quiet time after an abort and the drain, 72
+   * - ``S_VERIFY``
+     - verification result, 8
+   * - ``S_QUIESCE``
+     - quiet time, 64
+   * - every other state except ``S_IDLE`` and ``S_ARMED``
+     - 4
+
+``S_ARMED`` waits for a slot of the link, which has no bound. Each state is
+entered at most once between two visits, so with every cell visited once
+an activation of a pass of ``C`` cells ends or yields within ``C + 1`` times
+the sum of these times (the checker's ``T_SEGMENT``) after its capture
+start. Simulation asserts that bound in every unit test
+(``a_job_bound``, ``a_segment_bound``), with the answer times of the
+specification: a capture of ``4NK`` samples at one in 16 cycles, a cell of
+at most 16 frames ``N`` cycles apart plus 4,096 cycles, four frames in
+flight, eight verifier passes and 208 cycles of activation arithmetic.
+
+Tracker generations
+~~~~~~~~~~~~~~~~~~~
+
+Every input of ``xt_trk_ctx`` is free. The checker keeps the generation
+that the rule gives for each link: zero at reset, one more at a handoff
+that starts a pass and at a stop of a link that is not off, and otherwise
+unchanged. It asserts that the store's generation is that value, that a
+loop write is taken exactly when it carries the current generation of a
+link that is neither off nor lost and is not overruled by a stop or a
+handoff in the same cycle, that a taken write is stored as written, and
+that a stale loop write, a stale rewrite of the pass context and a cycle
+without writes leave the context as it was. A task proves one link, and
+the eight tasks cover the store. The proof covers the store's rule, not
+that the lanes put the generation of their start into every dump, which
+the tracker's unit tests check.
+
 What is not proved
 ------------------
 
@@ -231,10 +408,21 @@ What is not proved
   address.
 - The values of the jump engine's response (state and reduced phase).
   The unit tests compare them with the ``galois`` model.
-- The sequencer's ownership rules. A bank has one owner by construction,
-  because each bank has a single owner field, but that a frame never
-  reads a bank its port does not own depends on the sequencer, the frame
-  sources and the engine together, and no proof covers it yet.
+- The frame walker, the activation arithmetic and the budget counter
+  inside the sequencer job proofs, which take them as free and assume
+  their answer times, and the bound of a whole activation, which is
+  asserted in simulation only. That a frame reaches the memory only while its port owns the bank
+  depends on the walker, the frame sources and the engine keeping the bank
+  map's rules, which simulation checks.
+- The verifier's side of a false alarm. The job proof takes the verifier
+  as a partner that answers every grant, and its decision stage can hold a
+  candidate after a job ends between the candidate and its grant
+  (``doc/verification.rst``, "The hang").
+- The visit order beyond 30 cycles from reset, in particular across a park
+  and its resume, which only the sequencer's unit tests check.
+- Jobs on more than two links, with more than three steps or bins, or at
+  other sizes in the job proofs. The visit order depends only on the step
+  count, the bin count and the link, which the proofs take at small values.
 - The full 58 entries of ``xt_trk_fifo``, which only simulation checks.
 - The fairness of the jump engine. The tracker has fixed priority, so a
   client of a higher index can wait for as long as lower clients keep

@@ -1,23 +1,25 @@
 #!/usr/bin/env python3
-"""Run every formal proof under dv/formal and summarize the results."""
+"""Run every formal proof under dv/formal in parallel and summarize the results."""
 
 import argparse
-import concurrent.futures
+import json
 import os
 import pathlib
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
-BUILD = ROOT / "build" / "formal"
+BUILD = pathlib.Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve() / "formal"
+TIMES = BUILD / "times.json"
 
 
 def read_sby(path):
-    """Return the mode, depth, engine line and task count of a .sby file."""
+    """Return the mode, depth, engine line and task names of a .sby file."""
     sections = {}
     name = None
     for line in path.read_text().splitlines():
@@ -25,11 +27,11 @@ def read_sby(path):
         if match:
             name = match.group(1)
             sections[name] = []
-        elif name and line.strip():
+        elif name and line.strip() and not line.lstrip().startswith("#"):
             sections[name].append(line.strip())
     options = dict(line.split(None, 1) for line in sections.get("options", []))
     engine = sections.get("engines", ["?"])[0]
-    tasks = len(sections.get("tasks", []))
+    tasks = [line.split()[0] for line in sections.get("tasks", [])]
     return options.get("mode", "prove"), options.get("depth", "20"), engine, tasks
 
 
@@ -37,45 +39,84 @@ def proof_kind(mode, depth, engine):
     """Describe what a pass of this proof means."""
     if mode == "bmc":
         return f"bounded, depth {depth}"
-    if engine.startswith("abc pdr"):
+    if engine.startswith("abc") and engine.split()[-1] == "pdr":
         return "unbounded (pdr)"
     return f"unbounded (k-induction, depth {depth})"
 
 
-def run_one(sby, timeout, tasks, task_jobs):
-    """Run one proof, every task of it, and return its status and time."""
-    work = BUILD / sby.stem
+def slots_of(mode, engine):
+    """Cores that one task takes: k-induction runs the base case and the step at once."""
+    return 2 if mode == "prove" and engine.startswith("smtbmc") else 1
+
+
+class Slots:
+    """Counting semaphore that hands out several slots at once."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.cond = threading.Condition()
+
+    def take(self, count):
+        count = min(count, self.total)
+        with self.cond:
+            while self.free < count:
+                self.cond.wait()
+            self.free -= count
+        return count
+
+    def give(self, count):
+        with self.cond:
+            self.free += count
+            self.cond.notify_all()
+
+
+def child_env():
+    """Environment of the solvers: a short TMPDIR, because abc can stall on a long one."""
+    env = dict(os.environ)
+    if len(env.get("TMPDIR", "")) > 40 or not env.get("TMPDIR"):
+        env["TMPDIR"] = "/tmp"
+    return env
+
+
+def run_task(unit, timeout):
+    """Run one task of one proof and return its status, time and failed assertions."""
+    sby, task = unit["sby"], unit["task"]
+    work = BUILD / sby.parent.name
+    work.mkdir(parents=True, exist_ok=True)
+    # Give every task a folder and a status database of its own, because tasks
+    # that share one through --prefix remove it under each other
+    command = ["sby", "-f", "-d", str(work / (f"{sby.stem}_{task}" if task else sby.stem)), sby.name]
+    if task:
+        command.append(task)
     start = time.monotonic()
-    if tasks:
-        command = ["sby", "-f", "-j", str(task_jobs), "--prefix", str(work), sby.name]
-    else:
-        command = ["sby", "-f", "-d", str(work), sby.name]
     # Run in its own process group so that a time-out also stops the solvers
     process = subprocess.Popen(command, cwd=sby.parent, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True,
+                               env=child_env())
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGTERM)
+        os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
         return "TIMEOUT", time.monotonic() - start, ""
     seconds = time.monotonic() - start
-    # Pass only when every task passed
-    done = [match.group(1) for match in re.finditer(r"DONE \((\w+), rc=\d+\)", output)]
-    status = "ERROR"
-    if done and len(done) >= max(1, tasks):
-        failing = [value for value in done if value != "PASS"]
-        status = failing[0] if failing else "PASS"
+    done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+    status = done[-1] if done else "ERROR"
     failed = [line.split("summary:", 1)[1].strip() for line in output.splitlines()
-              if "failed assertion" in line]
+              if "summary:" in line and "failed assertion" in line]
+    if status != "PASS" and not failed:
+        failed = [line.strip() for line in output.splitlines()
+                  if "ERROR" in line or "Error" in line][-3:]
     return status, seconds, "\n".join(failed)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--filter", default="", help="regular expression on proof names")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per proof")
-    parser.add_argument("--jobs", type=int, default=1, help="proofs run at once")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per task")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="cores that the proofs may take at once")
     args = parser.parse_args()
 
     BUILD.mkdir(parents=True, exist_ok=True)
@@ -84,33 +125,81 @@ def main():
         print("no proof matched")
         return 1
 
+    # List every task of every proof
+    history = json.loads(TIMES.read_text()) if TIMES.exists() else {}
     kinds = {}
-    tasks = {}
+    units = []
     for sby in proofs:
-        mode, depth, engine, tasks[sby] = read_sby(sby)
-        kinds[sby] = proof_kind(mode, depth, engine)
-        count = f", {tasks[sby]} tasks" if tasks[sby] else ""
-        print(f"running {sby.stem}: {engine}, {kinds[sby]}{count}", flush=True)
+        mode, depth, engine, tasks = read_sby(sby)
+        kinds[sby.stem] = (engine, proof_kind(mode, depth, engine), len(tasks))
+        count = f", {len(tasks)} tasks" if tasks else ""
+        print(f"proof {sby.stem}: {engine}, {kinds[sby.stem][1]}{count}", flush=True)
+        for task in tasks or [None]:
+            name = f"{sby.stem}/{task}" if task else sby.stem
+            # Without a timing from an earlier run, put the single proofs first: they are the longest
+            guess = 60.0 if task else 300.0
+            units.append({"sby": sby, "task": task, "name": name, "slots": slots_of(mode, engine),
+                          "expect": history.get(name, guess)})
 
-    # Run the proofs and report each as it ends
+    # Start the longest tasks first so that the short ones fill in around them
+    units.sort(key=lambda unit: -unit["expect"])
+    print(f"running {len(units)} tasks on {args.jobs} cores", flush=True)
+
+    slots = Slots(max(1, args.jobs))
+    lock = threading.Lock()
+    results = {}
+    wall_start = time.monotonic()
+
+    def worker(unit, taken):
+        try:
+            begin = time.monotonic() - wall_start
+            status, seconds, detail = run_task(unit, args.timeout)
+        finally:
+            slots.give(taken)
+        with lock:
+            results[unit["name"]] = (unit["sby"].stem, status, seconds, begin, begin + seconds)
+            print(f"  {unit['name']}: {status} in {seconds:.0f} s", flush=True)
+            if detail:
+                print("    " + detail.replace("\n", "\n    "), flush=True)
+
+    # Start each task in turn once it has its cores
+    threads = []
+    for unit in units:
+        taken = slots.take(unit["slots"])
+        thread = threading.Thread(target=worker, args=(unit, taken))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
+    wall = time.monotonic() - wall_start
+
+    # Summarize each proof over its tasks
     passed = 0
     failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {
-            pool.submit(run_one, sby, args.timeout, tasks[sby], max(1, args.jobs)): sby
-            for sby in proofs
-        }
-        for future in concurrent.futures.as_completed(futures):
-            sby = futures[future]
-            status, seconds, detail = future.result()
-            if status == "PASS":
-                passed += 1
-            else:
-                failed += 1
-            print(f"  {sby.stem}: {status} in {seconds:.0f} s ({kinds[sby]})", flush=True)
-            if detail:
-                print("  " + detail.replace("\n", "\n  "), flush=True)
+    summary = {}
+    print("summary:")
+    for sby in proofs:
+        rows = [value for value in results.values() if value[0] == sby.stem]
+        statuses = {row[1] for row in rows}
+        status = "PASS" if statuses == {"PASS"} else "/".join(sorted(statuses - {"PASS"}))
+        span = max(row[4] for row in rows) - min(row[3] for row in rows)
+        work = sum(row[2] for row in rows)
+        engine, kind, tasks = kinds[sby.stem]
+        if status == "PASS":
+            passed += 1
+        else:
+            failed += 1
+        summary[sby.stem] = {"status": status, "kind": kind, "engine": engine, "tasks": tasks,
+                             "wall": round(span), "task_seconds": round(work)}
+        print(f"  {sby.stem}: {status}, {kind}, {engine}, {round(span)} s wall"
+              + (f", {tasks} tasks, {round(work)} s of task time" if tasks else ""), flush=True)
 
+    # Keep the task times to order the next run
+    history.update({name: round(value[2], 1) for name, value in results.items() if value[1] == "PASS"})
+    TIMES.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+    (BUILD / "summary.json").write_text(json.dumps({"wall": round(wall), "jobs": args.jobs,
+                                                    "proofs": summary}, indent=1) + "\n")
+    print(f"total wall time {wall:.0f} s on {args.jobs} cores")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -2,7 +2,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 read_slang -D FORMAL xt_ingress_quant.v xt_ingress_capture.v xt_ingress.v xt_ingress_formal_sva.sv ingress_formal.sv --top ingress_formal

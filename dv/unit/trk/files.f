@@ -4,4 +4,5 @@ rtl/codegen/xt_codegen_jump.v
 dv/sva/xt_codegen_jump_sva.sv
 dv/sva/xt_codegen_jump_bind.sv
 -f dv/sva/trk_checkers.f
+dv/sva/xt_trk_gen_formal_sva.sv
 dv/unit/trk/tb_xt_trk.sv

@@ -1,0 +1,342 @@
+// Sequencer bank ownership checker
+`include "xt_defs.vh"
+
+// Rules that the sequencer places on the bank map's inputs: assumed by the
+// proof, asserted wherever the checker is bound to the sequencer
+`ifdef FORMAL
+`define XT_BANKS_RULE assume
+`else
+`define XT_BANKS_RULE assert
+`endif
+
+module xt_seq_banks_formal_sva (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [         `XT_LOG2N_W-1:0] log2n,
+    input logic [         `XT_LOG2K_W-1:0] log2k,
+    input logic                            kept,
+    input logic [                     2:0] slots,
+    input logic [                     1:0] capture_use,
+    input logic                            buffers_on,
+    input logic                            clear,
+    input logic                            go_valid,
+    input logic [          `XT_KIND_W-1:0] go_kind,
+    input logic                            go_chan,
+    input logic [                     1:0] go_phase,
+    input logic [                     2:0] go_slot,
+    input logic                            end_valid,
+    input logic [          `XT_KIND_W-1:0] end_kind,
+    input logic                            end_chan,
+    input logic [                     2:0] end_slot,
+    input logic                            s_done_valid,
+    input logic [          `XT_DESC_W-1:0] s_done_desc,
+    input logic [                     7:0] x_ready,
+    input logic [                     6:0] slot_ready,
+    input logic [                7*16-1:0] slot_tag,
+    input logic [`XT_BANKS*`XT_PORT_W-1:0] bank_owner
+);
+
+  localparam int XBUF = 8;
+  localparam int NBUF = 15;
+  localparam int LANE_BANKS = `XT_LANE_BANKS;
+  localparam int PW = `XT_PORT_W;
+  localparam logic [1:0] USE_INGRESS = 2'd1;
+  localparam logic [1:0] USE_WIPE = 2'd2;
+  localparam logic [1:0] USE_TRACKER = 2'd3;
+
+  // Job size and the buffers in use
+  logic wide;
+  logic [2:0] k_count;
+  logic [2:0] slots_used;
+  logic [3:0] buffer_banks;
+
+  assign wide = (log2n == 4'd13);
+  assign k_count = 3'd1 << log2k;
+  assign slots_used = kept ? slots : 3'd2;
+  assign buffer_banks = wide ? 4'd2 : 4'd1;
+
+  // First bank of each buffer from the frame base addresses
+  function automatic logic [3:0] first_bank(input int index, input logic [1:0] k_log2, input logic is_wide);
+    logic [15:0] base;
+    if (index < XBUF)
+      base = 16'h2000 + (16'(index % 4) << (5'd15 - 5'(k_log2))) +
+          (16'(index / 4) << (5'd14 - 5'(k_log2)));
+    else base = 16'hE000 - (16'(index - XBUF + 1) << (is_wide ? 4'd13 : 4'd12));
+    return base[15:12];
+  endfunction
+
+  function automatic logic in_use(input int index, input logic [2:0] phases, input logic [2:0] used);
+    if (index < XBUF) return 3'(index % 4) < phases;
+    return 3'(index - XBUF) < used;
+  endfunction
+
+  // Decode the buffer of every event
+  logic [NBUF-1:0] go_write;
+  logic [NBUF-1:0] go_read;
+  logic [NBUF-1:0] end_read;
+  logic [NBUF-1:0] done_write;
+  logic [`XT_KIND_W-1:0] done_kind;
+  logic [15:0] done_step;
+  logic [2:0] done_slot;
+
+  assign done_kind = s_done_desc[`XT_DESC_KIND];
+  assign done_step = s_done_desc[`XT_DESC_STEP];
+  assign done_slot = kept ? done_step[2:0] : {2'd0, done_step[0]};
+
+  always_comb begin
+    for (int i = 0; i < NBUF; i++) begin
+      if (i < XBUF) begin
+        go_write[i] = go_valid && go_kind == `XT_KIND_X && go_chan == (i / 4) && go_phase == 2'(i % 4);
+        go_read[i] = go_valid && go_kind == `XT_KIND_Y && go_chan == (i / 4) && 3'(i % 4) < k_count;
+        end_read[i] = end_valid && end_kind == `XT_KIND_Y && end_chan == (i / 4) &&
+            3'(i % 4) < k_count;
+        done_write[i] = s_done_valid && done_kind == `XT_KIND_X &&
+            s_done_desc[`XT_DESC_CHAN] == (i / 4) && s_done_desc[`XT_DESC_PHASE] == 2'(i % 4);
+      end else begin
+        go_write[i] = go_valid && go_kind == `XT_KIND_H && go_slot == 3'(i - XBUF);
+        go_read[i] = go_valid && go_kind == `XT_KIND_Y && go_slot == 3'(i - XBUF);
+        end_read[i] = end_valid && end_kind == `XT_KIND_Y && end_slot == 3'(i - XBUF);
+        done_write[i] = s_done_valid && done_kind == `XT_KIND_H && done_slot == 3'(i - XBUF);
+      end
+    end
+  end
+
+  // Follow each buffer: its write, its readers, and its last written step
+  logic [NBUF-1:0] open_reg;
+  logic [NBUF-1:0] written_reg;
+  logic [NBUF-1:0][2:0] readers_reg;
+  logic [NBUF-1:0][15:0] step_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      open_reg <= '0;
+      written_reg <= '0;
+      readers_reg <= '0;
+    end else begin
+      for (int i = 0; i < NBUF; i++) begin
+        if (go_write[i]) begin
+          open_reg[i] <= 1'b1;
+          written_reg[i] <= 1'b0;
+        end else if (done_write[i]) begin
+          open_reg[i] <= 1'b0;
+          written_reg[i] <= 1'b1;
+        end
+        readers_reg[i] <= readers_reg[i] + 3'(go_read[i]) - 3'(end_read[i]);
+      end
+    end
+    for (int i = 0; i < NBUF; i++) if (done_write[i]) step_reg[i] <= done_step;
+  end
+
+  // Delay the job size and the owner inputs to the registered owners
+  logic [`XT_LOG2N_W-1:0] log2n_reg;
+  logic [`XT_LOG2K_W-1:0] log2k_reg;
+  logic kept_reg;
+  logic [2:0] slots_reg;
+  logic [1:0] use_reg;
+  logic on_reg;
+  logic live_reg;
+
+  always_ff @(posedge clk) begin
+    log2n_reg <= log2n;
+    log2k_reg <= log2k;
+    kept_reg  <= kept;
+    slots_reg <= slots;
+    use_reg   <= capture_use;
+    on_reg    <= buffers_on;
+    live_reg  <= rst_n;
+  end
+
+  // Expected kind of each bank: capture, a buffer in use, or none
+  logic [LANE_BANKS-1:0] capture_bank;
+  logic [LANE_BANKS-1:0] buffer_bank;
+  logic [LANE_BANKS-1:0][3:0] bank_buffer;
+  logic [PW-1:0] capture_port;
+
+  always_comb begin
+    capture_bank = '0;
+    buffer_bank  = '0;
+    bank_buffer  = '0;
+    capture_bank[0] = 1'b1;
+    capture_bank[1] = (5'(log2n_reg) + 5'(log2k_reg) == 5'd14);
+    for (int i = 0; i < NBUF; i++) begin
+      if (in_use(i, 3'd1 << log2k_reg, kept_reg ? slots_reg : 3'd2)) begin
+        for (int m = 0; m < LANE_BANKS; m++) begin
+          if (4'(m) >= first_bank(i, log2k_reg, log2n_reg == 4'd13) &&
+              4'(m) < first_bank(i, log2k_reg, log2n_reg == 4'd13) +
+              ((log2n_reg == 4'd13) ? 4'd2 : 4'd1)) begin
+            buffer_bank[m] = 1'b1;
+            bank_buffer[m] = 4'(i);
+          end
+        end
+      end
+    end
+    case (use_reg)
+      USE_INGRESS: capture_port = `XT_PORT_INGRESS;
+      USE_WIPE: capture_port = `XT_PORT_WIPE;
+      USE_TRACKER: capture_port = `XT_PORT_TRACKER;
+      default: capture_port = `XT_PORT_NONE;
+    endcase
+  end
+
+  // Keep the owners of the last cycle and the buffer state two cycles back
+  logic [`XT_BANKS*PW-1:0] owner_reg;
+  logic [NBUF-1:0] open_d1_reg;
+  logic [NBUF-1:0] open_d2_reg;
+  logic [NBUF-1:0] written_d1_reg;
+  logic [NBUF-1:0] idle_d1_reg;
+  logic [NBUF-1:0] idle_d2_reg;
+  logic clear_d1_reg;
+  logic clear_d2_reg;
+  logic [2:0] since_go_reg;
+
+  always_ff @(posedge clk) begin
+    owner_reg    <= bank_owner;
+    clear_d1_reg <= clear;
+    clear_d2_reg <= clear_d1_reg;
+    if (!rst_n) begin
+      open_d1_reg <= '0;
+      open_d2_reg <= '0;
+      written_d1_reg <= '0;
+      idle_d1_reg <= '0;
+      idle_d2_reg <= '0;
+    end else begin
+      open_d1_reg <= open_reg;
+      open_d2_reg <= open_d1_reg;
+      written_d1_reg <= written_reg;
+      idle_d2_reg <= idle_d1_reg;
+      for (int i = 0; i < NBUF; i++) idle_d1_reg[i] <= open_reg[i] && readers_reg[i] == '0;
+    end
+    if (!rst_n || go_valid) since_go_reg <= '0;
+    else if (since_go_reg != 3'd7) since_go_reg <= since_go_reg + 1'b1;
+  end
+
+  // Readiness offered to the readers
+  logic [NBUF-1:0] ready_now;
+  assign ready_now = {slot_ready, x_ready};
+
+  // Buffer state of each bank
+  logic [LANE_BANKS-1:0] bank_open_d2;
+  logic [LANE_BANKS-1:0] bank_idle_d2;
+  logic [LANE_BANKS-1:0] bank_no_reader;
+  logic settled;
+
+  always_comb begin
+    for (int b = 0; b < LANE_BANKS; b++) begin
+      bank_open_d2[b]   = open_d2_reg[bank_buffer[b]];
+      bank_idle_d2[b]   = idle_d2_reg[bank_buffer[b]];
+      bank_no_reader[b] = readers_reg[bank_buffer[b]] == '0;
+    end
+  end
+
+  assign settled = rst_n && live_reg && !clear && !clear_d1_reg && !clear_d2_reg;
+
+  // ---------------------------------------------------------------------------
+  // Rules of the sequencer
+  genvar i;
+  genvar m;
+  generate
+    for (i = 0; i < NBUF; i = i + 1) begin : g_rule
+      // Frames only for buffers of the job, one write at a time, readers only of a written buffer
+      r_write_in_use :
+      `XT_BANKS_RULE property (@(posedge clk) !rst_n || !go_write[i] ||
+                               in_use(i, k_count, slots_used));
+      r_write_single :
+      `XT_BANKS_RULE property (@(posedge clk) !rst_n || clear || !go_write[i] || !open_reg[i]);
+      r_done_open :
+      `XT_BANKS_RULE property (@(posedge clk) !rst_n || clear || !done_write[i] || open_reg[i]);
+      r_read_ready :
+      `XT_BANKS_RULE property (@(posedge clk) !rst_n || !go_read[i] ||
+                               ready_now[i]);
+      r_read_count :
+      `XT_BANKS_RULE property (@(posedge clk) !rst_n || clear || !go_read[i] || readers_reg[i] < 3'd3);
+      r_end_count :
+      `XT_BANKS_RULE property (@(posedge clk) !rst_n || clear || !end_read[i] || readers_reg[i] != '0);
+    end
+  endgenerate
+
+  // Job size fixed while the buffers are on
+  r_size_fixed :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || !on_reg || !buffers_on || (log2n == log2n_reg &&
+                           log2k == log2k_reg && kept == kept_reg && slots == slots_reg));
+  r_size_legal :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || !buffers_on || (log2n >= 4'd10 && log2n <= 4'd13 &&
+                           log2k <= 2'd2 && 5'(log2n) + 5'(log2k) <= 5'd14 &&
+                           slots <= ((log2k == 2'd0) ? (wide ? 3'd3 : 3'd7) :
+                                     (log2k == 2'd1) ? (wide ? 3'd2 : 3'd5) : 3'd4)));
+  r_events_on :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || buffers_on || !(go_valid || end_valid || s_done_valid));
+  r_kinds :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || ((!go_valid || go_kind != 2'd3) &&
+                           (!end_valid || end_kind != 2'd3) && (!s_done_valid || done_kind != 2'd3)));
+  r_go_spacing :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || !go_valid || since_go_reg >= 3'd3);
+  r_off_idle :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || buffers_on || !on_reg ||
+                           (open_reg == '0 && readers_reg == '0));
+  r_clear_off :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || !clear || !buffers_on);
+
+  // ---------------------------------------------------------------------------
+  // Owners of the capture banks, the buffer banks and the rest
+  generate
+    for (m = 0; m < LANE_BANKS; m = m + 1) begin : g_bank
+      a_lanes_agree :
+      assert property (@(posedge clk) !rst_n || bank_owner[m*PW+:PW] ==
+                       bank_owner[(m+LANE_BANKS)*PW+:PW]);
+      a_capture_owner :
+      assert property (@(posedge clk) !rst_n || !live_reg || !capture_bank[m] ||
+                       bank_owner[m*PW+:PW] == capture_port);
+      a_buffer_owner :
+      assert property (@(posedge clk) !rst_n || !live_reg || capture_bank[m] || !buffer_bank[m] ||
+                       (on_reg ? (bank_owner[m*PW+:PW] == `XT_PORT_ENGINE ||
+                                  bank_owner[m*PW+:PW] == `XT_PORT_PRODUCT) :
+                        bank_owner[m*PW+:PW] == `XT_PORT_NONE));
+      a_free_owner :
+      assert property (@(posedge clk) !rst_n || !live_reg || capture_bank[m] || buffer_bank[m] ||
+                       bank_owner[m*PW+:PW] == `XT_PORT_NONE);
+
+      // The writer takes a bank only with no reader left, and keeps it until its frame is written
+      a_engine_no_reader :
+      assert property (@(posedge clk) !settled || !buffer_bank[m] ||
+                       bank_owner[m*PW+:PW] != `XT_PORT_ENGINE || bank_no_reader[m]);
+      a_engine_writing :
+      assert property (@(posedge clk) !settled || !buffer_bank[m] ||
+                       bank_owner[m*PW+:PW] != `XT_PORT_ENGINE || bank_open_d2[m]);
+      a_engine_held :
+      assert property (@(posedge clk) !settled || !buffer_bank[m] || !on_reg ||
+                       owner_reg[m*PW+:PW] != `XT_PORT_ENGINE ||
+                       bank_owner[m*PW+:PW] == `XT_PORT_ENGINE || !bank_open_d2[m]);
+
+      // The writer gets the bank two cycles after the last reader has left
+      a_engine_granted :
+      assert property (@(posedge clk) !settled || !buffer_bank[m] || !on_reg || !bank_idle_d2[m] ||
+                       bank_owner[m*PW+:PW] == `XT_PORT_ENGINE);
+    end
+  endgenerate
+
+  // A buffer is offered to readers only when written, not being rewritten, and owned by the product
+  generate
+    for (i = 0; i < NBUF; i = i + 1) begin : g_ready
+      logic [3:0] bank;
+      assign bank = first_bank(i, log2k_reg, log2n_reg == 4'd13);
+      a_ready_written :
+      assert property (@(posedge clk) !rst_n || !ready_now[i] || (written_d1_reg[i] && !open_d1_reg[i]));
+      a_ready_product :
+      assert property (@(posedge clk) !settled || !ready_now[i] || !on_reg ||
+                       !in_use(i, 3'd1 << log2k_reg, kept_reg ? slots_reg : 3'd2) ||
+                       bank_owner[bank*PW+:PW] == `XT_PORT_PRODUCT);
+      if (i >= XBUF) begin : g_tag
+        a_slot_tag :
+        assert property (@(posedge clk) !rst_n || !ready_now[i] ||
+                         slot_tag[(i-XBUF)*16+:16] == step_reg[i]);
+      end
+    end
+  endgenerate
+
+endmodule
+
+`undef XT_BANKS_RULE
+
+`ifndef FORMAL
+bind xt_seq_banks xt_seq_banks_formal_sva u_formal_sva (.*);
+`endif
