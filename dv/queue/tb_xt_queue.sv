@@ -508,6 +508,7 @@ module tb_xt_queue;
       "capture_drop": test_capture_drop();
       "slot_end_search": test_slot_end_search();
       "abort_stages": test_abort_stages();
+      "abort_candidate": test_abort_candidate();
       "bank_wait": test_bank_wait();
       "reject": test_reject();
       "reset_queue": test_reset_queue();

@@ -250,6 +250,32 @@ task automatic test_abort_stages();
   check_clean_end(0);
 endtask
 
+// Abort between a candidate and its grant, then a detection on another link
+task automatic test_abort_candidate();
+  bit found = 0;
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(4);
+  feed_to(field("end_4"));
+
+  // Wait for the first candidate cell of link 6
+  arm_watchdog(100000, "candidate of link 6");
+  while (!found) begin
+    @(posedge clk);
+    foreach (events[i]) if (events[i].kind == EV_CELL && events[i].link == 6 && events[i].flag) found = 1;
+  end
+  disarm_watchdog();
+  $display("[cycle %0d] abort link 6 right after its candidate, before the grant", vif.cycle);
+  abort_link(6);
+  expect_abort(4, 1, field("slot_4"), 0, "abort after the candidate");
+
+  // The next search must still receive its cells and detect
+  submit_job(5);
+  feed_to(stream.size());
+  wait_records(2, 200000, "detection after the abort");
+  check_record(5, env.records.records[1], int'(expected[5][0].state), "detection after the abort");
+  check_clean_end(0);
+endtask
+
 // A queued job waits until the earlier job has released the banks
 task automatic test_bank_wait();
   bit [31:0] data;
