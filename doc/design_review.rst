@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 had no part in it and worked concrete cases through it step by step. A
 second review of the same plan added the cases from R12 on, and a review of
-the rewritten tracking plan added T1 to T5. Each row gives
-the failing case, its severity, the fix now in the design, and the test or
+the rewritten tracking plan added T1 to T5. A second review of the
+tracking plan, after the first tracker build, added T6 to T12. Each row
+gives the failing case, its severity, the fix now in the design, and the test or
 run that covers it. A row whose test does not exist yet says so.
 
 Severity is *high* where the block would give a wrong result or never
@@ -220,12 +221,14 @@ performance only.
      - The FLL cannot pull in half a Doppler step when the pull-in period is
        long.
      - high
-     - Pull-in runs on its own period. A handoff job whose step times that
-       period exceeds 1/8 cycle is rejected (reason 15), which keeps the
-       residual at 1/16 cycle per period, inside the FLL's range.
-     - ``trk_pullin_limit`` (residual at plus and minus half a step at the
-       longest legal pull-in period, and the rejection) and
-       ``seq_tracking`` (the limit at two pull-in periods).
+     - Pull-in runs on its own period, and the handoff pass on ``N*K/4``
+       samples. A handoff job whose step times that period exceeds 1/8
+       cycle is rejected (reason 15), which keeps the residual at 1/16
+       cycle per period, inside the FLL's range. Row T7 replaced the first
+       form of the limit.
+     - ``trk_pullin_steps_n1024``, ``trk_pullin_steps_n4096`` and
+       ``trk_pullin_steps_n8192``, ``trk_pullin_limit`` (the rejection)
+       and ``seq_tracking`` (the limit for several N and K).
    * - T5
      - A job for a link whose handoff pass is running is accepted, and two
        lanes then write one context.
@@ -235,3 +238,75 @@ performance only.
      - ``trk_job_during_handoff`` (reason 14 during the pass, reason 9
        while the handing-off job is active), ``trk_tracked_reject_stop``
        and ``seq_tracking`` (refusal at activation, state 7).
+   * - T6
+     - At 64 LSB a sample that straddles a chip edge by 127/256 chip is
+       half an LSB, rounds to zero at every carrier phase, and reads as
+       128/256 (1.041/256 chip measured).
+     - medium
+     - The ranging target holds from 96 LSB, where rounding alone gives at
+       most 0.67/256 chip. The 64 LSB case stays as a listed known failure.
+     - ``make ranging`` (every delay in 1/256-chip steps at each K and at 96
+       and 127 LSB), ``trk_ranging_worst_k1``, ``trk_ranging_worst_k2``
+       and ``trk_ranging_worst_k4`` at the worst delays, and
+       ``trk_ranging_k1`` (known failure).
+   * - T7
+     - Reason 15 refused a handoff at the acquisition's own Doppler step
+       (N = 1,024, K = 1, 1/2,048 cycle per sample, and the 1 kHz step at
+       5 MS/s).
+     - high
+     - Pull-in periods down to 256 samples, the handoff pass on ``N*K/4``,
+       and reason 15 only for a step above ``1/(2*N*K)``.
+     - ``trk_pullin_steps_n1024``, ``trk_pullin_steps_n4096`` and
+       ``trk_pullin_steps_n8192`` (the step at the limit for each K, the
+       residual at plus and minus half a step, state 3 reached) and
+       ``trk_pullin_limit`` (a step above the limit rejected, one at it
+       accepted).
+   * - T8
+     - The first dump of a slot drove the FLL across the slot gap, at a
+       gain about G/T too high, so every slot start undid the pull-in and
+       eight links in turn never reached carrier lock.
+     - high
+     - The FLL measures only within a slot, the first dump of a slot
+       restarts its reference, and that dump feeds the PLL integrator only
+       when its phase error is below 1/8 cycle, with its term scaled by
+       T/G.
+     - ``trk_eight_links_96lsb``, ``trk_two_links_96lsb`` and
+       ``trk_slotted_loss_fallback`` pass. ``trk_eight_links_m10db`` and
+       ``trk_two_links_m10db`` are listed known failures: at -10 dB links
+       reach track but do not all hold it.
+   * - T9
+     - The handoff lane filled the shared dump queue at a 256-sample pull-in
+       period, so live dumps waited or were lost.
+     - high
+     - Two live entries and one handoff entry, live served first, and the
+       handoff lane holds after each dump until its result is written.
+     - ``trk_pass_beside_live_nk16384`` (pass at ``N*K`` = 16,384 beside a
+       streaming live link, records equal to the model, pass cycles and
+       loop cycles per dump printed) and ``trk_pass_during_live``.
+   * - T10
+     - A stop was undone by a later context write of a running pass, a
+       live slot end, or a dump inside the loop processor.
+     - high
+     - Every context carries a generation that a handoff and a stop
+       advance, and the store takes a write only at the current generation.
+       A stopped pass writes nothing and releases its banks.
+     - ``trk_stop_generations`` (stops during a pass, a live slot and a
+       dump in the processor, then a new job for the link) and
+       ``trk_stop_generation``.
+   * - T11
+     - With a static carrier phase the steady samples round as well, and at
+       96 LSB and 45 degrees rounding alone gives 1.06/256 chip.
+     - medium
+     - The ranging target is stated with a carrier offset that turns the
+       phase within the DLL's averaging time. The static-phase figure is
+       stated as a property of 8-bit input.
+     - ``make ranging`` (starting carrier phases with and without an
+       offset) and the RTL ranging tests at the worst delays.
+   * - T12
+     - A short slot-end dump entered the loops at full weight, so a 4-sample
+       dump at -10 dB moved the loops as hard as a full one.
+     - medium
+     - Discriminator outputs weighted by sample count over the period, and
+       dumps below ``2^(t - min_shift)`` (a quarter period by default) left
+       out and counted in ``TRK_STATUS[15:8]``.
+     - ``trk_uneven_slots_m10db`` and ``trk_short_left_out``.

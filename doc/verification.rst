@@ -164,8 +164,13 @@ Register, stream and job tests
      - ``irq`` stays low and ``IRQ_STATUS`` zero with any enable when no
        source fires. W1C of zero bits.
      - passes
+   * - ``top_acq_f1``, ``top_acq_f32``
+     - Acquisitions at F = 1 (N = 1,024, Nth = 1, step N) and F = 32
+       (Nth = 2, step 30N, signal in segment 15), records and result
+       registers compared with the bit-exact model.
+     - passes
    * - ``top_job_reject``
-     - Every rejection reason 1 to 13, two variants each, with the lowest
+     - Every rejection reason 1 to 13 and 15, two variants each, with the lowest
        code reported, ``JOB_RESULT`` and interrupt 3, ``irq``, a queued job
        in ``STATUS`` and the link-busy rejection.
      - passes
@@ -411,6 +416,11 @@ model, with the real jump engine and a capture memory.
        slot, live tracking
    * - ``trk_ranging_k1``, ``trk_ranging_k2``, ``trk_ranging_k4``
      - Noise-free ranging at 64 LSB, eight fractional delays each
+       (``trk_ranging_k1`` is a listed known failure)
+   * - ``trk_ranging_worst_k1``, ``trk_ranging_worst_k2``,
+       ``trk_ranging_worst_k4``
+     - Noise-free ranging at 96 LSB at the worst delays of ``make ranging``
+       for each K, and at 127/256 and 242/256 chip
    * - ``trk_doppler_aided``
      - Code and carrier Doppler with the carrier-aided DLL
    * - ``trk_handoff_during_live``
@@ -423,8 +433,37 @@ model, with the real jump engine and a capture memory.
    * - ``trk_data_flip``
      - A data transition inside an integration period
    * - ``trk_pullin_limit``
-     - Handoff at plus and minus half a Doppler step at the longest legal
-       pull-in period, and rejection reason 15
+     - Handoff at plus and minus half a Doppler step, then one live slot of
+       400,000 samples on a 4,096-sample pull-in period that must reach
+       track (a listed known failure), and rejection reason 15 just above
+       and at the limit
+   * - ``trk_pullin_steps_n1024``, ``trk_pullin_steps_n4096``,
+       ``trk_pullin_steps_n8192``
+     - Handoffs at the step ``2^32/(2*N*K)`` for each legal K, residual at
+       plus and minus half a step, reaching track in slots of 4,500
+       samples every 9,000
+   * - ``trk_eight_links_96lsb``, ``trk_eight_links_m10db``
+     - Eight links in turn, slots of 4,500 samples in every 36,000: state 3
+       with both locks held for 20 further slots, no lock-lost interrupt,
+       settled records within 1/256 chip noise-free (``trk_eight_links_m10db``
+       is a listed known failure)
+   * - ``trk_two_links_96lsb``, ``trk_two_links_m10db``,
+       ``trk_uneven_slots_m10db``
+     - Two links in turn, and slots of uneven length that end just after a
+       period starts, with the skipped count read against the model
+       (``trk_two_links_m10db`` is a listed known failure)
+   * - ``trk_slotted_loss_fallback``
+     - One link's signal removed for one slot (fallback to pull-in and
+       back to track) and for three (lock lost, interrupt 4)
+   * - ``trk_pass_beside_live_nk16384``
+     - A handoff pass at ``N*K`` = 16,384 while a live link streams: no
+       live dump lost, pass cycles and loop cycles per dump printed
+   * - ``trk_stop_generations``
+     - Stops during a handoff pass, in a live slot, and while a dump is in
+       the loop processor, each followed by a new job for the link
+   * - ``trk_lock_loss_noise_reset``
+     - Signal removed at the reset settings: code lock lost within the
+       stated number of dumps, then a new job for the link
    * - ``trk_job_during_handoff``, ``trk_tracked_reject_stop``
      - Reasons 9 and 14, and a job accepted after a stop
    * - ``trk_reset_mid_track``
@@ -437,18 +476,91 @@ model, with the real jump engine and a capture memory.
        ``trk_lock_loss`` (unit)
      - Slot switches, short dumps, strobe overlap, backward propagation,
        FIFO drops against its rule, stop, reset and lock loss
+   * - ``trk_stop_generation``, ``trk_pass_during_live``,
+       ``trk_pull_short``, ``trk_short_left_out``, ``trk_strobe_races``,
+       ``trk_handoff_noise`` (unit)
+     - Stops timed on lane dumps, a pass beside live slots, 256-sample
+       periods at one beat per cycle, left-out dumps and the skipped count,
+       strobes around writes, a pass over noise that ends in state 4; every
+       lane dump compared with the model
 
 The hang
 --------
 
-``acq_false_alarm_then_detect`` hung once during development. It was not
-seen again in 2,050 runs of it and of ``top_acq_false_alarm``,
-``top_acq_reset_mid_search`` and ``top_acq_reset_mid_search_clean`` with
-other reset seeds and random initial state (1,700 in Verilator, at least
-72.6 million cycles, and 350 in the team simulator with a random two-state
-start, 16.0 million cycles), nor in 686 further runs of the same tests.
-The progress checker and the watchdogs would stop such a run with the
-handshake that waits.
+When a cell passes the peak test, the verifier's decision stage keeps the
+candidate and drops every later peak result until the verifier reports the
+end of its verification. Only ``verify_abort`` clears the verifier, and the
+sequencer raises it only in ``S_VERIFY``. A job that ends between a candidate
+and its grant therefore leaves the candidate held: a job abort or a memory
+error while the sequencer is in ``S_STOP`` or ``S_DRAIN`` with a candidate to
+verify, or a candidate from frames still in flight when a search is parked
+or aborted. The next search of any link then receives no cell result and
+waits in ``S_SEARCH`` for ever. The progress checker does not catch it,
+because every handshake that it follows still answers, so only the test
+watchdog stops such a run.
+
+A directed run shows it at the current design in Verilator and in the team
+simulator: in the ``abort_stages`` case of the job queue testbench, link 6
+is aborted in ``S_STOP`` right after its candidate, then a job for link 7
+that must detect is submitted. Link 7 captures, but no cell of its search
+arrives, and the watchdog ends the run after 400,000 cycles. If the
+sequencer also pulses the verifier's flush on ``cap_done`` of every
+activation, the same run detects on link 7 in both simulators, and
+``queue_abort_stages``, ``queue_budget_false_alarm``, ``seq_false_alarm`` and
+``acq_false_alarm_then_detect`` still pass. The design is not changed yet.
+
+This path needs an abort or an error, and ``acq_false_alarm_then_detect``
+has neither, so it does not explain the one hung run of that test. The run
+was looked for at the commit that first lists the hang. That test and its
+seed give the same log in every run of either simulator, and in the team
+simulator also with one and with three simulation threads. With other reset seeds and random initial
+state (Verilator ``+verilator+rand+reset+2``, the team simulator with a
+random two-state start of ``xt_top``), every run ended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit and test
+     - Runs
+     - Cycles
+     - Result
+   * - 27f6a09, ``acq_false_alarm_then_detect``, seeds 1 to 400
+     - 800
+     - 24.6 million
+     - pass
+   * - 27f6a09, the same with 50 % stream gaps, seeds 401 to 700
+     - 600
+     - 21.1 million
+     - pass
+   * - 27f6a09, ``acq_random_2`` and ``acq_random_4`` cases, seeds 1 to 100
+     - 400
+     - 24.0 million
+     - pass
+   * - 63acde3, ``acq_false_alarm_then_detect``, seeds 1 to 200
+     - 400
+     - 12.3 million
+     - pass
+   * - 350b62d, ``acq_false_alarm_then_detect``, seeds 1 to 200
+     - 400
+     - about 12 million
+     - every run ends; the metric differs from the model, whose verifier
+       rules the design took in the next commit
+
+Earlier, 2,050 runs of that test and of ``top_acq_false_alarm``,
+``top_acq_reset_mid_search`` and ``top_acq_reset_mid_search_clean`` (1,700 in
+Verilator, at least 72.6 million cycles, and 350 in the team simulator, 16.0
+million cycles) and 686 more runs of the same tests ended as well.
+
+The proofs of ``doc/formal.rst`` cover the sequencer's side of this path.
+``seq_states`` proves, without a bound on the trace, that every state of the
+job state machine is left within the answer time of the partner it waits
+for, including the stop, drain, grant and verification after a false alarm
+and an abort or error in any of them. ``seq_visits`` proves, for 30 cycles
+from reset, that the cells of a pass are visited once and in order, and the
+sequencer's unit tests assert the same order across parks and resumes. Both
+take the verifier as a partner that answers every grant, so the held
+candidate above is outside them. The cause of the one hung run is not
+known.
 
 Studies
 -------
