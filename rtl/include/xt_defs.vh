@@ -271,7 +271,6 @@
 `define XT_TRK_CFG_W      100
 `define XT_TCFG_LOG2T        3:0
 `define XT_TCFG_LOG2TP       7:4
-`define XT_TCFG_LOG2TP_LSB   4
 `define XT_TCFG_KD           11:8
 `define XT_TCFG_KP           15:12
 `define XT_TCFG_KI           19:16
