@@ -9,8 +9,9 @@
 # and no wires, as a check that does not rest on the synthesis estimate,
 # for setup at the slow corner and, with HOLD=1, for hold at the fast one.
 # KEEP names modules that stay apart in the netlist, for figures by module.
+# PARAMS sets top-level module parameters, as NAME=VALUE words.
 # Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT, STA (0 skips),
-# HOLD, KEEP.
+# HOLD, KEEP, PARAMS.
 set -euo pipefail
 
 top=${1:?usage: tools/synth_unit.sh TOP [FILE_LIST]}
@@ -86,6 +87,9 @@ tcl=$out/run.tcl
   printf 'read_rtl -top %s' "$top"
   for dir in "${incdirs[@]}"; do
     printf ' -include %s' "$dir"
+  done
+  for param in ${PARAMS:-}; do
+    printf ' -parameter %s' "$param"
   done
   printf ' %s' "${sources[@]}"
   echo
