@@ -81,6 +81,36 @@ Ports
 
 The result outputs hold their values until the next ``m_pk_valid``.
 
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``LOG2N_MAX``
+     - ``XT_LOG2N_MAX`` (13)
+     - Longest frame as ``log2N``, from 10 up, which sets the widths of the
+       beat count, the positions and the block offsets
+   * - ``LOG2_BLOCKS``
+     - 7
+     - Blocks of the exclusion window per frame as a log2, 6 or 7, which
+       sets the depth of the block tables and the length of the scan
+
+xt_top uses the defaults, and the rest of this document describes them. A
+reduced build for layout sets ``LOG2N_MAX`` = 10 and ``LOG2_BLOCKS`` = 6, so
+it takes frames of ``N`` = 1,024 only and rounds the window to 64 blocks of
+32 points. The block tables hold most of the cells, and a shorter frame
+narrows only the offset of each entry, so it is the block count that halves
+them. With ``2^LOG2_BLOCKS`` blocks you read ``128`` below as that count and
+``b`` as ``log2N + 1 - LOG2_BLOCKS``, and the result follows
+``10 + 2^LOG2_BLOCKS`` cycles after the last beat (74 in the reduced build).
+The ports keep their widths. Index bits above ``LOG2N_MAX`` are ignored and
+position bits above it are zero, and a frame longer than ``2^LOG2N_MAX`` is
+not supported.
+
 Power and position
 ------------------
 
@@ -170,3 +200,8 @@ stages, and a 16x48 product for the threshold, formed by shift and add over
 32 cycles once per frame (each step adds the low 24 bits in one cycle and the
 high 24 bits with the carry in the next). The product runs during the block
 scan, so it does not add to the result latency.
+
+The sum of the two squares, the sum of the lane pair and the frame sum are
+each added in two halves, with the high half formed for both values of the
+carry and picked by the low half's carry, so that no full carry chain sits in
+one cycle.

@@ -1,7 +1,10 @@
 // Peak search
 `include "xt_defs.vh"
 
-module xt_peak (
+module xt_peak #(
+    parameter LOG2N_MAX   = `XT_LOG2N_MAX,
+    parameter LOG2_BLOCKS = 7
+) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      flush,
@@ -26,18 +29,38 @@ module xt_peak (
     output wire [  `XT_FR_EXP_W-1:0] m_pk_exp
 );
 
-  localparam POS_W = 14;
+  // Frame sizes
+  localparam INDEX_W = LOG2N_MAX;
+  localparam POS_W = LOG2N_MAX + 1;
+  localparam POS_OUT_W = `XT_LOG2N_MAX + 1;
+  localparam [INDEX_W-1:0] INDEX_ONE = 1;
+  localparam [POS_W-1:0] POS_ONE = 1;
+
+  // Block tables, half of the blocks in each lane
+  localparam BLOCKS = 1 << LOG2_BLOCKS;
+  localparam BLK_W = LOG2_BLOCKS - 1;
+  localparam LANE_BLOCKS = 1 << BLK_W;
+  localparam OFF_W = POS_W - LOG2_BLOCKS;
+  localparam [3:0] BLK_SHIFT_BASE = BLK_W;
+
   localparam VAL_W = 33;
   localparam SUM_W = 48;
   localparam THR_W = 16;
   localparam PROD_W = 64;
-  localparam BLK_W = 6;
-  localparam OFF_W = 7;
   localparam ENTRY_W = VAL_W + OFF_W;
-  localparam SCAN_W = 7;
-  localparam [SCAN_W-1:0] SCAN_LAST = 7'd127;
+  localparam SCAN_W = LOG2_BLOCKS;
+  localparam [SCAN_W-1:0] SCAN_LAST = BLOCKS - 1;
+  localparam [SCAN_W-1:0] SCAN_ONE = 1;
   localparam EXCL_W = 14;
+  localparam WIN_W = EXCL_W + 2;
   localparam HALF_W = SUM_W / 2;
+
+  // Adder halves
+  localparam SQ_W = 32;
+  localparam SQ_LOW_W = 16;
+  localparam SQ_HIGH_W = SQ_W - SQ_LOW_W;
+  localparam PAIR_LOW_W = 17;
+  localparam PAIR_HIGH_W = VAL_W - PAIR_LOW_W;
 
   // Finish sequence
   localparam [2:0] FIN_IDLE = 3'd0;
@@ -53,6 +76,7 @@ module xt_peak (
   wire [EXCL_W-1:0] job_excl = job[`XT_JOB_EXCL];
   wire [THR_W-1:0] job_thr = job[`XT_JOB_PEAK_THR];
   wire [`XT_JOB_W-1:0] unused_job = job;
+  wire [`XT_FR_INDEX_W-1:0] unused_index = s_eng_index;
 
   // Frame acceptance
   wire is_y = (s_eng_desc[`XT_DESC_KIND] == `XT_KIND_Y);
@@ -63,8 +87,8 @@ module xt_peak (
   reg parity_next;
   reg [3:0] log2n_reg;
   reg [3:0] log2n_next;
-  reg [`XT_FR_INDEX_W-1:0] count_reg;
-  reg [`XT_FR_INDEX_W-1:0] count_next;
+  reg [INDEX_W-1:0] count_reg;
+  reg [INDEX_W-1:0] count_next;
   reg [`XT_DESC_W-1:0] desc_reg;
   reg [`XT_DESC_W-1:0] desc_next;
   reg [`XT_FR_EXP_W-1:0] exp_reg;
@@ -85,7 +109,7 @@ module xt_peak (
   reg [3:0] s0_log2n_reg;
   reg [`XT_FR_DATA_W-1:0] s0_data0_reg;
   reg [`XT_FR_DATA_W-1:0] s0_data1_reg;
-  reg [`XT_FR_INDEX_W-1:0] s0_index_reg;
+  reg [INDEX_W-1:0] s0_index_reg;
 
   // Pipeline stage 1: squares
   reg s1_valid_reg;
@@ -98,7 +122,7 @@ module xt_peak (
   reg [31:0] s1_im0_reg;
   reg [31:0] s1_re1_reg;
   reg [31:0] s1_im1_reg;
-  reg [`XT_FR_INDEX_W-1:0] s1_index_reg;
+  reg [INDEX_W-1:0] s1_index_reg;
 
   // Pipeline stage 2: powers
   reg s2_valid_reg;
@@ -109,7 +133,7 @@ module xt_peak (
   reg [3:0] s2_log2n_reg;
   reg [VAL_W-1:0] s2_pw0_reg;
   reg [VAL_W-1:0] s2_pw1_reg;
-  reg [`XT_FR_INDEX_W-1:0] s2_index_reg;
+  reg [INDEX_W-1:0] s2_index_reg;
 
   // Pipeline stage 3: table read and lane pair
   reg s3_valid_reg;
@@ -133,12 +157,12 @@ module xt_peak (
   // Block tables, one per lane and frame parity, used in turn
   // Each half is an array of its own, so every one stays under the size
   // that synthesis builds from flops.
-  reg [ENTRY_W-1:0] table0_even_reg[0:63];
-  reg [ENTRY_W-1:0] table0_odd_reg[0:63];
-  reg [ENTRY_W-1:0] table1_even_reg[0:63];
-  reg [ENTRY_W-1:0] table1_odd_reg[0:63];
-  reg [127:0] valid0_reg;
-  reg [127:0] valid1_reg;
+  reg [ENTRY_W-1:0] table0_even_reg[0:LANE_BLOCKS-1];
+  reg [ENTRY_W-1:0] table0_odd_reg[0:LANE_BLOCKS-1];
+  reg [ENTRY_W-1:0] table1_even_reg[0:LANE_BLOCKS-1];
+  reg [ENTRY_W-1:0] table1_odd_reg[0:LANE_BLOCKS-1];
+  reg [BLOCKS-1:0] valid0_reg;
+  reg [BLOCKS-1:0] valid1_reg;
   reg [ENTRY_W-1:0] last0_reg;
   reg [ENTRY_W-1:0] last1_reg;
 
@@ -169,8 +193,8 @@ module xt_peak (
   reg [VAL_W-1:0] fin_val0_reg;
   reg [POS_W-1:0] fin_pos0_reg;
   reg [SUM_W-1:0] fin_sum_reg;
-  reg [6:0] win_lo_reg;
-  reg [15:0] win_span_reg;
+  reg [SCAN_W-1:0] win_lo_reg;
+  reg [WIN_W-1:0] win_span_reg;
   reg win_all_reg;
   reg [SCAN_W-1:0] scan_reg;
   reg scan_valid_reg;
@@ -205,7 +229,7 @@ module xt_peak (
   reg [`XT_FR_EXP_W-1:0] out_exp_reg;
 
   // Frame state
-  wire [`XT_FR_INDEX_W-1:0] beats_m1 = (13'd1 << log2n_reg) - 13'd1;
+  wire [INDEX_W-1:0] beats_m1 = (INDEX_ONE << log2n_reg) - INDEX_ONE;
   wire [3:0] log2n_in = s_eng_desc[`XT_DESC_LOG2N];
 
   always @(*) begin
@@ -218,12 +242,12 @@ module xt_peak (
     excl_next = excl_reg;
     thr_next = thr_reg;
     if (in_take) begin
-      count_next = count_reg + 13'd1;
+      count_next = count_reg + INDEX_ONE;
       if (s_eng_first) begin
         active_next = 1'b1;
         parity_next = !parity_reg;
         log2n_next = log2n_in;
-        count_next = 13'd1;
+        count_next = INDEX_ONE;
         desc_next = s_eng_desc;
         exp_next = s_eng_exp;
         excl_next = job_excl;
@@ -239,7 +263,7 @@ module xt_peak (
       active_reg <= 1'b0;
       parity_reg <= 1'b0;
       log2n_reg <= 4'd10;
-      count_reg <= {`XT_FR_INDEX_W{1'b0}};
+      count_reg <= {INDEX_W{1'b0}};
       desc_reg <= {`XT_DESC_W{1'b0}};
       exp_reg <= {`XT_FR_EXP_W{1'b0}};
       excl_reg <= {EXCL_W{1'b0}};
@@ -276,7 +300,7 @@ module xt_peak (
     end
     s0_data0_reg <= s_eng_data0;
     s0_data1_reg <= s_eng_data1;
-    s0_index_reg <= s_eng_index;
+    s0_index_reg <= s_eng_index[INDEX_W-1:0];
     s0_par_reg   <= in_parity;
     s0_log2n_reg <= in_log2n;
   end
@@ -312,7 +336,20 @@ module xt_peak (
     s1_log2n_reg <= s0_log2n_reg;
   end
 
-  // Stage 2: add the squares
+  // Stage 2: add the squares in two halves, the high half for either carry
+  wire [SQ_LOW_W:0] pw0_low = {1'b0, s1_re0_reg[SQ_LOW_W-1:0]} + {1'b0, s1_im0_reg[SQ_LOW_W-1:0]};
+  wire [SQ_HIGH_W:0] pw0_high = {1'b0, s1_re0_reg[SQ_W-1:SQ_LOW_W]} +
+      {1'b0, s1_im0_reg[SQ_W-1:SQ_LOW_W]};
+  wire [SQ_HIGH_W:0] pw0_high_carry = {1'b0, s1_re0_reg[SQ_W-1:SQ_LOW_W]} +
+      {1'b0, s1_im0_reg[SQ_W-1:SQ_LOW_W]} + {{SQ_HIGH_W{1'b0}}, 1'b1};
+  wire [VAL_W-1:0] pw0_sum = {pw0_low[SQ_LOW_W] ? pw0_high_carry : pw0_high, pw0_low[SQ_LOW_W-1:0]};
+  wire [SQ_LOW_W:0] pw1_low = {1'b0, s1_re1_reg[SQ_LOW_W-1:0]} + {1'b0, s1_im1_reg[SQ_LOW_W-1:0]};
+  wire [SQ_HIGH_W:0] pw1_high = {1'b0, s1_re1_reg[SQ_W-1:SQ_LOW_W]} +
+      {1'b0, s1_im1_reg[SQ_W-1:SQ_LOW_W]};
+  wire [SQ_HIGH_W:0] pw1_high_carry = {1'b0, s1_re1_reg[SQ_W-1:SQ_LOW_W]} +
+      {1'b0, s1_im1_reg[SQ_W-1:SQ_LOW_W]} + {{SQ_HIGH_W{1'b0}}, 1'b1};
+  wire [VAL_W-1:0] pw1_sum = {pw1_low[SQ_LOW_W] ? pw1_high_carry : pw1_high, pw1_low[SQ_LOW_W-1:0]};
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       s2_valid_reg <= 1'b0;
@@ -325,26 +362,38 @@ module xt_peak (
       s2_last_reg <= s1_last_reg;
       s2_ok_reg <= s1_ok_reg;
     end
-    s2_pw0_reg   <= {1'b0, s1_re0_reg} + {1'b0, s1_im0_reg};
-    s2_pw1_reg   <= {1'b0, s1_re1_reg} + {1'b0, s1_im1_reg};
+    s2_pw0_reg   <= pw0_sum;
+    s2_pw1_reg   <= pw1_sum;
     s2_index_reg <= s1_index_reg;
     s2_par_reg   <= s1_par_reg;
     s2_log2n_reg <= s1_log2n_reg;
   end
 
   // Stage 3: read both block tables
-  wire [3:0] blk_shift = s2_log2n_reg - 4'd6;
-  wire [`XT_FR_INDEX_W-1:0] s2_blk_wide = s2_index_reg >> blk_shift;
+  wire [3:0] blk_shift = s2_log2n_reg - BLK_SHIFT_BASE;
+  wire [INDEX_W-1:0] s2_blk_wide = s2_index_reg >> blk_shift;
   wire [BLK_W-1:0] s2_blk = s2_blk_wide[BLK_W-1:0];
-  wire [`XT_FR_INDEX_W-BLK_W-1:0] unused_blk = s2_blk_wide[`XT_FR_INDEX_W-1:BLK_W];
-  wire [`XT_FR_INDEX_W-1:0] off_mask = (13'd1 << blk_shift) - 13'd1;
-  wire [`XT_FR_INDEX_W-1:0] s2_off_wide = s2_index_reg & off_mask;
-  wire [`XT_FR_INDEX_W-OFF_W-1:0] unused_off = s2_off_wide[`XT_FR_INDEX_W-1:OFF_W];
-  wire [6:0] s2_addr = {s2_par_reg, s2_blk};
-  wire [6:0] s3_addr = {s3_par_reg, s3_blk_reg};
-  wire [POS_W-1:0] n_pos = 14'd1 << s2_log2n_reg;
+  wire [INDEX_W-BLK_W-1:0] unused_blk = s2_blk_wide[INDEX_W-1:BLK_W];
+  wire [INDEX_W-1:0] off_mask = (INDEX_ONE << blk_shift) - INDEX_ONE;
+  wire [INDEX_W-1:0] s2_off_wide = s2_index_reg & off_mask;
+  wire [INDEX_W-OFF_W-1:0] unused_off = s2_off_wide[INDEX_W-1:OFF_W];
+  wire [SCAN_W-1:0] s2_addr = {s2_par_reg, s2_blk};
+  wire [SCAN_W-1:0] s3_addr = {s3_par_reg, s3_blk_reg};
+  wire [POS_W-1:0] n_pos = POS_ONE << s2_log2n_reg;
   wire [POS_W-1:0] s2_pos0 = {1'b0, s2_index_reg};
   wire s2_pick0 = (s2_pw0_reg >= s2_pw1_reg);
+
+  // Sum the lane pair in two halves with the high half for either carry
+  // The whole 34-bit carry chain does not fit the cycle in the full design.
+  wire [PAIR_LOW_W:0] pair_low = {1'b0, s2_pw0_reg[PAIR_LOW_W-1:0]} +
+      {1'b0, s2_pw1_reg[PAIR_LOW_W-1:0]};
+  wire [PAIR_HIGH_W:0] pair_high = {1'b0, s2_pw0_reg[VAL_W-1:PAIR_LOW_W]} +
+      {1'b0, s2_pw1_reg[VAL_W-1:PAIR_LOW_W]};
+  wire [PAIR_HIGH_W:0] pair_high_carry = {1'b0, s2_pw0_reg[VAL_W-1:PAIR_LOW_W]} +
+      {1'b0, s2_pw1_reg[VAL_W-1:PAIR_LOW_W]} + {{PAIR_HIGH_W{1'b0}}, 1'b1};
+  wire [VAL_W:0] pair_sum = {
+    pair_low[PAIR_LOW_W] ? pair_high_carry : pair_high, pair_low[PAIR_LOW_W-1:0]
+  };
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -371,7 +420,7 @@ module xt_peak (
     s3_oldv1_reg <= valid1_reg[s2_addr] && !s2_first_reg;
     s3_pair_val_reg <= s2_pick0 ? s2_pw0_reg : s2_pw1_reg;
     s3_pair_pos_reg <= s2_pick0 ? s2_pos0 : (s2_pos0 | n_pos);
-    s3_pair_sum_reg <= {1'b0, s2_pw0_reg} + {1'b0, s2_pw1_reg};
+    s3_pair_sum_reg <= pair_sum;
   end
 
   // Stage 4: merge into the block maxima
@@ -387,6 +436,17 @@ module xt_peak (
       ((s3_pw1_reg == cur1[ENTRY_W-1:OFF_W]) && (s3_off_reg < cur1[OFF_W-1:0]));
   wire [ENTRY_W-1:0] new0 = take0 ? cand0 : cur0;
   wire [ENTRY_W-1:0] new1 = take1 ? cand1 : cur1;
+  // Accumulate the frame sum in two halves, the high half for either carry
+  wire [SUM_W-1:0] run_base = s3_first_reg ? {SUM_W{1'b0}} : run_sum_reg;
+  wire [SUM_W-1:0] run_addend = {{(SUM_W - VAL_W - 1) {1'b0}}, s3_pair_sum_reg};
+  wire [HALF_W:0] run_low = {1'b0, run_base[HALF_W-1:0]} + {1'b0, run_addend[HALF_W-1:0]};
+  wire [HALF_W-1:0] run_high = run_base[SUM_W-1:HALF_W] + run_addend[SUM_W-1:HALF_W];
+  wire [HALF_W-1:0] run_high_carry = run_base[SUM_W-1:HALF_W] + run_addend[SUM_W-1:HALF_W] +
+      {{(HALF_W - 1) {1'b0}}, 1'b1};
+  wire [SUM_W-1:0] run_sum_next = {
+    run_low[HALF_W] ? run_high_carry : run_high, run_low[HALF_W-1:0]
+  };
+
   wire run_take = s3_first_reg || (s3_pair_val_reg > run_val_reg) ||
       ((s3_pair_val_reg == run_val_reg) && (s3_pair_pos_reg < run_pos_reg));
 
@@ -405,25 +465,24 @@ module xt_peak (
         run_val_reg <= s3_pair_val_reg;
         run_pos_reg <= s3_pair_pos_reg;
       end
-      if (s3_first_reg) run_sum_reg <= {{(SUM_W - VAL_W - 1) {1'b0}}, s3_pair_sum_reg};
-      else run_sum_reg <= run_sum_reg + {{(SUM_W - VAL_W - 1) {1'b0}}, s3_pair_sum_reg};
+      run_sum_reg <= run_sum_next;
     end
   end
 
   // Clear the table half of a new frame one cycle before its first read
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid0_reg <= 128'd0;
-      valid1_reg <= 128'd0;
+      valid0_reg <= {BLOCKS{1'b0}};
+      valid1_reg <= {BLOCKS{1'b0}};
     end else begin
       if (s3_valid_reg) begin
         valid0_reg[s3_addr] <= 1'b1;
         valid1_reg[s3_addr] <= 1'b1;
       end
       if (s2_valid_reg && s2_first_reg) begin
-        for (i = 0; i < 64; i = i + 1) begin
-          valid0_reg[{s2_par_reg, i[5:0]}] <= 1'b0;
-          valid1_reg[{s2_par_reg, i[5:0]}] <= 1'b0;
+        for (i = 0; i < LANE_BLOCKS; i = i + 1) begin
+          valid0_reg[{s2_par_reg, i[BLK_W-1:0]}] <= 1'b0;
+          valid1_reg[{s2_par_reg, i[BLK_W-1:0]}] <= 1'b0;
         end
       end
     end
@@ -452,23 +511,25 @@ module xt_peak (
   end
 
   // Exclusion window in blocks
-  wire [3:0] fin_shift = fin_log2n_reg - 4'd6;
-  wire signed [15:0] win_lo_pos = $signed({2'b00, fin_pos0_reg}) - $signed({2'b00, fin_excl_reg});
-  wire [15:0] win_hi_pos = {2'b00, fin_pos0_reg} + {2'b00, fin_excl_reg};
-  wire signed [15:0] win_lo_blk = win_lo_pos >>> fin_shift;
-  wire signed [15:0] win_hi_blk = $signed(win_hi_pos >> fin_shift);
-  wire signed [15:0] win_span = win_hi_blk - win_lo_blk;
+  wire [3:0] fin_shift = fin_log2n_reg - BLK_SHIFT_BASE;
+  wire [WIN_W-1:0] win_pos0 = {{(WIN_W - POS_W) {1'b0}}, fin_pos0_reg};
+  wire [WIN_W-1:0] win_excl = {{(WIN_W - EXCL_W) {1'b0}}, fin_excl_reg};
+  wire signed [WIN_W-1:0] win_lo_pos = $signed(win_pos0) - $signed(win_excl);
+  wire [WIN_W-1:0] win_hi_pos = win_pos0 + win_excl;
+  wire signed [WIN_W-1:0] win_lo_blk = win_lo_pos >>> fin_shift;
+  wire signed [WIN_W-1:0] win_hi_blk = $signed(win_hi_pos >> fin_shift);
+  wire signed [WIN_W-1:0] win_span = win_hi_blk - win_lo_blk;
 
   // Block scan
-  wire scan_lane = scan_reg[6];
-  wire [6:0] scan_addr = {fin_parity_reg, scan_reg[5:0]};
-  wire [BLK_W-1:0] scan_blk = scan_reg[5:0];
+  wire scan_lane = scan_reg[SCAN_W-1];
+  wire [BLK_W-1:0] scan_blk = scan_reg[BLK_W-1:0];
+  wire [SCAN_W-1:0] scan_addr = {fin_parity_reg, scan_blk};
   wire [ENTRY_W-1:0] scan_read0 = fin_parity_reg ? table0_odd_reg[scan_blk] : table0_even_reg[scan_blk];
   wire [ENTRY_W-1:0] scan_read1 = fin_parity_reg ? table1_odd_reg[scan_blk] : table1_even_reg[scan_blk];
   wire [ENTRY_W-1:0] scan_read = scan_lane ? scan_read1 : scan_read0;
   wire scan_read_valid = scan_lane ? valid1_reg[scan_addr] : valid0_reg[scan_addr];
-  wire [6:0] scan_dist = scan_reg - win_lo_reg;
-  wire scan_excl = win_all_reg || ({9'd0, scan_dist} <= win_span_reg);
+  wire [SCAN_W-1:0] scan_dist = scan_reg - win_lo_reg;
+  wire scan_excl = win_all_reg || ({{(WIN_W - SCAN_W) {1'b0}}, scan_dist} <= win_span_reg);
   wire [POS_W-1:0] scan_base = {{(POS_W - SCAN_W) {1'b0}}, scan_block_reg} << fin_shift;
   wire [POS_W-1:0] scan_pos = scan_base | {{(POS_W - OFF_W) {1'b0}}, scan_entry_reg[OFF_W-1:0]};
   wire [VAL_W-1:0] scan_val = scan_entry_reg[ENTRY_W-1:OFF_W];
@@ -537,12 +598,12 @@ module xt_peak (
       best_pos_reg <= {POS_W{1'b0}};
     end
     if (fin_state_reg == FIN_WINDOW) begin
-      win_lo_reg <= win_lo_blk[6:0];
+      win_lo_reg <= win_lo_blk[SCAN_W-1:0];
       win_span_reg <= $unsigned(win_span);
-      win_all_reg <= (win_span >= 16'sd127);
+      win_all_reg <= (win_span >= $signed({{(WIN_W - SCAN_W) {1'b0}}, SCAN_LAST}));
       scan_reg <= {SCAN_W{1'b0}};
     end
-    if (fin_state_reg == FIN_SCAN) scan_reg <= scan_reg + 7'd1;
+    if (fin_state_reg == FIN_SCAN) scan_reg <= scan_reg + SCAN_ONE;
     scan_entry_reg <= scan_read;
     scan_entry_valid_reg <= scan_read_valid;
     scan_excl_reg <= scan_excl;
@@ -589,13 +650,22 @@ module xt_peak (
 
   assign m_pk_valid = out_valid_reg;
   assign m_pk_desc  = out_desc_reg;
-  assign m_pk_pos0  = out_pos0_reg;
   assign m_pk_val0  = out_val0_reg;
   assign m_pk_pass0 = out_pass0_reg;
-  assign m_pk_pos1  = out_pos1_reg;
   assign m_pk_val1  = out_val1_reg;
   assign m_pk_pass1 = out_pass1_reg;
   assign m_pk_sum   = out_sum_reg;
   assign m_pk_exp   = out_exp_reg;
+
+  // Widen the positions of a shorter frame to the port
+  generate
+    if (POS_W < POS_OUT_W) begin : g_pos_pad
+      assign m_pk_pos0 = {{(POS_OUT_W - POS_W) {1'b0}}, out_pos0_reg};
+      assign m_pk_pos1 = {{(POS_OUT_W - POS_W) {1'b0}}, out_pos1_reg};
+    end else begin : g_pos_full
+      assign m_pk_pos0 = out_pos0_reg;
+      assign m_pk_pos1 = out_pos1_reg;
+    end
+  endgenerate
 
 endmodule

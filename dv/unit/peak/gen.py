@@ -13,18 +13,18 @@ def power(re, im):
     return re * re + im * im
 
 
-def expected(vals, log2n, excl, thr):
+def expected(vals, log2n, excl, thr, log2_blocks=7):
     """Spec model: first peak, block-rounded window, second peak, threshold."""
     n = 1 << log2n
     m = 2 * n
-    b = log2n - 6
-    blocks = 128
+    b = log2n + 1 - log2_blocks
+    blocks = 1 << log2_blocks
     rank = lambda p: (vals[p], -p)
     p0 = max(range(m), key=rank)
     lo = (p0 - excl) >> b
     hi = (p0 + excl) >> b
     span = hi - lo
-    excluded = [span >= 127 or ((i - lo) % blocks) <= span for i in range(blocks)]
+    excluded = [span >= blocks - 1 or ((i - lo) % blocks) <= span for i in range(blocks)]
     outside = [p for p in range(m) if not excluded[p >> b]]
     total = sum(vals)
     rhs = thr * total
@@ -41,9 +41,9 @@ def expected(vals, log2n, excl, thr):
     return p0, vals[p0], passes(vals[p0]), p1, v1, pass1, total
 
 
-def check_boundary(vals, log2n, excl, thr, index):
+def check_boundary(vals, log2n, excl, thr, index, log2_blocks):
     """Confirm that the boundary peak is kept and sits at the intended distance from the threshold."""
-    p0, v0, s0, p1, v1, s1, total = expected(vals, log2n, excl, thr)
+    p0, v0, s0, p1, v1, s1, total = expected(vals, log2n, excl, thr, log2_blocks)
     which = 1 if (index // 3) % 2 == 1 else 0
     value, flag = (v1, s1) if which else (v0, s0)
     delta = thr * total - (value << (log2n + 9))
@@ -122,7 +122,7 @@ def fill_sum(rng, points, free, target, cap):
     return rest == 0
 
 
-def boundary_frame(rng, log2n, index):
+def boundary_frame(rng, log2n, index, log2_blocks):
     """A frame whose first or second peak sits exactly at, one below or one above the threshold product.
 
     With T odd, the peak power v is chosen so that v * 2^(log2N + 9) + delta is a
@@ -131,7 +131,7 @@ def boundary_frame(rng, log2n, index):
     """
     n = 1 << log2n
     m = 2 * n
-    bsize = m // 128
+    bsize = m >> log2_blocks
     delta = (-1, 0, 1)[index % 3]
     second = (index // 3) % 2 == 1
     shift = log2n + 9
@@ -174,10 +174,10 @@ def boundary_frame(rng, log2n, index):
     return points, excl, thr, (p1 if second else p0, delta)
 
 
-def build_frame(rng, mode, log2n, index):
+def build_frame(rng, mode, log2n, index, log2_blocks):
     n = 1 << log2n
     m = 2 * n
-    b = log2n - 6
+    b = log2n + 1 - log2_blocks
     bsize = 1 << b
     excl = rng.randrange(0, n)
     thr = rng.randrange(0, 1 << 16)
@@ -231,7 +231,7 @@ def build_frame(rng, mode, log2n, index):
         excl = rng.choice([0, 1, bsize, n - 1, rng.randrange(n)])
         thr = rng.choice([0, 256, 512, 65535])
     elif mode == "boundary":
-        points, excl, thr, _ = boundary_frame(rng, log2n, index)
+        points, excl, thr, _ = boundary_frame(rng, log2n, index, log2_blocks)
     return points, excl, thr
 
 
@@ -244,6 +244,8 @@ def main():
     mode = opts.get("MODE", "random")
     sizes = [int(x) for x in opts.get("LOG2N", "10").split(",")]
     frames = int(opts.get("FRAMES", "6"))
+    # Blocks per frame of the exclusion window, log2, as set in the design
+    log2_blocks = int(opts.get("LOG2_BLOCKS", "7"))
     rng = random.Random(args.seed)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -253,11 +255,11 @@ def main():
     for f in range(frames):
         log2n = sizes[f % len(sizes)]
         n = 1 << log2n
-        points, excl, thr = build_frame(rng, mode, log2n, f)
+        points, excl, thr = build_frame(rng, mode, log2n, f, log2_blocks)
         vals = [power(re, im) for re, im in points]
         kind = KIND_Y
         if mode == "boundary":
-            check_boundary(vals, log2n, excl, thr, f)
+            check_boundary(vals, log2n, excl, thr, f, log2_blocks)
         if mode == "random" and rng.random() < 0.2:
             kind = KIND_X
         order = list(range(n))
@@ -281,7 +283,7 @@ def main():
             stim.append("%x %08x %08x" % (k, d0, d1))
         if kind == KIND_Y:
             count_y += 1
-            p0, v0, s0, p1, v1, s1, total = expected(vals, log2n, excl, thr)
+            p0, v0, s0, p1, v1, s1, total = expected(vals, log2n, excl, thr, log2_blocks)
             exp_lines.append("%x %x %x %x %x %x %x %032x %x" % (p0, v0, int(s0), p1, v1, int(s1), total, desc, exp_val))
         print("frame %d: log2n %d kind %d order %s excl %d thr %d" % (f, log2n, kind, style, excl, thr))
     (out / "stim.txt").write_text("%x\n" % frames + "\n".join(stim) + "\n")

@@ -1,7 +1,18 @@
 // Peak search testbench
 `include "xt_defs.vh"
 
+// Design size, set by a test folder's file list
+`ifndef TB_PEAK_LOG2N_MAX
+`define TB_PEAK_LOG2N_MAX `XT_LOG2N_MAX
+`endif
+`ifndef TB_PEAK_LOG2_BLOCKS
+`define TB_PEAK_LOG2_BLOCKS 7
+`endif
+
 module tb_xt_peak;
+
+  localparam LOG2N_MAX = `TB_PEAK_LOG2N_MAX;
+  localparam LOG2_BLOCKS = `TB_PEAK_LOG2_BLOCKS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,7 +39,10 @@ module tb_xt_peak;
 
   always #1 clk = ~clk;
 
-  xt_peak dut (
+  xt_peak #(
+      .LOG2N_MAX  (LOG2N_MAX),
+      .LOG2_BLOCKS(LOG2_BLOCKS)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -144,6 +158,7 @@ module tb_xt_peak;
     int thr;
     int expv;
     int gap;
+    int plus_blocks;
     int n;
     int k;
     logic [31:0] d0;
@@ -152,6 +167,12 @@ module tb_xt_peak;
     string tag;
     result_t e;
 
+    // The case generator must round the window to the same blocks as the design
+    if ($value$plusargs("LOG2_BLOCKS=%d", plus_blocks) && plus_blocks != LOG2_BLOCKS) begin
+      $display("TEST FAILED: cases made for %0d blocks, design has %0d", 1 << plus_blocks,
+               1 << LOG2_BLOCKS);
+      $finish;
+    end
     if (!$value$plusargs("cases=%s", cases)) begin
       $display("TEST FAILED: no +cases directory");
       $finish;
@@ -183,7 +204,8 @@ module tb_xt_peak;
       expect_q.push_back(e);
     end
     code = $fscanf(fd, "%h", frames);
-    $display("peak test: %0d frames, %0d Y results expected", frames, expected_total);
+    $display("peak test: %0d frames, %0d Y results expected, LOG2N_MAX %0d, %0d blocks", frames,
+             expected_total, LOG2N_MAX, 1 << LOG2_BLOCKS);
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -191,6 +213,10 @@ module tb_xt_peak;
     for (int f = 0; f < frames; f++) begin
       code = $fscanf(fd, "%s %h %h %h %h %h %h", tag, log2n, excl, thr, expv, gap, desc);
       n = 1 << log2n;
+      if (log2n > LOG2N_MAX) begin
+        $display("TEST FAILED: frame %0d of log2N %0d is longer than the design takes", f, log2n);
+        $finish;
+      end
       job[`XT_JOB_EXCL] = excl[13:0];
       job[`XT_JOB_PEAK_THR] = thr[15:0];
       $display("frame %0d: N %0d excl %0d thr %0d kind %0d", f, n, excl, thr, desc[1:0]);
