@@ -38,7 +38,7 @@ Structure
      - Loop processor: CORDIC, discriminators, filters, lock detectors and
        C/N0
    * - ``xt_trk_ctx``
-     - Context store of eight links
+     - Context store, one context per link
    * - ``xt_trk_prop``
      - Propagator
    * - ``xt_trk_strobe``
@@ -696,7 +696,7 @@ Ports
      - ``[7:0]`` I, ``[15:8]`` Q, before requantization
    * - ``s_smp_link``, ``s_smp_active``, ``s_smp_first``, ``s_smp_last``
      - in
-     - 3, 1, 1, 1
+     - ``LINK_W``, 1, 1, 1
      - Link, in slot, first and last beat of the slot
    * - ``s_smp_time``
      - in
@@ -744,19 +744,19 @@ Ports
      - Jump engine answer
    * - ``trk_cfg``
      - in
-     - ``8*XT_TRK_CFG_W``
+     - ``LINKS*XT_TRK_CFG_W``
      - Committed tracking settings of every link
    * - ``stop_valid``, ``stop_link``
      - in
-     - 1, 3
+     - 1, ``LINK_W``
      - Stop tracking a link
    * - ``link_state``
      - out
-     - 24
+     - ``3*LINKS``
      - State of every link
    * - ``link_status``
      - out
-     - ``8*XT_TRK_STATUS_W``
+     - ``LINKS*XT_TRK_STATUS_W``
      - Lock flags, coarse flag and C/N0 of every link
    * - ``m_rec_valid``, ``m_rec_ready``
      - out/in
@@ -770,6 +770,25 @@ Ports
      - out
      - 1
      - Sample dropped, strobe overlapped, code lock lost
+
+Link count
+----------
+
+The number of link contexts is the module parameter ``LINKS`` of
+``xt_trk``. Its default is ``XT_LINKS`` (8), the size that ``xt_top``
+uses. It sizes the context store, the per-link ports, the pending flags of
+the dump queue and the strobe walk, which takes links 0 to ``LINKS-1``. The
+parameter ``LINK_W`` follows it by default (3 bits for five to eight links,
+2 for three or four, 1 for one or two) and sets the width of
+``s_smp_link``, ``stop_link`` and the link field of the sample FIFO. The
+handoff command, the dumps, the loop answers and the measurement records
+keep their 3-bit link fields, with the link zero-extended. Every link index
+that reaches the unit must be below ``LINKS``.
+
+A reduced tracker is built for layout only. At one link it synthesizes to
+about 66,300 cells, against about 81,600 at eight, because the two lanes
+and the loop processor do not depend on the link count. The unit tests
+that track a single link also run at ``LINKS`` of 1 (``dv/unit/trk_small``).
 
 Reset
 -----

@@ -1,17 +1,19 @@
 // Tracker cover points
 `include "xt_defs.vh"
 
-module xt_trk_cover (
+module xt_trk_cover #(
+    parameter int LINKS  = `XT_LINKS,
+    parameter int LINK_W = `XT_LINK_W
+) (
     input logic                              clk,
     input logic                              rst_n,
-    input logic [`XT_LINKS*`XT_TSTATE_W-1:0] link_state,
+    input logic [LINKS*`XT_TSTATE_W-1:0] link_state,
     input logic                              stop_valid,
-    input logic [            `XT_LINK_W-1:0] stop_link,
+    input logic [           LINK_W-1:0] stop_link,
     input logic                              drop_pulse,
     input logic                              overlap_pulse
 );
 
-  localparam int LINKS = `XT_LINKS;
   localparam int TW = `XT_TSTATE_W;
 
   // Strobe overlap and sample FIFO drop
@@ -33,7 +35,7 @@ module xt_trk_cover (
       state_reg <= link_state;
       stop_prev_reg <= stop_reg;
       for (int link = 0; link < LINKS; link++)
-      stop_reg[link] <= stop_valid && stop_link == link[`XT_LINK_W-1:0];
+      stop_reg[link] <= stop_valid && stop_link == link[LINK_W-1:0];
     end
   end
 
@@ -95,7 +97,10 @@ module xt_trk_cover (
 
 endmodule
 
-bind xt_trk xt_trk_cover u_trk_cover (
+bind xt_trk xt_trk_cover #(
+    .LINKS (LINKS),
+    .LINK_W(LINK_W)
+) u_trk_cover (
     .clk(clk),
     .rst_n(rst_n),
     .link_state(link_state),

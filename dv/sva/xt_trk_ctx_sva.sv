@@ -1,27 +1,30 @@
 // Context store checker
 `include "xt_defs.vh"
 
-module xt_trk_ctx_sva (
+module xt_trk_ctx_sva #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire                          clk,
     input wire                          rst_n,
     input wire                          ho_valid,
     input wire                          ho_first,
-    input wire [                   2:0] ho_link,
+    input wire [              LINK_W-1:0] ho_link,
     input wire [         `XT_CTX_W-1:0] ho_ctx,
     input wire                          stop_valid,
-    input wire [                   2:0] stop_link,
+    input wire [              LINK_W-1:0] stop_link,
     input wire                          wr_valid,
-    input wire [                   2:0] wr_link,
+    input wire [              LINK_W-1:0] wr_link,
     input wire [         `XT_CTX_W-1:0] wr_data,
     input wire                          wr_taken,
-    input wire [                   2:0] rd_link_a,
+    input wire [              LINK_W-1:0] rd_link_a,
     input wire [         `XT_CTX_W-1:0] rd_data_a,
-    input wire [                   2:0] rd_link_b,
+    input wire [              LINK_W-1:0] rd_link_b,
     input wire [         `XT_CTX_W-1:0] rd_data_b,
-    input wire [    8*`XT_TSTATE_W-1:0] link_state,
-    input wire [8*`XT_TRK_STATUS_W-1:0] link_status,
-    input wire [   8*`XT_TRK_GEN_W-1:0] link_gen,
-    input wire [         `XT_CTX_W-1:0] ctx_reg    [0:7]
+    input wire [    LINKS*`XT_TSTATE_W-1:0] link_state,
+    input wire [LINKS*`XT_TRK_STATUS_W-1:0] link_status,
+    input wire [   LINKS*`XT_TRK_GEN_W-1:0] link_gen,
+    input wire [         `XT_CTX_W-1:0] ctx_reg    [0:LINKS-1]
 );
 
   localparam GEN_W = `XT_TRK_GEN_W;
@@ -45,8 +48,8 @@ module xt_trk_ctx_sva (
   endfunction
 
   // Read one cycle after the address
-  reg [2:0] rd_link_a_reg;
-  reg [2:0] rd_link_b_reg;
+  reg [LINK_W-1:0] rd_link_a_reg;
+  reg [LINK_W-1:0] rd_link_b_reg;
   reg read_live_reg;
 
   always @(posedge clk) begin
@@ -71,7 +74,7 @@ module xt_trk_ctx_sva (
 
   genvar link;
   generate
-    for (link = 0; link < 8; link = link + 1) begin : g_link
+    for (link = 0; link < LINKS; link = link + 1) begin : g_link
       wire [`XT_CTX_W-1:0] ctx = ctx_reg[link];
       wire [`XT_TSTATE_W-1:0] state = ctx[`XT_CTX_STATE];
       wire [GEN_W-1:0] gen = ctx[`XT_CTX_GEN];

@@ -1,2 +1,4 @@
 // Tracker sample FIFO checker binding
-bind xt_trk_fifo xt_trk_fifo_sva u_sva (.*);
+bind xt_trk_fifo xt_trk_fifo_sva #(
+    .LINK_W(LINK_W)
+) u_sva (.*);

@@ -1,12 +1,13 @@
 // Tracker sample FIFO order and drop checker
 module xt_trk_fifo_formal_sva #(
-    parameter int DEPTH = 64
+    parameter int DEPTH  = 64,
+    parameter int LINK_W = 3
 ) (
     input logic        clk,
     input logic        rst_n,
     input logic        s_smp_valid,
     input logic [15:0] s_smp_data,
-    input logic [ 2:0] s_smp_link,
+    input logic [LINK_W-1:0] s_smp_link,
     input logic        s_smp_active,
     input logic        s_smp_first,
     input logic        s_smp_last,
@@ -14,7 +15,7 @@ module xt_trk_fifo_formal_sva #(
     input logic        m_valid,
     input logic        m_ready,
     input logic [15:0] m_data,
-    input logic [ 2:0] m_link,
+    input logic [LINK_W-1:0] m_link,
     input logic        m_first,
     input logic        m_last,
     input logic        m_marker,
@@ -24,11 +25,11 @@ module xt_trk_fifo_formal_sva #(
 );
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam int ENTRY_W = 48 + 3 + 3 + 16;
-  localparam int FIRST_BIT = 19;
-  localparam int LAST_BIT = 20;
-  localparam int MARKER_BIT = 21;
-  localparam int TIME_LSB = 22;
+  localparam int ENTRY_W = 48 + 3 + LINK_W + 16;
+  localparam int FIRST_BIT = 16 + LINK_W;
+  localparam int LAST_BIT = FIRST_BIT + 1;
+  localparam int MARKER_BIT = FIRST_BIT + 2;
+  localparam int TIME_LSB = FIRST_BIT + 3;
   localparam [1:0] T_IDLE = 2'd0;
   localparam [1:0] T_HELD = 2'd1;
   localparam [1:0] T_DONE = 2'd2;
@@ -48,7 +49,7 @@ module xt_trk_fifo_formal_sva #(
 
   // Classify the stream beat
   logic open_reg;
-  logic [2:0] open_link_reg;
+  logic [LINK_W-1:0] open_link_reg;
   logic lost_reg;
   logic beat;
   logic marker;
@@ -169,7 +170,8 @@ endmodule
 
 `ifndef FORMAL
 bind xt_trk_fifo xt_trk_fifo_formal_sva #(
-    .DEPTH(DEPTH)
+    .DEPTH (DEPTH),
+    .LINK_W(LINK_W)
 ) u_formal_sva (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -1,12 +1,14 @@
 // Tracker sample FIFO checker
 `include "xt_defs.vh"
 
-module xt_trk_fifo_sva (
+module xt_trk_fifo_sva #(
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        s_smp_valid,
     input wire [15:0] s_smp_data,
-    input wire [ 2:0] s_smp_link,
+    input wire [LINK_W-1:0] s_smp_link,
     input wire        s_smp_active,
     input wire        s_smp_first,
     input wire        s_smp_last,
@@ -14,7 +16,7 @@ module xt_trk_fifo_sva (
     input wire        m_valid,
     input wire        m_ready,
     input wire [15:0] m_data,
-    input wire [ 2:0] m_link,
+    input wire [LINK_W-1:0] m_link,
     input wire        m_first,
     input wire        m_last,
     input wire        m_marker,
@@ -25,11 +27,11 @@ module xt_trk_fifo_sva (
 );
 
   localparam DEPTH = `XT_TRK_FIFO_DEPTH;
-  localparam ENTRY_W = 48 + 3 + 3 + 16;
+  localparam ENTRY_W = 48 + 3 + LINK_W + 16;
 
   // Rebuild the entries from the stream
   reg open_reg;
-  reg [2:0] open_link_reg;
+  reg [LINK_W-1:0] open_link_reg;
   reg restart_reg;
   reg [ENTRY_W-1:0] shadow_mem[0:DEPTH-1];
   reg [5:0] shadow_wr_reg;
@@ -50,7 +52,7 @@ module xt_trk_fifo_sva (
   always @(posedge clk) begin
     if (!rst_n) begin
       open_reg      <= 1'b0;
-      open_link_reg <= 3'd0;
+      open_link_reg <= {LINK_W{1'b0}};
       restart_reg   <= 1'b0;
       shadow_wr_reg <= 6'd0;
       shadow_rd_reg <= 6'd0;

@@ -2,37 +2,39 @@
 `include "xt_defs.vh"
 
 module xt_trk_gen_formal_sva #(
-    // Links followed: all eight, or the one given by XT_TRK_GEN_LINK in a proof task
+    parameter int LINKS  = `XT_LINKS,
+    parameter int LINK_W = `XT_LINK_W,
+    // Links followed: all of them, or the one given by XT_TRK_GEN_LINK in a proof task
 `ifdef XT_TRK_GEN_LINK
     parameter int FIRST_LINK = `XT_TRK_GEN_LINK,
     parameter int LAST_LINK  = `XT_TRK_GEN_LINK
 `else
     parameter int FIRST_LINK = 0,
-    parameter int LAST_LINK  = 7
+    parameter int LAST_LINK  = LINKS - 1
 `endif
 ) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       ho_valid,
     input logic                       ho_first,
-    input logic [                2:0] ho_link,
+    input logic [           LINK_W-1:0] ho_link,
     input logic [      `XT_CTX_W-1:0] ho_ctx,
     input logic                       stop_valid,
-    input logic [                2:0] stop_link,
+    input logic [           LINK_W-1:0] stop_link,
     input logic                       wr_valid,
-    input logic [                2:0] wr_link,
+    input logic [           LINK_W-1:0] wr_link,
     input logic [      `XT_CTX_W-1:0] wr_data,
     input logic                       wr_taken,
-    input logic [ 8*`XT_TSTATE_W-1:0] link_state,
-    input logic [8*`XT_TRK_GEN_W-1:0] link_gen,
-    input logic [      `XT_CTX_W-1:0] ctx_reg   [0:7]
+    input logic [ LINKS*`XT_TSTATE_W-1:0] link_state,
+    input logic [LINKS*`XT_TRK_GEN_W-1:0] link_gen,
+    input logic [      `XT_CTX_W-1:0] ctx_reg   [0:LINKS-1]
 );
 
   localparam int GEN_W = `XT_TRK_GEN_W;
   localparam int SW = `XT_TSTATE_W;
 
   // Any taken write hits one followed link or one outside
-  logic [7:0] taken_link;
+  logic [LINKS-1:0] taken_link;
   always_comb begin
     taken_link = '0;
     if (wr_taken) taken_link[wr_link] = 1'b1;
@@ -112,5 +114,8 @@ module xt_trk_gen_formal_sva #(
 endmodule
 
 `ifndef FORMAL
-bind xt_trk_ctx xt_trk_gen_formal_sva u_formal_sva (.*);
+bind xt_trk_ctx xt_trk_gen_formal_sva #(
+    .LINKS (LINKS),
+    .LINK_W(LINK_W)
+) u_formal_sva (.*);
 `endif

@@ -1,2 +1,5 @@
 // Loop processor checker binding
-bind xt_trk_loop xt_trk_loop_sva u_sva (.*);
+bind xt_trk_loop xt_trk_loop_sva #(
+    .LINKS (LINKS),
+    .LINK_W(LINK_W)
+) u_sva (.*);

@@ -1,18 +1,21 @@
 // Loop processor checker
 `include "xt_defs.vh"
 
-module xt_trk_loop_sva (
+module xt_trk_loop_sva #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire                    clk,
     input wire                    rst_n,
     input wire [             1:0] s_dump_valid,
     input wire [             1:0] s_dump_ready,
     input wire [2*`XT_DUMP_W-1:0] s_dump,
-    input wire [             7:0] pending,
+    input wire [       LINKS-1:0] pending,
     input wire                    ho_written,
-    input wire [             2:0] ctx_rd_link,
+    input wire [      LINK_W-1:0] ctx_rd_link,
     input wire [   `XT_CTX_W-1:0] ctx_rd_data,
     input wire                    ctx_wr_valid,
-    input wire [             2:0] ctx_wr_link,
+    input wire [      LINK_W-1:0] ctx_wr_link,
     input wire [   `XT_CTX_W-1:0] ctx_wr_data,
     input wire                    ctx_wr_taken,
     input wire                    m_upd_valid,
@@ -114,9 +117,9 @@ module xt_trk_loop_sva (
   end
 
   // Links the shadow holds
-  reg [7:0] shadow_links;
+  reg [LINKS-1:0] shadow_links;
   always @(*) begin
-    shadow_links = 8'd0;
+    shadow_links = {LINKS{1'b0}};
     for (int lane = 0; lane < LANES; lane++) begin
       for (int i = 0; i < SHADOW; i++) begin
         if (i < count_reg[lane]) shadow_links[entry_reg[lane][i][`XT_DUMP_LINK]] = 1'b1;

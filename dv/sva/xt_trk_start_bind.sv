@@ -1,2 +1,4 @@
 // Lane start checker binding
-bind xt_trk_start xt_trk_start_sva u_sva (.*);
+bind xt_trk_start xt_trk_start_sva #(
+    .LINK_W(LINK_W)
+) u_sva (.*);

@@ -1,13 +1,15 @@
 // Lane start checker
 `include "xt_defs.vh"
 
-module xt_trk_start_sva (
+module xt_trk_start_sva #(
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire                  clk,
     input wire                  rst_n,
     input wire                  start,
     input wire [ `XT_CTX_W-1:0] ctx,
     input wire [`XT_TIME_W-1:0] start_time,
-    input wire [`XT_LINK_W-1:0] link,
+    input wire [LINK_W-1:0] link,
     input wire [           3:0] log2t,
     input wire                  m_prop_valid,
     input wire                  m_prop_ready,

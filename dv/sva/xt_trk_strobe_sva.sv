@@ -1,15 +1,18 @@
 // Strobe measurement checker
 `include "xt_defs.vh"
 
-module xt_trk_strobe_sva (
+module xt_trk_strobe_sva #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire                      clk,
     input wire                      rst_n,
     input wire                      time_strobe,
     input wire [              47:0] sample_count,
-    input wire [8*`XT_TSTATE_W-1:0] link_state,
+    input wire [LINKS*`XT_TSTATE_W-1:0] link_state,
     input wire                      ctx_req,
     input wire                      ctx_gnt,
-    input wire [               2:0] ctx_rd_link,
+    input wire [          LINK_W-1:0] ctx_rd_link,
     input wire [     `XT_CTX_W-1:0] ctx_rd_data,
     input wire                      prop_req_valid,
     input wire                      prop_req_ready,
@@ -30,7 +33,6 @@ module xt_trk_strobe_sva (
     input wire                      form
 );
 
-  localparam LINKS = 8;
 
   // Follow each measured strobe
   wire measured = time_strobe && !busy;

@@ -1,7 +1,10 @@
 // Tracker checker
 `include "xt_defs.vh"
 
-module xt_trk_sva (
+module xt_trk_sva #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire                      clk,
     input wire                      rst_n,
     input wire                      s_ho_valid,
@@ -14,7 +17,7 @@ module xt_trk_sva (
     input wire [`XT_CODE_CFG_W-1:0] m_jreq_cfg,
     input wire [    `XT_CODE_W-1:0] m_jreq_phase,
     input wire                      jresp_valid,
-    input wire [     `XT_LINKS-1:0] pending,
+    input wire [         LINKS-1:0] pending,
 
     input wire                      prop_valid_reg,
     input wire                      prop_s_ready,
@@ -44,7 +47,7 @@ module xt_trk_sva (
     input wire [`XT_CTX_W-1:0] ho_prop_ctx,
 
     input wire                  live_ctx_rd_valid,
-    input wire [`XT_LINK_W-1:0] live_ctx_rd_link,
+    input wire [    LINK_W-1:0] live_ctx_rd_link,
     input wire                  strobe_ctx_gnt,
 
     input wire [                        1:0] lane_load,
@@ -61,7 +64,7 @@ module xt_trk_sva (
     input wire [           2*`XT_DUMP_W-1:0] dump,
     input wire                               ho_written,
     input wire [        2*`XT_TRK_GEN_W-1:0] lane_load_gen,
-    input wire [`XT_LINKS*`XT_TRK_GEN_W-1:0] link_gen
+    input wire [LINKS*`XT_TRK_GEN_W-1:0] link_gen
 );
 
   localparam HANDOFF = 1;

@@ -1,13 +1,16 @@
 // Tracker
 `include "xt_defs.vh"
 
-module xt_trk (
+module xt_trk #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = (LINKS > 4) ? `XT_LINK_W : (LINKS > 2) ? 2 : 1
+) (
     input wire clk,
     input wire rst_n,
 
     input wire                          s_smp_valid,
     input wire [`XT_SAMPLE_TDATA_W-1:0] s_smp_data,
-    input wire [        `XT_LINK_W-1:0] s_smp_link,
+    input wire [            LINK_W-1:0] s_smp_link,
     input wire                          s_smp_active,
     input wire                          s_smp_first,
     input wire                          s_smp_last,
@@ -30,11 +33,11 @@ module xt_trk (
     input  wire                      jresp_valid,
     input  wire [    `XT_CODE_W-1:0] jresp_state,
 
-    input  wire [   `XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
-    input  wire                                  stop_valid,
-    input  wire [                `XT_LINK_W-1:0] stop_link,
-    output wire [    `XT_LINKS*`XT_TSTATE_W-1:0] link_state,
-    output wire [`XT_LINKS*`XT_TRK_STATUS_W-1:0] link_status,
+    input  wire [   LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
+    input  wire                              stop_valid,
+    input  wire [                LINK_W-1:0] stop_link,
+    output wire [    LINKS*`XT_TSTATE_W-1:0] link_state,
+    output wire [LINKS*`XT_TRK_STATUS_W-1:0] link_status,
 
     output wire         m_rec_valid,
     input  wire         m_rec_ready,
@@ -45,7 +48,6 @@ module xt_trk (
     output wire lost_pulse
 );
 
-  localparam LINK_W = `XT_LINK_W;
   localparam TIME_W = `XT_TIME_W;
   localparam CODE_W = `XT_CODE_W;
   localparam CFG_W = `XT_CODE_CFG_W;
@@ -80,7 +82,9 @@ module xt_trk (
   wire                          fifo_marker;
   wire [            TIME_W-1:0] fifo_time;
 
-  xt_trk_fifo u_fifo (
+  xt_trk_fifo #(
+      .LINK_W(LINK_W)
+  ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .s_smp_valid(s_smp_valid),
@@ -104,14 +108,14 @@ module xt_trk (
   // ---------------------------------------------------------------------------
   // Context store and loop processor
 
-  wire [`XT_LINKS-1:0] pending;
+  wire [LINKS-1:0] pending;
   wire [LINK_W-1:0] loop_rd_link;
   wire [CTX_W-1:0] loop_rd_data;
   wire loop_wr_valid;
   wire [LINK_W-1:0] loop_wr_link;
   wire [CTX_W-1:0] loop_wr_data;
   wire loop_wr_taken;
-  wire [`XT_LINKS*GEN_W-1:0] link_gen;
+  wire [LINKS*GEN_W-1:0] link_gen;
   wire ho_wr_valid;
   wire ho_wr_first;
   wire [LINK_W-1:0] ho_wr_link;
@@ -119,7 +123,10 @@ module xt_trk (
   wire [LINK_W-1:0] shared_rd_link;
   wire [CTX_W-1:0] shared_rd_data;
 
-  xt_trk_ctx u_ctx (
+  xt_trk_ctx #(
+      .LINKS (LINKS),
+      .LINK_W(LINK_W)
+  ) u_ctx (
       .clk(clk),
       .rst_n(rst_n),
       .ho_valid(ho_wr_valid),
@@ -149,7 +156,10 @@ module xt_trk (
   wire upd_lane;
   wire [UPD_W-1:0] upd;
 
-  xt_trk_loop u_loop (
+  xt_trk_loop #(
+      .LINKS (LINKS),
+      .LINK_W(LINK_W)
+  ) u_loop (
       .clk(clk),
       .rst_n(rst_n),
       .s_dump_valid(dump_valid),
@@ -227,7 +237,10 @@ module xt_trk (
   wire [2*8-1:0] lane_q;
   wire [1:0] lane_last;
 
-  xt_trk_live u_live (
+  xt_trk_live #(
+      .LINKS (LINKS),
+      .LINK_W(LINK_W)
+  ) u_live (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(fifo_valid),
@@ -281,7 +294,10 @@ module xt_trk (
       .m_smp_last(lane_last[LANE_LIVE])
   );
 
-  xt_trk_handoff u_handoff (
+  xt_trk_handoff #(
+      .LINKS (LINKS),
+      .LINK_W(LINK_W)
+  ) u_handoff (
       .clk(clk),
       .rst_n(rst_n),
       .s_ho_valid(s_ho_valid),
@@ -343,7 +359,8 @@ module xt_trk (
 
   // Forward a loop answer to the lane that runs the answer's link. The
   // controls hold the load link until the lane is idle again.
-  wire [LINK_W-1:0] upd_link = upd[`XT_UPD_LINK];
+  wire [`XT_LINK_W-1:0] upd_link_field = upd[`XT_UPD_LINK];
+  wire [LINK_W-1:0] upd_link = upd_link_field[LINK_W-1:0];
   wire [1:0] lane_upd_valid;
   assign lane_upd_valid[LANE_LIVE] = upd_valid && (upd_lane == LANE_LIVE) &&
       !lane_idle[LANE_LIVE] && (upd_link == lane_load_link[LANE_LIVE*LINK_W+:LINK_W]);
@@ -354,7 +371,8 @@ module xt_trk (
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
       xt_trk_lane #(
-          .LANE(lane)
+          .LANE  (lane),
+          .LINK_W(LINK_W)
       ) u_lane (
           .clk(clk),
           .rst_n(rst_n),
@@ -539,7 +557,9 @@ module xt_trk (
   assign shared_rd_link = live_ctx_rd_valid ? live_ctx_rd_link : strobe_ctx_link;
 
   xt_trk_strobe #(
-      .TAG(TAG_STROBE)
+      .TAG   (TAG_STROBE),
+      .LINKS (LINKS),
+      .LINK_W(LINK_W)
   ) u_strobe (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,29 +1,31 @@
 // Link context store
 `include "xt_defs.vh"
 
-module xt_trk_ctx (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          ho_valid,
-    input  wire                          ho_first,
-    input  wire [                   2:0] ho_link,
-    input  wire [         `XT_CTX_W-1:0] ho_ctx,
-    input  wire                          stop_valid,
-    input  wire [                   2:0] stop_link,
-    input  wire                          wr_valid,
-    input  wire [                   2:0] wr_link,
-    input  wire [         `XT_CTX_W-1:0] wr_data,
-    output wire                          wr_taken,
-    input  wire [                   2:0] rd_link_a,
-    output wire [         `XT_CTX_W-1:0] rd_data_a,
-    input  wire [                   2:0] rd_link_b,
-    output wire [         `XT_CTX_W-1:0] rd_data_b,
-    output wire [    8*`XT_TSTATE_W-1:0] link_state,
-    output wire [8*`XT_TRK_STATUS_W-1:0] link_status,
-    output wire [   8*`XT_TRK_GEN_W-1:0] link_gen
+module xt_trk_ctx #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              ho_valid,
+    input  wire                              ho_first,
+    input  wire [                LINK_W-1:0] ho_link,
+    input  wire [             `XT_CTX_W-1:0] ho_ctx,
+    input  wire                              stop_valid,
+    input  wire [                LINK_W-1:0] stop_link,
+    input  wire                              wr_valid,
+    input  wire [                LINK_W-1:0] wr_link,
+    input  wire [             `XT_CTX_W-1:0] wr_data,
+    output wire                              wr_taken,
+    input  wire [                LINK_W-1:0] rd_link_a,
+    output wire [             `XT_CTX_W-1:0] rd_data_a,
+    input  wire [                LINK_W-1:0] rd_link_b,
+    output wire [             `XT_CTX_W-1:0] rd_data_b,
+    output wire [    LINKS*`XT_TSTATE_W-1:0] link_state,
+    output wire [LINKS*`XT_TRK_STATUS_W-1:0] link_status,
+    output wire [   LINKS*`XT_TRK_GEN_W-1:0] link_gen
 );
 
-  localparam LINKS = 8;
   localparam GEN_W = `XT_TRK_GEN_W;
   localparam SKIP_W = `XT_TRK_SKIP_W;
   localparam [GEN_W-1:0] GEN_ONE = 1;
@@ -45,15 +47,15 @@ module xt_trk_ctx (
       open[link] = ctx_reg[link][`XT_CTX_STATE] != `XT_TSTATE_OFF &&
           ctx_reg[link][`XT_CTX_STATE] != `XT_TSTATE_LOST;
       in_use[link] = ctx_reg[link][`XT_CTX_STATE] != `XT_TSTATE_OFF;
-      stop_hit[link] = rst_n && stop_valid && stop_link == link[2:0];
+      stop_hit[link] = rst_n && stop_valid && stop_link == link[LINK_W-1:0];
 
       // A rewrite of the pass context lands only on its own pass
-      ho_hit[link] = rst_n && ho_valid && ho_link == link[2:0] && !stop_hit[link] &&
+      ho_hit[link] = rst_n && ho_valid && ho_link == link[LINK_W-1:0] && !stop_hit[link] &&
           (ho_first || (ctx_reg[link][`XT_CTX_STATE] == `XT_TSTATE_HANDOFF &&
           ho_ctx[`XT_CTX_GEN] == ctx_reg[link][`XT_CTX_GEN]));
 
       // Take a loop write only from a run of the current generation
-      wr_hit[link] = rst_n && wr_valid && wr_link == link[2:0] && !stop_hit[link] && !ho_hit[link] &&
+      wr_hit[link] = rst_n && wr_valid && wr_link == link[LINK_W-1:0] && !stop_hit[link] && !ho_hit[link] &&
           open[link] && wr_data[`XT_CTX_GEN] == ctx_reg[link][`XT_CTX_GEN];
 
       ctx_next[link] = ctx_reg[link];

@@ -2,27 +2,28 @@
 `include "xt_defs.vh"
 
 module xt_trk_fifo #(
-    parameter DEPTH = `XT_TRK_FIFO_DEPTH
+    parameter DEPTH  = `XT_TRK_FIFO_DEPTH,
+    parameter LINK_W = `XT_LINK_W
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire        s_smp_valid,
-    input wire [15:0] s_smp_data,
-    input wire [ 2:0] s_smp_link,
-    input wire        s_smp_active,
-    input wire        s_smp_first,
-    input wire        s_smp_last,
-    input wire [47:0] s_smp_time,
+    input wire              s_smp_valid,
+    input wire [      15:0] s_smp_data,
+    input wire [LINK_W-1:0] s_smp_link,
+    input wire              s_smp_active,
+    input wire              s_smp_first,
+    input wire              s_smp_last,
+    input wire [      47:0] s_smp_time,
 
-    output wire        m_valid,
-    input  wire        m_ready,
-    output wire [15:0] m_data,
-    output wire [ 2:0] m_link,
-    output wire        m_first,
-    output wire        m_last,
-    output wire        m_marker,
-    output wire [47:0] m_time,
+    output wire              m_valid,
+    input  wire              m_ready,
+    output wire [      15:0] m_data,
+    output wire [LINK_W-1:0] m_link,
+    output wire              m_first,
+    output wire              m_last,
+    output wire              m_marker,
+    output wire [      47:0] m_time,
 
     output wire drop_pulse
 );
@@ -32,7 +33,6 @@ module xt_trk_fifo #(
   localparam [PTR_W-1:0] PTR_LAST = DEPTH - 1;
   localparam COUNT_W = PTR_W + 1;
   localparam DATA_W = 16;
-  localparam LINK_W = 3;
   localparam TIME_W = 48;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH;
 

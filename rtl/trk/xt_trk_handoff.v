@@ -1,21 +1,24 @@
 // Tracker handoff control
 `include "xt_defs.vh"
 
-module xt_trk_handoff (
+module xt_trk_handoff #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire clk,
     input wire rst_n,
 
-    input  wire                               s_ho_valid,
-    input  wire [               `XT_HO_W-1:0] s_ho_cmd,
-    output wire                               ho_done,
-    input  wire [`XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
-    input  wire [`XT_LINKS*`XT_TRK_GEN_W-1:0] link_gen,
-    input  wire [              `XT_LINKS-1:0] pending,
+    input  wire                           s_ho_valid,
+    input  wire [           `XT_HO_W-1:0] s_ho_cmd,
+    output wire                           ho_done,
+    input  wire [LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
+    input  wire [LINKS*`XT_TRK_GEN_W-1:0] link_gen,
+    input  wire [              LINKS-1:0] pending,
 
-    output wire                  ctx_wr_valid,
-    output wire                  ctx_wr_first,
-    output wire [`XT_LINK_W-1:0] ctx_wr_link,
-    output wire [ `XT_CTX_W-1:0] ctx_wr_data,
+    output wire                 ctx_wr_valid,
+    output wire                 ctx_wr_first,
+    output wire [   LINK_W-1:0] ctx_wr_link,
+    output wire [`XT_CTX_W-1:0] ctx_wr_data,
 
     output wire                  m_prop_valid,
     input  wire                  m_prop_ready,
@@ -34,7 +37,7 @@ module xt_trk_handoff (
     input  wire [    `XT_CODE_W-1:0] jresp_state,
 
     output wire                      lane_load,
-    output wire [    `XT_LINK_W-1:0] lane_load_link,
+    output wire [        LINK_W-1:0] lane_load_link,
     output wire [    `XT_CODE_W-1:0] lane_load_chip,
     output wire [              31:0] lane_load_frac,
     output wire [`XT_TRK_RATE_W-1:0] lane_load_rate,
@@ -59,7 +62,6 @@ module xt_trk_handoff (
     input  wire [`XT_WORD_W-1:0] mem_rdata
 );
 
-  localparam LINK_W = `XT_LINK_W;
   localparam RATE_W = `XT_TRK_RATE_W;
   localparam CFG_W = `XT_TRK_CFG_W;
   localparam GEN_W = `XT_TRK_GEN_W;
@@ -89,10 +91,12 @@ module xt_trk_handoff (
 
   // Command
   reg [`XT_HO_W-1:0] cmd_reg;
-  wire [LINK_W-1:0] link = cmd_reg[`XT_HO_LINK];
+  wire [`XT_LINK_W-1:0] link_field = cmd_reg[`XT_HO_LINK];
+  wire [LINK_W-1:0] link = link_field[LINK_W-1:0];
   wire [`XT_LOG2N_W-1:0] log2n = cmd_reg[`XT_HO_LOG2N];
   wire [`XT_LOG2K_W-1:0] log2k = cmd_reg[`XT_HO_LOG2K];
-  wire [LINK_W-1:0] new_link = s_ho_cmd[`XT_HO_LINK];
+  wire [`XT_LINK_W-1:0] new_link_field = s_ho_cmd[`XT_HO_LINK];
+  wire [LINK_W-1:0] new_link = new_link_field[LINK_W-1:0];
   wire [CFG_W-1:0] new_cfg = trk_cfg[new_link*CFG_W+:CFG_W];
   wire [AID_W-1:0] new_aid = new_cfg[`XT_TCFG_AID];
   wire unused_cfg = ^new_cfg;
@@ -194,7 +198,7 @@ module xt_trk_handoff (
   // is still in this pass, so a stop in between is not undone.
   wire [`XT_HO_W-1:0] ctx_cmd = accept ? s_ho_cmd : cmd_reg;
   wire [RATE_W-1:0] ctx_rate = accept ? new_nominal_rate : rate_reg;
-  wire unused_ctx_cmd = ^ctx_cmd[`XT_HO_LOG2N];
+  wire unused_ctx_cmd = ^{ctx_cmd[`XT_HO_LOG2N], ctx_cmd[`XT_HO_LINK]};
   reg [`XT_CTX_W-1:0] pass_ctx;
 
   always @(*) begin
@@ -216,11 +220,13 @@ module xt_trk_handoff (
 
   assign ctx_wr_valid = accept || rewrite_reg;
   assign ctx_wr_first = accept;
-  assign ctx_wr_link  = ctx_cmd[`XT_HO_LINK];
+  assign ctx_wr_link  = accept ? new_link : link;
   assign ctx_wr_data  = pass_ctx;
 
   // Propagate, jump and load the lane on the pass period
-  xt_trk_start u_start (
+  xt_trk_start #(
+      .LINK_W(LINK_W)
+  ) u_start (
       .clk(clk),
       .rst_n(rst_n),
       .start(state_reg == H_WRITE),

@@ -2,13 +2,14 @@
 `include "xt_defs.vh"
 
 module xt_trk_lane #(
-    parameter LANE = 0
+    parameter LANE   = 0,
+    parameter LINK_W = `XT_LINK_W
 ) (
     input wire clk,
     input wire rst_n,
 
     input  wire                      load,
-    input  wire [               2:0] load_link,
+    input  wire [        LINK_W-1:0] load_link,
     input  wire [    `XT_CODE_W-1:0] load_chip,
     input  wire [              31:0] load_frac,
     input  wire [`XT_TRK_RATE_W-1:0] load_rate,
@@ -48,7 +49,6 @@ module xt_trk_lane #(
   localparam MEAN_W = `XT_TRK_MEAN_W;
   localparam TIME_W = 48;
   localparam PHASE_W = 32;
-  localparam LINK_W = 3;
   localparam LOG2T_W = 4;
   localparam GEN_W = `XT_TRK_GEN_W;
   localparam SAMPLE_W = 9;
@@ -597,6 +597,14 @@ module xt_trk_lane #(
   wire lane_bit = (LANE != 0);
 
   assign m_dump_valid = dump_valid_reg;
+  // Widen the link to its dump field
+  reg [`XT_LINK_W-1:0] dump_link;
+
+  always @(*) begin
+    dump_link = {`XT_LINK_W{1'b0}};
+    dump_link[LINK_W-1:0] = dump_link_reg;
+  end
+
   assign m_dump = {
     dump_first_reg,
     dump_gen_reg,
@@ -615,7 +623,7 @@ module xt_trk_lane #(
     dump_last_reg,
     dump_full_reg,
     lane_bit,
-    dump_link_reg
+    dump_link
   };
 
   // Wait for the write of each pass dump before the next period

@@ -1,26 +1,29 @@
 // Tracker live lane control
 `include "xt_defs.vh"
 
-module xt_trk_live (
+module xt_trk_live #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire clk,
     input wire rst_n,
 
     input  wire                  s_valid,
     output wire                  s_ready,
     input  wire [          15:0] s_data,
-    input  wire [`XT_LINK_W-1:0] s_link,
+    input  wire [    LINK_W-1:0] s_link,
     input  wire                  s_first,
     input  wire                  s_last,
     input  wire                  s_marker,
     input  wire [`XT_TIME_W-1:0] s_time,
 
-    input wire [`XT_LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
-    input wire [ `XT_LINKS*`XT_TSTATE_W-1:0] link_state,
-    input wire [              `XT_LINKS-1:0] pending,
+    input wire [LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
+    input wire [ LINKS*`XT_TSTATE_W-1:0] link_state,
+    input wire [              LINKS-1:0] pending,
 
-    output wire                  ctx_rd_valid,
-    output wire [`XT_LINK_W-1:0] ctx_rd_link,
-    input  wire [ `XT_CTX_W-1:0] ctx_rd_data,
+    output wire                 ctx_rd_valid,
+    output wire [   LINK_W-1:0] ctx_rd_link,
+    input  wire [`XT_CTX_W-1:0] ctx_rd_data,
 
     output wire                  m_prop_valid,
     input  wire                  m_prop_ready,
@@ -39,7 +42,7 @@ module xt_trk_live (
     input  wire [    `XT_CODE_W-1:0] jresp_state,
 
     output wire                      lane_load,
-    output wire [    `XT_LINK_W-1:0] lane_load_link,
+    output wire [        LINK_W-1:0] lane_load_link,
     output wire [    `XT_CODE_W-1:0] lane_load_chip,
     output wire [              31:0] lane_load_frac,
     output wire [`XT_TRK_RATE_W-1:0] lane_load_rate,
@@ -62,7 +65,6 @@ module xt_trk_live (
     output wire       m_smp_last
 );
 
-  localparam LINK_W = `XT_LINK_W;
   localparam TIME_W = `XT_TIME_W;
   localparam STATE_W = `XT_TSTATE_W;
   localparam CFG_W = `XT_TRK_CFG_W;
@@ -148,7 +150,9 @@ module xt_trk_live (
   end
 
   // Propagate, jump and load the lane
-  xt_trk_start u_start (
+  xt_trk_start #(
+      .LINK_W(LINK_W)
+  ) u_start (
       .clk(clk),
       .rst_n(rst_n),
       .start(load_start),

@@ -1,33 +1,35 @@
 // Loop processor
 `include "xt_defs.vh"
 
-module xt_trk_loop (
-    input  wire                       clk,
-    input  wire                       rst_n,
+module xt_trk_loop #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
     // dumps of both lanes
-    input  wire [                1:0] s_dump_valid,
-    output wire [                1:0] s_dump_ready,
-    input  wire [   2*`XT_DUMP_W-1:0] s_dump,
-    output wire [                7:0] pending,
-    output wire                       ho_written,
+    input  wire [                    1:0] s_dump_valid,
+    output wire [                    1:0] s_dump_ready,
+    input  wire [       2*`XT_DUMP_W-1:0] s_dump,
+    output wire [              LINKS-1:0] pending,
+    output wire                           ho_written,
     // context store
-    output wire [                2:0] ctx_rd_link,
-    input  wire [      `XT_CTX_W-1:0] ctx_rd_data,
-    output wire                       ctx_wr_valid,
-    output wire [                2:0] ctx_wr_link,
-    output wire [      `XT_CTX_W-1:0] ctx_wr_data,
-    input  wire                       ctx_wr_taken,
+    output wire [             LINK_W-1:0] ctx_rd_link,
+    input  wire [          `XT_CTX_W-1:0] ctx_rd_data,
+    output wire                           ctx_wr_valid,
+    output wire [             LINK_W-1:0] ctx_wr_link,
+    output wire [          `XT_CTX_W-1:0] ctx_wr_data,
+    input  wire                           ctx_wr_taken,
     // committed settings
-    input  wire [8*`XT_TRK_CFG_W-1:0] trk_cfg,
+    input  wire [LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
     // answer to the lane
-    output wire                       m_upd_valid,
-    output wire                       m_upd_lane,
-    output wire [      `XT_UPD_W-1:0] m_upd,
+    output wire                           m_upd_valid,
+    output wire                           m_upd_lane,
+    output wire [          `XT_UPD_W-1:0] m_upd,
     // lock loss, once the store has taken the write
-    output wire                       lost_pulse
+    output wire                           lost_pulse
 );
 
-  localparam LINK_W = 3;
   localparam DUMP_W = `XT_DUMP_W;
   localparam CTX_W = `XT_CTX_W;
   localparam CFG_W = `XT_TRK_CFG_W;
@@ -127,7 +129,10 @@ module xt_trk_loop (
   wire take_dump = (step_reg == ST_IDLE) && head_ready;
   wire write_now;
 
-  xt_trk_loop_queue u_queue (
+  xt_trk_loop_queue #(
+      .LINKS (LINKS),
+      .LINK_W(LINK_W)
+  ) u_queue (
       .clk         (clk),
       .rst_n       (rst_n),
       .s_dump_valid(s_dump_valid),
@@ -141,7 +146,8 @@ module xt_trk_loop (
       .done        (write_now)
   );
 
-  wire [LINK_W-1:0] head_link = head[`XT_DUMP_LINK];
+  wire [`XT_LINK_W-1:0] head_link_field = head[`XT_DUMP_LINK];
+  wire [LINK_W-1:0] head_link = head_link_field[LINK_W-1:0];
   wire head_full = head[`XT_DUMP_FULL];
   wire head_last = head[`XT_DUMP_LAST];
   wire head_first = head[`XT_DUMP_FIRST];
@@ -667,7 +673,16 @@ module xt_trk_loop (
   assign ctx_wr_data = ctx_reg;
   assign m_upd_valid = write_now && head_full;
   assign m_upd_lane = head_lane;
-  assign m_upd = {log2t_reg, ctx_reg[`XT_CTX_FCW], ctx_reg[`XT_CTX_RATE], link_reg};
+
+  // Widen the link to its answer field
+  reg [`XT_LINK_W-1:0] upd_link;
+
+  always @(*) begin
+    upd_link = {`XT_LINK_W{1'b0}};
+    upd_link[LINK_W-1:0] = link_reg;
+  end
+
+  assign m_upd = {log2t_reg, ctx_reg[`XT_CTX_FCW], ctx_reg[`XT_CTX_RATE], upd_link};
   assign ho_written = write_now && (head_lane == LANE_HANDOFF);
 
   // Report a loss in the cycle after a write that the store took

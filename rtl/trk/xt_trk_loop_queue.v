@@ -1,14 +1,17 @@
 // Loop dump queue
 `include "xt_defs.vh"
 
-module xt_trk_loop_queue (
+module xt_trk_loop_queue #(
+    parameter LINKS  = `XT_LINKS,
+    parameter LINK_W = `XT_LINK_W
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     // dumps of both lanes
     input  wire [             1:0] s_dump_valid,
     output wire [             1:0] s_dump_ready,
     input  wire [2*`XT_DUMP_W-1:0] s_dump,
-    output wire [             7:0] pending,
+    output wire [       LINKS-1:0] pending,
     // head to the processor
     output wire                    m_valid,
     output wire                    m_lane,
@@ -17,7 +20,6 @@ module xt_trk_loop_queue (
     input  wire                    done
 );
 
-  localparam LINKS = 8;
   localparam LANES = 2;
   localparam DUMP_W = `XT_DUMP_W;
   localparam COUNT_W = 2;
@@ -71,13 +73,16 @@ module xt_trk_loop_queue (
 
       // Mark the links of the held dumps
       reg [LINKS-1:0] links;
+      reg [`XT_LINK_W-1:0] link_field;
       integer j;
       always @(*) begin
         links = {LINKS{1'b0}};
         for (j = 0; j < DEPTH; j = j + 1) begin
-          if (j[COUNT_W-1:0] < count_reg) links[entry_reg[j][`XT_DUMP_LINK]] = 1'b1;
+          link_field = entry_reg[j][`XT_DUMP_LINK];
+          if (j[COUNT_W-1:0] < count_reg) links[link_field[LINK_W-1:0]] = 1'b1;
         end
-        if (s_dump_valid[lane]) links[dump_in[`XT_DUMP_LINK]] = 1'b1;
+        link_field = dump_in[`XT_DUMP_LINK];
+        if (s_dump_valid[lane]) links[link_field[LINK_W-1:0]] = 1'b1;
       end
 
       assign s_dump_ready[lane] = ready;

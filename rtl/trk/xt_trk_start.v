@@ -1,14 +1,16 @@
 // Lane start sequence
 `include "xt_defs.vh"
 
-module xt_trk_start (
+module xt_trk_start #(
+    parameter LINK_W = `XT_LINK_W
+) (
     input wire clk,
     input wire rst_n,
 
     input wire                  start,
     input wire [ `XT_CTX_W-1:0] ctx,
     input wire [`XT_TIME_W-1:0] start_time,
-    input wire [`XT_LINK_W-1:0] link,
+    input wire [    LINK_W-1:0] link,
     input wire [           3:0] log2t,
 
     output wire                  m_prop_valid,
@@ -28,7 +30,7 @@ module xt_trk_start (
     input  wire [    `XT_CODE_W-1:0] jresp_state,
 
     output wire                      lane_load,
-    output wire [    `XT_LINK_W-1:0] lane_load_link,
+    output wire [        LINK_W-1:0] lane_load_link,
     output wire [    `XT_CODE_W-1:0] lane_load_chip,
     output wire [              31:0] lane_load_frac,
     output wire [`XT_TRK_RATE_W-1:0] lane_load_rate,

@@ -2,40 +2,44 @@
 `include "xt_defs.vh"
 
 module xt_trk_strobe #(
-    parameter [3:0] TAG = 4'd2
+    parameter [3:0] TAG    = 4'd2,
+    parameter       LINKS  = `XT_LINKS,
+    parameter       LINK_W = `XT_LINK_W
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      time_strobe,
-    input  wire [              47:0] sample_count,
-    input  wire [8*`XT_TSTATE_W-1:0] link_state,
-    output wire                      ctx_req,
-    input  wire                      ctx_gnt,
-    output wire [               2:0] ctx_rd_link,
-    input  wire [     `XT_CTX_W-1:0] ctx_rd_data,
-    output wire                      prop_req_valid,
-    input  wire                      prop_req_ready,
-    output wire [    `XT_CODE_W-1:0] prop_req_chip,
-    output wire [              31:0] prop_req_frac,
-    output wire [`XT_TRK_RATE_W-1:0] prop_req_rate,
-    output wire [              31:0] prop_req_cphase,
-    output wire [              31:0] prop_req_fcw,
-    output wire [              47:0] prop_req_time,
-    output wire [    `XT_CODE_W-1:0] prop_req_length,
-    output wire [              47:0] prop_req_target,
-    output wire [               3:0] prop_req_tag,
-    input  wire                      prop_resp_valid,
-    input  wire [    `XT_CODE_W-1:0] prop_resp_chip,
-    input  wire [              31:0] prop_resp_frac,
-    input  wire [              31:0] prop_resp_cphase,
-    input  wire [               3:0] prop_resp_tag,
-    output wire                      m_rec_valid,
-    input  wire                      m_rec_ready,
-    output wire [             255:0] m_rec_data,
-    output wire                      overlap_pulse
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          time_strobe,
+    input  wire [                  47:0] sample_count,
+    input  wire [LINKS*`XT_TSTATE_W-1:0] link_state,
+    output wire                          ctx_req,
+    input  wire                          ctx_gnt,
+    output wire [            LINK_W-1:0] ctx_rd_link,
+    input  wire [         `XT_CTX_W-1:0] ctx_rd_data,
+    output wire                          prop_req_valid,
+    input  wire                          prop_req_ready,
+    output wire [        `XT_CODE_W-1:0] prop_req_chip,
+    output wire [                  31:0] prop_req_frac,
+    output wire [    `XT_TRK_RATE_W-1:0] prop_req_rate,
+    output wire [                  31:0] prop_req_cphase,
+    output wire [                  31:0] prop_req_fcw,
+    output wire [                  47:0] prop_req_time,
+    output wire [        `XT_CODE_W-1:0] prop_req_length,
+    output wire [                  47:0] prop_req_target,
+    output wire [                   3:0] prop_req_tag,
+    input  wire                          prop_resp_valid,
+    input  wire [        `XT_CODE_W-1:0] prop_resp_chip,
+    input  wire [                  31:0] prop_resp_frac,
+    input  wire [                  31:0] prop_resp_cphase,
+    input  wire [                   3:0] prop_resp_tag,
+    output wire                          m_rec_valid,
+    input  wire                          m_rec_ready,
+    output wire [                 255:0] m_rec_data,
+    output wire                          overlap_pulse
 );
 
-  localparam [2:0] LAST_LINK = 3'd7;
+  localparam integer LAST_INDEX = LINKS - 1;
+  localparam [LINK_W-1:0] LAST_LINK = LAST_INDEX[LINK_W-1:0];
+  localparam [LINK_W-1:0] LINK_ONE = 1;
   localparam REC_W = 256;
 
   // Phases
@@ -48,7 +52,7 @@ module xt_trk_strobe #(
   localparam [2:0] PHASE_SEND = 3'd6;
 
   reg [2:0] phase_reg;
-  reg [2:0] link_reg;
+  reg [LINK_W-1:0] link_reg;
   reg [47:0] strobe_time_reg;
   reg overlap_reg;
   reg overlap_pulse_reg;
@@ -99,25 +103,25 @@ module xt_trk_strobe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       phase_reg <= PHASE_IDLE;
-      link_reg  <= 3'd0;
+      link_reg  <= {LINK_W{1'b0}};
     end else begin
       case (phase_reg)
         PHASE_IDLE:
         if (time_strobe) begin
           phase_reg <= PHASE_SCAN;
-          link_reg  <= 3'd0;
+          link_reg  <= {LINK_W{1'b0}};
         end
         PHASE_SCAN:
         if (scan_served) phase_reg <= PHASE_READ;
         else if (last_link) phase_reg <= PHASE_IDLE;
-        else link_reg <= link_reg + 3'd1;
+        else link_reg <= link_reg + LINK_ONE;
         PHASE_READ: if (ctx_gnt) phase_reg <= PHASE_LOAD;
         PHASE_LOAD:
         if (read_served) phase_reg <= PHASE_PROPAGATE;
         else if (last_link) phase_reg <= PHASE_IDLE;
         else begin
           phase_reg <= PHASE_SCAN;
-          link_reg  <= link_reg + 3'd1;
+          link_reg  <= link_reg + LINK_ONE;
         end
         PHASE_PROPAGATE: if (prop_req_ready) phase_reg <= PHASE_ANSWER;
         PHASE_ANSWER: if (answer) phase_reg <= PHASE_SEND;
@@ -126,7 +130,7 @@ module xt_trk_strobe #(
           if (last_link) phase_reg <= PHASE_IDLE;
           else begin
             phase_reg <= PHASE_SCAN;
-            link_reg  <= link_reg + 3'd1;
+            link_reg  <= link_reg + LINK_ONE;
           end
         end
         default: phase_reg <= PHASE_IDLE;
@@ -176,10 +180,18 @@ module xt_trk_strobe #(
     else if (m_rec_ready) m_rec_valid_reg <= 1'b0;
   end
 
+  // Widen the link to its record field
+  reg [`XT_LINK_W-1:0] record_link;
+
+  always @(*) begin
+    record_link = {`XT_LINK_W{1'b0}};
+    record_link[LINK_W-1:0] = link_reg;
+  end
+
   always @(posedge clk) begin
     if (form) begin
       m_rec_data_reg[63:0] <= {
-        `XT_REC_TRK, link_reg, state_reg, overlap_reg, coarse_reg, strobe_time_reg
+        `XT_REC_TRK, record_link, state_reg, overlap_reg, coarse_reg, strobe_time_reg
       };
       m_rec_data_reg[127:64] <= {7'd0, prop_resp_chip, prop_resp_frac};
       m_rec_data_reg[191:128] <= {prop_resp_cphase, fcw_reg};

@@ -73,8 +73,10 @@ def capture_words(qi, qq, log2n, log2k):
 class Case:
     """Command stream of one test with the tracker model run along it."""
 
-    def __init__(self, name, seed):
+    def __init__(self, name, seed, links=8):
         self.name = name
+        self.links = links
+        self.link_map = {link: link for link in range(8)} if links == 8 else {}
         self.rng = np.random.default_rng(seed)
         self.lines = []
         self.cycle = 0
@@ -95,8 +97,29 @@ class Case:
         self.count_dumps = [True, True]
         self.status_mask = (1 << 30) - 1
         self.beats = 0
-        for link in range(8):
-            self.commit(link)
+        if links == 8:
+            for link in range(8):
+                self.commit(link)
+        else:
+            # Give every link of the tracker its reset settings, the model's links are mapped as they come
+            word = cfg_word(Settings(gains=GAINS))
+            for link in range(links):
+                self.lines.append("g %d %x %08x %08x" % (link, word >> 64, (word >> 32) & MASK32, word & MASK32))
+                self.cycle += 1
+
+    def phys(self, link):
+        """Tracker link of a model link: the same at full size, else the next free one in order of use."""
+        if link not in self.link_map:
+            if len(self.link_map) >= self.links:
+                raise SystemExit("%s: the test uses more than %d links" % (self.name, self.links))
+            self.link_map[link] = len(self.link_map)
+        return self.link_map[link]
+
+    def check_link_order(self):
+        """Strobe records come in link order, so the map must keep the order of the model's links."""
+        used = sorted(self.link_map)
+        if [self.link_map[link] for link in used] != sorted(self.link_map.values()):
+            raise SystemExit("%s: the link map %s changes the link order" % (self.name, self.link_map))
 
     def say(self, text):
         print(text)
@@ -135,14 +158,16 @@ class Case:
         self.settings[link] = settings
         self.tracker.set_settings(link, settings)
         word = cfg_word(settings)
-        self.lines.append("g %d %x %08x %08x" % (link, word >> 64, (word >> 32) & MASK32, word & MASK32))
+        self.lines.append("g %d %x %08x %08x" % (self.phys(link), word >> 64, (word >> 32) & MASK32,
+                                                 word & MASK32))
         self.cycle += 1
 
     # Stream
 
     def beat(self, data, link, active, last, gap=0, strobes=()):
         first = active and (self.prev is None or not self.prev[0] or self.prev[1] != link or self.prev[2])
-        flags = link | (int(active) << 3) | (int(first) << 4) | (int(active and last) << 5)
+        number = self.phys(link) if active else link & (self.links - 1)
+        flags = number | (int(active) << 3) | (int(first) << 4) | (int(active and last) << 5)
         marks = list(strobes) + [-1, -1]
         for offset in strobes:
             self.strobes.append({"epoch": len(self.epochs) - 1, "cycle": self.cycle + gap - offset,
@@ -197,7 +222,7 @@ class Case:
             if stop_at is not None and n == stop_at:
                 # A slot that started before the stop runs on, and its writes are dropped
                 if serve and served:
-                    self.lines.append("s %d" % link)
+                    self.lines.append("s %d" % self.phys(link))
                     self.cycle += 1
                 else:
                     self.stop(link)
@@ -229,10 +254,10 @@ class Case:
 
     def arm_stop(self, link, lane, dump, delay):
         """Stop the link a number of cycles after the loop takes a dump of a lane, counted from now."""
-        self.lines.append("a %d %d %d %d" % (link, lane, dump, delay))
+        self.lines.append("a %d %d %d %d" % (self.phys(link), lane, dump, delay))
 
     def stop(self, link):
-        self.lines.append("s %d" % link)
+        self.lines.append("s %d" % self.phys(link))
         self.tracker.stop(link, self.time)
         self.stamp(self.cycle, self.cycle + 4)
         self.cycle += 1
@@ -266,7 +291,7 @@ class Case:
         self.captures.append(words)
         cfg = code.bus()
         self.lines.append("h %d %d %d %d %x %x %08x %012x %05x %08x %08x" % (
-            number, link, log2n, log2k, chips, frac, fcw, cap_time, cfg >> 64, (cfg >> 32) & MASK32, cfg & MASK32))
+            number, self.phys(link), log2n, log2k, chips, frac, fcw, cap_time, cfg >> 64, (cfg >> 32) & MASK32, cfg & MASK32))
         start = self.cycle
         self.cycle += 1
         self.passes += 1
@@ -294,7 +319,7 @@ class Case:
                 version.earliest = start
             if stop_after is not None:
                 self.wait(stop_after)
-                self.lines.append("s %d" % link)
+                self.lines.append("s %d" % self.phys(link))
                 self.cycle += 1
         if wait:
             self.wait_done(count)
@@ -341,7 +366,7 @@ class Case:
                 alternatives = []
                 for version in versions:
                     if version.ctx.state in (PULL, TRACK):
-                        beats = measurement(version.ctx, link, strobe["time"], False)
+                        beats = measurement(version.ctx, self.phys(link), strobe["time"], False)
                         backward = int(signed48(version.ctx.time - strobe["time"]) > 0)
                         if (beats, backward) not in alternatives:
                             alternatives.append((beats, backward))
@@ -359,7 +384,7 @@ class Case:
             for number, (link, absent, alternatives) in enumerate(strobe["records"]):
                 free = strobe["free"] or (number == 0 and strobe.get("first_free", False))
                 free = free and self.perturb != "overlap_flag"
-                lines.append("x %d %012x %d %d %d\n" % (strobe["epoch"], strobe["time"], link,
+                lines.append("x %d %012x %d %d %d\n" % (strobe["epoch"], strobe["time"], self.phys(link),
                                                         absent | (2 if free else 0), len(alternatives)))
                 for beats, backward in alternatives:
                     beats = list(beats)
@@ -374,6 +399,7 @@ class Case:
         return lines, required, optional, overlaps
 
     def finish(self, out):
+        self.check_link_order()
         self.lines.append("e")
         os.makedirs(out, exist_ok=True)
         with open(os.path.join(out, "commands.txt"), "w") as handle:
@@ -392,9 +418,10 @@ class Case:
             handle.write("".join(records))
             for epoch, tracker in enumerate(self.epochs):
                 lost += len(tracker.lost)
-                for link in range(8):
+                for link in range(self.links):
+                    model = [logical for logical, mapped in self.link_map.items() if mapped == link]
                     values = [0]
-                    for version in tracker.versions[link]:
+                    for version in (tracker.versions[model[0]] if model else []):
                         word = status_word(version.ctx) & self.status_mask
                         if word != values[-1]:
                             values.append(word)
@@ -407,7 +434,7 @@ class Case:
                     lane = int(dump["lane"] == "handoff")
                     if not self.count_dumps[lane]:
                         continue
-                    fields = [lane, dump["link"], int(dump["full"]), int(dump["last"] and "closed" not in dump),
+                    fields = [lane, self.phys(dump["link"]), int(dump["full"]), int(dump["last"] and "closed" not in dump),
                               int(dump["first"]), dump["gen"], dump["count"], dump["log2t"]]
                     if self.perturb == "dump":
                         fields[6] ^= 1
@@ -883,7 +910,7 @@ def main():
     name = args.get("test", "handoff")
     if name not in TESTS:
         raise SystemExit("unknown test " + name)
-    case = Case(name, options.seed)
+    case = Case(name, options.seed, int(args.get("links", "8")))
     case.perturb = args.get("perturb", "")
     TESTS[name](case, args)
     case.finish(options.out)

@@ -57,10 +57,12 @@ bind xt_trk_fifo tb_xt_trk_fifo_probe u_tb_probe (
     .m_ready(m_ready)
 );
 
-module tb_xt_trk;
+module tb_xt_trk #(
+    parameter int LINKS = `XT_LINKS
+);
   import tb_xt_trk_pkg::*;
 
-  localparam int LINKS = `XT_LINKS;
+  localparam int LINK_W = (LINKS > 4) ? `XT_LINK_W : (LINKS > 2) ? 2 : 1;
   localparam int CFG_W = `XT_TRK_CFG_W;
   localparam int STATUS_W = `XT_TRK_STATUS_W;
   localparam int STATE_W = `XT_TSTATE_W;
@@ -74,7 +76,7 @@ module tb_xt_trk;
   // Tracker ports
   logic s_smp_valid;
   logic [`XT_SAMPLE_TDATA_W-1:0] s_smp_data;
-  logic [`XT_LINK_W-1:0] s_smp_link;
+  logic [LINK_W-1:0] s_smp_link;
   logic s_smp_active;
   logic s_smp_first;
   logic s_smp_last;
@@ -93,7 +95,7 @@ module tb_xt_trk;
   logic [`XT_CODE_W-1:0] trk_jreq_phase;
   logic [LINKS*CFG_W-1:0] trk_cfg;
   logic stop_valid;
-  logic [`XT_LINK_W-1:0] stop_link;
+  logic [LINK_W-1:0] stop_link;
   logic [LINKS*STATE_W-1:0] link_state;
   logic [LINKS*STATUS_W-1:0] link_status;
   logic m_rec_valid;
@@ -129,7 +131,9 @@ module tb_xt_trk;
       .m_jresp_phase(jresp_phase)
   );
 
-  xt_trk u_trk (
+  xt_trk #(
+      .LINKS(LINKS)
+  ) u_trk (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_smp_valid  (s_smp_valid),
@@ -273,6 +277,7 @@ module tb_xt_trk;
   // Record sink with random backpressure and stalls
   int stall_left = 0;
   int sink_ready_pct = 70;
+  int case_links;
 
   always @(posedge clk) begin
     if (stall_left > 0) stall_left--;
@@ -644,12 +649,12 @@ module tb_xt_trk;
     if (stop_due == 0) begin
       $display("[%0d] armed stop of link %0d", cycle, arm_link);
       stop = 1'b1;
-      stop_link <= arm_link[2:0];
+      stop_link <= arm_link[LINK_W-1:0];
       stop_due = -1;
     end else if (stop_due > 0) stop_due--;
     s_smp_valid  <= valid;
     s_smp_data   <= data;
-    s_smp_link   <= flags[2:0];
+    s_smp_link   <= flags[LINK_W-1:0];
     s_smp_active <= valid && flags[3];
     s_smp_first  <= valid && flags[4];
     s_smp_last   <= valid && flags[5];
@@ -780,7 +785,7 @@ module tb_xt_trk;
           int link;
           void'($sscanf(line, "s %d", link));
           $display("[%0d] stop link %0d", cycle, link);
-          stop_link <= link[2:0];
+          stop_link <= link[LINK_W-1:0];
           drive(1'b0, 16'd0, 8'd0, next_time, 1'b0, 1'b0, 1'b1);
         end
         "p": begin
@@ -922,6 +927,9 @@ module tb_xt_trk;
     if (!$value$plusargs("perturb=%s", perturb)) perturb = "";
     if (perturb == "depth") fifo_depth = `XT_TRK_FIFO_DEPTH - 1;
     if (!$value$plusargs("ready=%d", sink_ready_pct)) sink_ready_pct = 70;
+    if ($value$plusargs("links=%d", case_links))
+      check(case_links == LINKS, $sformatf("cases written for %0d links", case_links));
+    else check(LINKS == `XT_LINKS, "cases written for the full link count");
     check(load_expected({cases, "/expected.txt"}), "expectations read");
     $display("%0d expected records, %0d passes, %0d epochs", exp_first.size(), expect_passes,
              expect_epochs);
