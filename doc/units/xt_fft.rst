@@ -15,6 +15,33 @@ sizes bypass the leading stages. Because an input beat already carries the
 points ``t`` and ``t + M/2``, the entry stage needs no delay line. Every
 later stage has a commutator of two delay lines of ``N_p / 2`` points each.
 
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``LOG2_MAX``
+     - 14 (``XT_FFT_LOG2_MAX``)
+     - Largest transform as log2, 8 to 14
+   * - ``FLOP_LINE_BITS``
+     - 4,096
+     - Largest delay line built from flops, in bits
+
+xt_top uses the defaults, and the rest of this document describes them. With
+a smaller ``LOG2_MAX`` the engine has ``LOG2_MAX`` stages and takes frames of
+256 to ``2^LOG2_MAX`` points. Stage ``p`` then works on
+``2^(LOG2_MAX+1-p)`` points, and a frame of ``2^L`` points still uses the
+last ``L`` stages, so its output, latency and gaps are the same as in the
+full-size engine. The stages read the same 16,384-point twiddle table with a
+larger stride. A lower ``FLOP_LINE_BITS`` places more delay lines in RAM,
+which saves flops in a small engine. The layout block is built with
+``LOG2_MAX = 8`` and ``FLOP_LINE_BITS = 512``, because ``LOG2_MAX`` alone
+does not bring the engine under the cell limit of a block.
+
 Ports
 -----
 
@@ -211,9 +238,9 @@ swap while bit ``14 - p`` of the count of beats since the frame's first beat
 reached the commutator is one, and the upper path is delayed by ``N_p/2``
 cycles. The beat marks travel with the lower path.
 
-Delay lines. A line of more than 4,096 bits (stages 2 to 7) is a
-single-port RAM of half the depth and twice the width through the RAM
-wrapper. The line writes two points on odd cycles of its own counter and
+Delay lines. A line of more than 4,096 bits (``FLOP_LINE_BITS``, stages 2
+to 7) is a single-port RAM of half the depth and twice the width through the
+RAM wrapper. The line writes two points on odd cycles of its own counter and
 reads two points on even cycles, and a one-word register holds the second
 point read. A shorter line is a shift register. The lines are never
 reset, so the beat marks leaving a line are masked until the line has been
@@ -250,3 +277,8 @@ from frame to frame with the minimum gap. The bound checkers assert frame
 contiguity, the pairing of first and last beats, zero outputs while idle,
 the growth bound of every stage, the frame queue and the entry of a smaller
 frame.
+
+The testbench takes the two parameters. The tests in ``dv/unit/fft_small``
+run it at the layout size (256 points, ``FLOP_LINE_BITS = 512``) and at
+``LOG2_MAX = 10``, with every size up to 1,024 points, back-to-back frames
+and size changes.

@@ -1,7 +1,10 @@
 // Streaming transform engine
 `include "xt_defs.vh"
 
-module xt_fft (
+module xt_fft #(
+    parameter LOG2_MAX       = `XT_FFT_LOG2_MAX,
+    parameter FLOP_LINE_BITS = 4096
+) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      s_fr_valid,
@@ -22,9 +25,11 @@ module xt_fft (
     output wire [              15:0] m_eng_max
 );
 
-  localparam STAGES = 14;
-  localparam ENTRY_STAGES = 7;
+  localparam STAGES = LOG2_MAX;
+  localparam ENTRY_STAGES = LOG2_MAX - `XT_FFT_LOG2_MIN + 1;
   localparam LAST_W = STAGES + 17;
+  localparam LOG2M_BASE_INT = STAGES + 1;
+  localparam [`XT_FFT_LOG2_W-1:0] LOG2M_BASE = LOG2M_BASE_INT[`XT_FFT_LOG2_W-1:0];
 
   // Offset of the output of stage p in the packed stage buses
   function integer stage_offset;
@@ -83,7 +88,7 @@ module xt_fft (
       inj_first_reg <= in_first_reg;
       inj_last_reg  <= in_last_reg;
       for (s = 1; s <= ENTRY_STAGES; s = s + 1) begin
-        inj_select_reg[s] <= in_valid_reg && (frame_log2m == 4'd15 - s[3:0]);
+        inj_select_reg[s] <= in_valid_reg && (frame_log2m == LOG2M_BASE - s[`XT_FFT_LOG2_W-1:0]);
       end
     end
     inj_data0_reg <= frame_inverse ? {in_data0_reg[15:0], in_data0_reg[31:16]} : in_data0_reg;
@@ -103,7 +108,9 @@ module xt_fft (
     end
   end
 
-  xt_fft_bound u_bound (
+  xt_fft_bound #(
+      .LOG2_MAX(LOG2_MAX)
+  ) u_bound (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(in_valid_reg),
@@ -154,6 +161,8 @@ module xt_fft (
         wire [2*IN_W-1:0] com_lower;
 
         xt_fft_commutator #(
+            .LOG2_MAX(LOG2_MAX),
+            .FLOP_LINE_BITS(FLOP_LINE_BITS),
             .STAGE(p)
         ) u_commutator (
             .clk(clk),
@@ -200,6 +209,7 @@ module xt_fft (
       end
 
       xt_fft_butterfly #(
+          .LOG2_MAX(LOG2_MAX),
           .STAGE(p)
       ) u_butterfly (
           .clk(clk),
@@ -220,7 +230,8 @@ module xt_fft (
 
   // Round, swap back and report
   xt_fft_output #(
-      .DATA_W(LAST_W)
+      .LOG2_MAX(LOG2_MAX),
+      .DATA_W  (LAST_W)
   ) u_output (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,5 +1,9 @@
 // Transform engine frame bound and shift
-module xt_fft_bound (
+`include "xt_defs.vh"
+
+module xt_fft_bound #(
+    parameter LOG2_MAX = `XT_FFT_LOG2_MAX
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        s_valid,
@@ -12,9 +16,13 @@ module xt_fft_bound (
     output wire [ 4:0] m_shift
 );
 
-  localparam SHIFTS = 17;
-  localparam ACC_W = 31;
-  localparam [ACC_W-1:0] FULL_SCALE = 31'd32767;
+  // The bound of the largest frame and its margin stay below 2^(LOG2_MAX + 17),
+  // which full scale reaches at a shift of LOG2_MAX + 2.
+  localparam SHIFTS = LOG2_MAX + 3;
+  localparam ACC_W = LOG2_MAX + 17;
+  localparam [ACC_W-1:0] FULL_SCALE = 32767;
+  localparam SHIFT_LAST_INT = SHIFTS - 1;
+  localparam [4:0] SHIFT_LAST = SHIFT_LAST_INT[4:0];
 
   reg     [      15:0] abs_reg   [0:3];
   reg     [      16:0] pair_reg  [0:1];
@@ -63,7 +71,7 @@ module xt_fft_bound (
     for (e = 0; e < SHIFTS; e = e + 1) begin
       fits_reg[e] <= total_reg <= (FULL_SCALE << e);
     end
-    shift_reg <= 5'd16;
+    shift_reg <= SHIFT_LAST;
     for (e = SHIFTS - 2; e >= 0; e = e - 1) begin
       if (fits_reg[e]) shift_reg <= e[4:0];
     end

@@ -1,8 +1,11 @@
 // Transform engine butterfly and twiddle
+`include "xt_defs.vh"
+
 module xt_fft_butterfly #(
-    parameter STAGE = 1,
-    parameter IN_W  = STAGE + 16,
-    parameter OUT_W = STAGE + 17
+    parameter LOG2_MAX = `XT_FFT_LOG2_MAX,
+    parameter STAGE    = 1,
+    parameter IN_W     = STAGE + 16,
+    parameter OUT_W    = STAGE + 17
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -19,7 +22,9 @@ module xt_fft_butterfly #(
 );
 
   // Cycles from the butterfly input to the stage output
-  localparam LATENCY = (STAGE <= 12) ? 6 : (STAGE == 13) ? 2 : 1;
+  localparam LAST_MULTIPLY = LOG2_MAX - 2;
+  localparam ROTATE = LOG2_MAX - 1;
+  localparam LATENCY = (STAGE <= LAST_MULTIPLY) ? 6 : (STAGE == ROTATE) ? 2 : 1;
   localparam MARK_W = 3;
 
   wire [IN_W-1:0] upper_re = s_upper[2*IN_W-1:IN_W];
@@ -61,8 +66,8 @@ module xt_fft_butterfly #(
   assign m_last  = marks_reg[LATENCY-1][0];
 
   generate
-    if (STAGE <= 12) begin : g_multiply
-      localparam INDEX_W = 14 - STAGE;
+    if (STAGE <= LAST_MULTIPLY) begin : g_multiply
+      localparam INDEX_W = LOG2_MAX - STAGE;
       reg  [INDEX_W-1:0] index_reg;
       wire [INDEX_W-1:0] index_now = (s_valid && s_first) ? {INDEX_W{1'b0}} : index_reg;
       wire [       16:0] tw_re;
@@ -83,6 +88,7 @@ module xt_fft_butterfly #(
       end
 
       xt_fft_twiddle #(
+          .LOG2_MAX(LOG2_MAX),
           .STAGE(STAGE)
       ) u_twiddle (
           .clk(clk),
@@ -119,7 +125,7 @@ module xt_fft_butterfly #(
 
       assign m_upper = upper_reg[4];
       assign m_lower = {product_re, product_im};
-    end else if (STAGE == 13) begin : g_rotate
+    end else if (STAGE == ROTATE) begin : g_rotate
       reg               rotate_reg;
       reg [2*OUT_W-1:0] upper_reg;
       reg [  OUT_W-1:0] lower_re_reg;

@@ -1,7 +1,11 @@
 // Transform engine delay commutator
+`include "xt_defs.vh"
+
 module xt_fft_commutator #(
-    parameter STAGE  = 2,
-    parameter DATA_W = STAGE + 16
+    parameter LOG2_MAX       = `XT_FFT_LOG2_MAX,
+    parameter FLOP_LINE_BITS = 4096,
+    parameter STAGE          = 2,
+    parameter DATA_W         = STAGE + 16
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -17,8 +21,8 @@ module xt_fft_commutator #(
     output wire [2*DATA_W-1:0] m_lower
 );
 
-  localparam HALF = 1 << (14 - STAGE);
-  localparam COUNT_W = 15 - STAGE;
+  localparam HALF = 1 << (LOG2_MAX - STAGE);
+  localparam COUNT_W = LOG2_MAX + 1 - STAGE;
   localparam MARK_W = 3;
   localparam LINE_W = 2 * DATA_W + MARK_W;
 
@@ -42,6 +46,7 @@ module xt_fft_commutator #(
 
   // Delay the lower path with the beat marks
   xt_fft_delay #(
+      .FLOP_BITS(FLOP_LINE_BITS),
       .DEPTH(HALF),
       .WIDTH(LINE_W)
   ) u_lower_line (
@@ -54,6 +59,7 @@ module xt_fft_commutator #(
 
   // Swap the paths, then delay the upper path
   xt_fft_delay #(
+      .FLOP_BITS(FLOP_LINE_BITS),
       .DEPTH(HALF),
       .WIDTH(2 * DATA_W)
   ) u_upper_line (

@@ -1,7 +1,8 @@
 // Transform engine delay line
 module xt_fft_delay #(
-    parameter DEPTH = 4,
-    parameter WIDTH = 8
+    parameter FLOP_BITS = 4096,
+    parameter DEPTH     = 4,
+    parameter WIDTH     = 8
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -31,7 +32,7 @@ module xt_fft_delay #(
   assign m_filled = filled_reg;
 
   generate
-    if (BITS > 4096) begin : g_ram
+    if (BITS > FLOP_BITS) begin : g_ram
       localparam PAIRS = DEPTH / 2;
       localparam PAIR_W = $clog2(PAIRS);
       // Round the depth up to a whole macro, because the wrapper slices a

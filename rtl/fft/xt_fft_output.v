@@ -1,6 +1,9 @@
 // Transform engine output scaling
+`include "xt_defs.vh"
+
 module xt_fft_output #(
-    parameter DATA_W = 31
+    parameter LOG2_MAX = `XT_FFT_LOG2_MAX,
+    parameter DATA_W   = LOG2_MAX + 17
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -29,6 +32,9 @@ module xt_fft_output #(
   localparam ENTRY_W = 128 + 8 + 5 + 4 + 1;
   localparam MARK_W = 3;
   localparam WIDE_W = DATA_W + 1;
+  localparam INDEX_W = `XT_FR_INDEX_W;
+  localparam BEAT_W = LOG2_MAX - 1;
+  localparam [3:0] LOG2M_LAST = LOG2_MAX[3:0];
 
   // Frame queue
   reg  [ENTRY_W-1:0] entry_reg                               [0:1];
@@ -77,7 +83,7 @@ module xt_fft_output #(
   always @(posedge clk) begin
     if (!rst_n) begin
       shift_hold_reg   <= 5'd0;
-      log2m_hold_reg   <= 4'd14;
+      log2m_hold_reg   <= LOG2M_LAST;
       inverse_hold_reg <= 1'b0;
     end else if (pop) begin
       shift_hold_reg   <= head_shift;
@@ -91,20 +97,21 @@ module xt_fft_output #(
   end
 
   // Count beats and reverse the bits of the count
-  reg     [12:0] beat_reg;
-  wire    [12:0] beat_now = pop ? 13'd0 : beat_reg;
-  reg     [12:0] beat_reversed;
-  integer        b;
+  reg     [ BEAT_W-1:0] beat_reg;
+  wire    [ BEAT_W-1:0] beat_now = pop ? {BEAT_W{1'b0}} : beat_reg;
+  reg     [INDEX_W-1:0] beat_reversed;
+  integer               b;
 
   always @(*) begin
-    for (b = 0; b < 13; b = b + 1) begin
-      beat_reversed[b] = beat_now[12-b];
+    beat_reversed = {INDEX_W{1'b0}};
+    for (b = 0; b < BEAT_W; b = b + 1) begin
+      beat_reversed[b] = beat_now[BEAT_W-1-b];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beat_reg <= 13'd0;
+      beat_reg <= {BEAT_W{1'b0}};
     end else begin
       beat_reg <= beat_now + 1'b1;
     end
@@ -117,13 +124,13 @@ module xt_fft_output #(
   assign component[2] = s_lower[2*DATA_W-1:DATA_W];
   assign component[3] = s_lower[DATA_W-1:0];
 
-  reg         [      17:0] half_reg    [0:3];
-  reg         [      12:0] index_reg   [0:3];
-  reg         [MARK_W-1:0] marks_reg   [0:3];
-  reg         [       3:0] inverse_reg;
-  integer                  c;
-  wire        [WIDE_W-1:0] wide        [0:3];
-  wire signed [WIDE_W-1:0] shifted     [0:3];
+  reg         [       17:0] half_reg    [0:3];
+  reg         [INDEX_W-1:0] index_reg   [0:3];
+  reg         [ MARK_W-1:0] marks_reg   [0:3];
+  reg         [        3:0] inverse_reg;
+  integer                   c;
+  wire        [ WIDE_W-1:0] wide        [0:3];
+  wire signed [ WIDE_W-1:0] shifted     [0:3];
 
   genvar g;
   generate
@@ -137,7 +144,7 @@ module xt_fft_output #(
     for (c = 0; c < 4; c = c + 1) begin
       half_reg[c] <= shifted[c][17:0];
     end
-    index_reg[0]   <= beat_reversed >> (4'd14 - log2m_now);
+    index_reg[0]   <= beat_reversed >> (LOG2M_LAST - log2m_now);
     inverse_reg[0] <= inverse_now;
     for (c = 1; c < 4; c = c + 1) begin
       index_reg[c]   <= index_reg[c-1];

@@ -1,7 +1,10 @@
 // Transform engine twiddle generator
+`include "xt_defs.vh"
+
 module xt_fft_twiddle #(
-    parameter STAGE   = 1,
-    parameter INDEX_W = 14 - STAGE
+    parameter LOG2_MAX = `XT_FFT_LOG2_MAX,
+    parameter STAGE    = 1,
+    parameter INDEX_W  = LOG2_MAX - STAGE
 ) (
     input  wire               clk,
     input  wire [INDEX_W-1:0] s_index,
@@ -9,19 +12,25 @@ module xt_fft_twiddle #(
     output wire [       16:0] m_im
 );
 
-  wire [12:0] angle;
-  reg         mirror_reg;
-  reg         rotate_reg;
-  reg  [16:0] re_reg;
-  reg  [16:0] im_reg;
-  wire [31:0] rdata;
+  // The table holds the 16,384-point circle whatever the largest transform,
+  // so a smaller engine steps through it with a stride.
+  localparam CIRCLE_LOG2 = 14;
+  localparam ANGLE_W = CIRCLE_LOG2 - 1;
+  localparam STRIDE_LOG2 = ANGLE_W - INDEX_W;
+
+  wire [ANGLE_W-1:0] angle;
+  reg                mirror_reg;
+  reg                rotate_reg;
+  reg  [       16:0] re_reg;
+  reg  [       16:0] im_reg;
+  wire [       31:0] rdata;
 
   // Place the index on the 16,384-point circle
   generate
-    if (STAGE == 1) begin : g_full
+    if (STRIDE_LOG2 == 0) begin : g_full
       assign angle = s_index;
     end else begin : g_scaled
-      assign angle = {s_index, {(STAGE - 1) {1'b0}}};
+      assign angle = {s_index, {STRIDE_LOG2{1'b0}}};
     end
   endgenerate
 

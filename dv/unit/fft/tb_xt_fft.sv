@@ -1,7 +1,11 @@
 // Transform engine testbench
 `timescale 1ns / 1ps
+`include "xt_defs.vh"
 
-module tb_xt_fft;
+module tb_xt_fft #(
+    parameter LOG2_MAX       = `XT_FFT_LOG2_MAX,
+    parameter FLOP_LINE_BITS = 4096
+);
   localparam MAX_FRAMES = 64;
   localparam MAX_BEATS = 1 << 17;
   localparam MAX_POINTS = 2 * MAX_BEATS;
@@ -27,7 +31,10 @@ module tb_xt_fft;
 
   always #1 clk = ~clk;
 
-  xt_fft dut (
+  xt_fft #(
+      .LOG2_MAX(LOG2_MAX),
+      .FLOP_LINE_BITS(FLOP_LINE_BITS)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_fr_valid(s_fr_valid),
@@ -115,14 +122,19 @@ module tb_xt_fft;
         frame_gap[f]   = int'(frames[f][167:136]);
         frame_base[f]  = base;
         base += 1 << (frame_log2m[f] - 1);
+        if (frame_log2m[f] < `XT_FFT_LOG2_MIN || frame_log2m[f] > LOG2_MAX) begin
+          $display("TEST FAILED: frame %0d of %0d points is outside the engine's range", f,
+                   1 << frame_log2m[f]);
+          $finish;
+        end
       end
       if (base != beat_count) begin
         $display("TEST FAILED: frame sizes do not add up to the beat count");
         $finish;
       end
     end
-    $display("transform engine test, seed %0d, %0d frames, %0d beats", seed, frame_count,
-             beat_count);
+    $display("transform engine test, up to %0d points, seed %0d, %0d frames, %0d beats",
+             1 << LOG2_MAX, seed, frame_count, beat_count);
   end
 
   // Cycle count and watchdog
