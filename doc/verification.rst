@@ -488,29 +488,60 @@ The hang
 --------
 
 When a cell passes the peak test, the verifier's decision stage keeps the
-candidate and drops every later peak result until the verifier reports the
-end of its verification. Only ``verify_abort`` clears the verifier, and the
-sequencer raises it only in ``S_VERIFY``. A job that ends between a candidate
-and its grant therefore leaves the candidate held: a job abort or a memory
-error while the sequencer is in ``S_STOP`` or ``S_DRAIN`` with a candidate to
-verify, or a candidate from frames still in flight when a search is parked
-or aborted. The next search of any link then receives no cell result and
-waits in ``S_SEARCH`` for ever. The progress checker does not catch it,
-because every handshake that it follows still answers, so only the test
-watchdog stops such a run.
+candidate and ignores every later peak result until the verification ends.
+In the earlier design only ``verify_abort`` cleared it, and the sequencer
+raised that only in ``S_VERIFY``. A job that ended between a candidate and
+its grant therefore left the candidate held. This happened on a job abort or
+a memory error while the sequencer stopped or drained with a candidate to
+verify, and on a candidate from frames still in flight when a search was
+parked for its budget or aborted. The next search of any link then received
+no cell result and waited in ``S_SEARCH`` for ever.
 
-A directed run shows it at the current design in Verilator and in the team
-simulator: in the ``abort_stages`` case of the job queue testbench, link 6
-is aborted in ``S_STOP`` right after its candidate, then a job for link 7
-that must detect is submitted. Link 7 captures, but no cell of its search
-arrives, and the watchdog ends the run after 400,000 cycles. If the
-sequencer also pulses the verifier's flush on ``cap_done`` of every
-activation, the same run detects on link 7 in both simulators, and
-``queue_abort_stages``, ``queue_budget_false_alarm``, ``seq_false_alarm`` and
-``acq_false_alarm_then_detect`` still pass. The design is not changed yet.
+The sequencer now pulses ``verify_clear`` when a capture ends, and
+``xt_top`` flushes the verifier with ``verify_abort`` or ``verify_clear``
+(``doc/units/xt_seq.rst``, "Budget, abort and errors"). Every activation
+starts with a capture, and the last cell result of an earlier search
+arrives about 180 cycles after its last engine beat, long before the
+``4*N*K`` beats of the next capture end. The sequencer checker asserts that
+``verify_clear`` comes only with the move to ``S_PREP`` and that no cell
+result arrives in ``S_PREP`` or ``S_PREP_WAIT``, which a stale result would
+do first. An abort written to ``JOB_CMD`` lands after the grant
+(``queue_abort_candidate``), so the stop and drain cases pulse the abort or
+the error at the sequencer's port for one cycle. Each of these job queue
+tests ends with a run that must complete, and each hung at the earlier
+design in Verilator and in the team simulator, where the test watchdog
+ended it:
 
-This path needs an abort or an error, and ``acq_false_alarm_then_detect``
-has neither, so it does not explain the one hung run of that test. The run
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Path
+     - Check after the path
+   * - ``queue_abort_in_stop``
+     - abort of link 6 in ``S_STOP`` after its candidate
+     - link 7 detects as the model predicts
+   * - ``queue_error_in_drain``
+     - bank error in ``S_DRAIN`` with the candidate of link 6
+     - error record, then link 7 detects
+   * - ``queue_abort_in_flight``
+     - register abort in the search on the last cell before a decoy, whose
+       candidate arrives after the abort
+     - the resubmitted pass visits every cell once
+   * - ``queue_park_candidate``
+     - budget of one cycle, so the search parks on step 1 with the decoy of
+       step 2 in flight
+     - every cell visited once over four activations
+
+Each test also checks that the candidate was still held in the verifier
+after the job ended. The progress checker counted from a candidate to its
+grant, so in the park case of the earlier design it reported the stale
+candidate. A candidate from frames in flight waits for no grant, so that
+count now stops while the engine is idle and at the next capture start.
+
+Every path above needs an abort, an error or a budget, and
+``acq_false_alarm_then_detect`` has none of them, so it does not explain the
+one hung run of that test. The run
 was looked for at the commit that first lists the hang. That test and its
 seed give the same log in every run of either simulator, and in the team
 simulator also with one and with three simulation threads. With other reset seeds and random initial
@@ -559,8 +590,95 @@ and an abort or error in any of them. ``seq_visits`` proves, for 30 cycles
 from reset, that the cells of a pass are visited once and in order, and the
 sequencer's unit tests assert the same order across parks and resumes. Both
 take the verifier as a partner that answers every grant, so the held
-candidate above is outside them. The cause of the one hung run is not
-known.
+candidate above is outside them. The cause of the one hung run remains
+unexplained.
+
+Gate-level simulation
+---------------------
+
+``make gates`` synthesizes the whole design at full size and runs two tests
+on the netlist in the second simulator, in four states. The netlist is
+compiled with the ASAP7 RVT cell models of the flow's platform
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) with their specify blocks
+off, and with the macro models of ``dv/macros``. No register or memory has
+an initial value, so every run starts from X. The netlist and the logs go
+to ``build/gates`` (``GATES_BUILD`` moves them). The runs are listed in
+``dv/gate/runs.txt``, where a file list gives the testbench side of each
+run and the script adds the netlist and the cell models, or ``rtl/xt.f``
+for a run on the RTL. The target fails if any run fails, and prints the
+time of each step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Design
+     - Checks
+     - Cycles
+     - Time
+   * - ``trk_job_during_handoff``
+     - netlist
+     - The tracking test of that name, as ``dv/trk/tests.txt`` lists it,
+       with the case files of ``dv/trk/gen.py`` and the testbench
+       ``dv/trk/tb_xt_trk_top.sv``
+     - 58,152
+     - 99 s
+   * - ``reset_x``
+     - netlist
+     - Control outputs known after reset from X
+     - 366
+     - 5 s
+   * - ``reset_x_rtl``
+     - RTL
+     - The same, as a control
+     - 366
+     - 1 s
+
+Synthesis takes about a minute, and the whole target under three minutes.
+The tracking test takes 6 s on the RTL in the same simulator.
+
+The tracking test is the shortest top-level test that hands an acquisition
+at N = 1,024 and K = 1 to the tracker. It acquires link 3, refuses a second
+job while the first is queued (reason 9) and during the handoff pass
+(reason 14), streams four live slots with a strobe in each, and compares
+the acquisition record and every measurement record with the bit-exact
+models. It makes 199,156 checks on the netlist, as many as on the RTL. The
+bound checkers of ``dv/sva`` are left out of the netlist runs, because the
+modules that they bind into have no internal signals after synthesis.
+
+``dv/gate/tb_xt_reset_x.sv`` drives every input to a known value from the
+start and holds ``rst_n`` low for 10 cycles, as the other top-level
+testbenches do. At the falling edge of the last reset cycle every ready,
+every valid and ``irq`` must be low. From the release on, the outputs
+below are sampled at every falling edge, and an X or Z in any of them fails
+the test. After 200 idle cycles the test writes ``IRQ_ENABLE`` and reads it
+back, reads ``ID`` and ``IRQ_STATUS``, sends 32 beats outside any slot and
+reads ``TIME_LO`` (32), pulses ``time_strobe`` and reads ``TRK_TRACKED``.
+Every response must be OKAY and every read must return its expected value.
+A port that is never sampled also fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Sampled
+   * - ``s_axis_sample_tready``, ``s_axil_awready``, ``s_axil_wready``,
+       ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``,
+       ``m_axis_meas_tvalid``, ``m_axis_meas_tlast``, ``irq``
+     - every cycle
+   * - ``s_axil_bresp``
+     - while ``s_axil_bvalid`` is high
+   * - ``s_axil_rresp``, ``s_axil_rdata``
+     - while ``s_axil_rvalid`` is high
+
+One reset cycle is enough from X, on the netlist and on the RTL. With
+``+reset_cycles=0`` the register port's readies and valids,
+``m_axis_meas_tvalid``, ``m_axis_meas_tlast`` and ``irq`` stay X and both
+runs fail. The tracking test fails on the netlist with
+``+perturb=record_frac`` (every record differs from its expectation), and
+also on a copy of the netlist in which one bit of the strobe unit's chip
+register is held constant (two of the four records differ in their chip
+field).
 
 Studies
 -------

@@ -158,6 +158,11 @@ and 2 for xt_xmul. Descriptor vectors hold source ``k`` at
      - out
      - 1
      - Pulse, software aborted the job during verification
+   * - ``verify_clear``
+     - out
+     - 1
+     - Pulse in the cycle after ``cap_done``, clears the verifier before the
+       search
    * - ``s_vdone_valid``, ``s_vdone_confirmed``
      - in
      - 1, 1
@@ -647,6 +652,17 @@ and waits until the engine has drained, and ends the job as aborted. During the 
 does both, because H frames may be in flight. A ``mem_err_pulse`` bit of the ingress, wipe, engine
 output or product port while a job is armed or active ends that job the same
 way with the error state.
+
+A job can end between a candidate and its grant: an abort or an error while
+the search stops or drains with a candidate, or a candidate that arrives
+from frames still in flight after the search stopped for the budget or for
+an abort. The verifier still holds that candidate and ignores every later
+peak result, so the next search would receive no cell result. To avoid
+this, xt_seq pulses ``verify_clear`` when the capture ends, and xt_top
+flushes the verifier with it as with ``verify_abort``. Every activation starts
+with a capture, and the last cell result of an earlier search arrives at
+most about 180 cycles after its last engine beat (138 in xt_peak and 40 in
+xt_verify), well before the ``4*N*K`` beats of the next capture end.
 
 Results
 ~~~~~~~

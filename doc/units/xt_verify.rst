@@ -49,8 +49,8 @@ Ports
    * - ``flush``
      - in
      - 1
-     - Abort: drop the stored channel 0 result and any verification
-       without ``m_vdone_valid``
+     - Clear: drop the stored channel 0 result, a candidate waiting for
+       its grant, and any verification without ``m_vdone_valid``
    * - ``job``
      - in
      - 352
@@ -182,6 +182,11 @@ the stored result is cleared. A channel 1 result without a matching stored
 result, and any result that arrives while a candidate is waiting for its
 grant or being verified, is ignored. ``m_cell_valid`` pulses within 40
 cycles of the completing result, with the step and bin of the cell.
+
+A candidate waits for its grant until ``flush``. In xt_top, ``flush`` is
+pulsed when the sequencer aborts a verification and at the end of every
+capture, so a candidate whose job ended before the grant is dropped before
+the next search.
 
 The four peaks of a cell are numbered 0 to 3: channel 0 first peak, channel
 0 second peak, channel 1 first peak, channel 1 second peak. Only peaks whose

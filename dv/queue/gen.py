@@ -201,6 +201,19 @@ def abort_stages(stream, args):
     return jobs, marks
 
 
+def park_candidate(stream, args):
+    """One bin of four steps with a decoy in the last, for a search that stops with the decoy in flight."""
+    rng = np.random.default_rng(29)
+    job = QueueJob(6, 10, 4, 2, 1, 4, signal_step=3, budget=int(args.get("budget", "0")), rng=rng)
+    job.keep_conf = True
+    stream.idle(300)
+    for _ in range(int(args.get("rounds", "12"))):
+        stream.slot(6, 4 * job.n + TAIL, job.signal)
+        stream.idle(int(rng.integers(2000, 4000)))
+    # The decoy also shows in step 2, whose window overlaps step 3, so step 1 is the last clean cell
+    return [job], {"clean_step": 1}
+
+
 def bank_wait(stream, args):
     """A second job whose link has a slot while the first job holds the banks."""
     rng = np.random.default_rng(19)
@@ -226,7 +239,8 @@ def reject(stream, args):
 
 SCENARIOS = {"eight_links": eight_links, "budget_split": budget_split, "budget_false_alarm": budget_false_alarm,
              "capture_drop": capture_drop,
-             "slot_end_search": slot_end_search, "abort_stages": abort_stages, "bank_wait": bank_wait,
+             "slot_end_search": slot_end_search, "abort_stages": abort_stages, "park_candidate": park_candidate,
+             "bank_wait": bank_wait,
              "reject": reject}
 
 

@@ -58,6 +58,8 @@ task automatic test_budget_split();
     env.sb.check(count_events(EV_VDONE) >= 1, "false alarms verified during the split pass");
     env.sb.check_eq(count_confirmed(), 0, "no verification confirmed");
   end
+  if ($test$plusargs("false_alarms") && budget == 1)
+    env.sb.check(count_parked_candidates() >= 1, "a candidate arrived after its activation parked");
   check_captures(1);
   check_clean_end(0);
 endtask
@@ -273,6 +275,152 @@ task automatic test_abort_candidate();
   feed_to(stream.size());
   wait_records(2, 200000, "detection after the abort");
   check_record(5, env.records.records[1], int'(expected[5][0].state), "detection after the abort");
+  check_clean_end(0);
+endtask
+
+// Sequencer states and outcome read by the tests below
+localparam int SEQ_S_SEARCH = 6;
+localparam int SEQ_S_STOP = 7;
+localparam int SEQ_S_DRAIN = 8;
+localparam int SEQ_OUT_VERIFY = 1;
+localparam int DECIDE_ST_HOLD = 8;
+
+// Wait until the sequencer reaches a state with a candidate to verify
+task automatic wait_candidate_state(int state, longint bound, string what);
+  arm_watchdog(bound, what);
+  @(negedge clk);
+  while (!(dut.u_seq.state_reg == 4'(state) && dut.u_seq.outcome_reg == 3'(SEQ_OUT_VERIFY)))
+    @(negedge clk);
+  disarm_watchdog();
+endtask
+
+// Decision stage of the verifier holds a candidate
+function automatic bit candidate_held();
+  return dut.u_verify.u_decide.state_reg == 4'(DECIDE_ST_HOLD);
+endfunction
+
+// Last sequencer event is a non-candidate cell of a link at a step
+function automatic bit last_event_is_cell(int link, int step);
+  seq_event_t last;
+  if (events.size() == 0) return 0;
+  last = events[events.size()-1];
+  return last.kind == EV_CELL && last.link == link && last.step == step && !last.flag;
+endfunction
+
+// Values forced onto the sequencer's ports
+logic [2:0] forced_abort_link;
+logic [5:0] forced_mem_error;
+
+// Pulse an abort at the sequencer's port for one cycle, below the register block
+task automatic port_abort(int link);
+  forced_abort_link = 3'(link);
+  force dut.job_abort_link = forced_abort_link;
+  force dut.job_abort = 1'b1;
+  @(negedge clk);
+  release dut.job_abort;
+  release dut.job_abort_link;
+endtask
+
+// Pulse a bank access error of one memory port for one cycle
+task automatic port_mem_error(int port);
+  forced_mem_error = 6'(1 << port);
+  force dut.mem_err_pulse = forced_mem_error;
+  @(negedge clk);
+  release dut.mem_err_pulse;
+endtask
+
+// Link 7 after a candidate left held: it must capture, search and detect
+task automatic detect_after_held(int records, string tag);
+  env.sb.check(candidate_held(), {tag, ": candidate of link 6 still held in the verifier"});
+  submit_job(5);
+  feed_to(stream.size());
+  wait_records(records, 200000, {tag, ": detection on link 7"});
+  check_record(5, env.records.records[records-1], int'(expected[5][0].state), {
+               tag, ": detection on link 7"});
+  env.sb.check(count_events(EV_CELL, 7) >= 1, {tag, ": cells of the link 7 search"});
+endtask
+
+// Abort at the port while stopping with a candidate, then a detection on another link
+task automatic test_abort_in_stop();
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(4);
+  feed_to(field("end_4"));
+  wait_candidate_state(SEQ_S_STOP, 100000, "stop of link 6 with a candidate");
+  $display("[cycle %0d] abort link 6 at the sequencer port in its stop state", vif.cycle);
+  port_abort(6);
+  expect_abort(4, 1, field("slot_4"), 0, "abort in the stop state");
+  env.sb.check_eq(count_events(EV_GRANT, 6), 0, "no grant for the aborted candidate");
+  env.sb.check_eq(count_events(EV_VERIFY_ABORT), 0, "no verify abort for the aborted candidate");
+  detect_after_held(2, "abort in the stop state");
+  check_captures(1);
+  check_clean_end(0);
+endtask
+
+// Memory error while draining with a candidate, then a detection on another link
+task automatic test_error_in_drain();
+  bit [31:0] data;
+  bit [63:0] rec[4];
+  int port = 1;
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(4);
+  feed_to(field("end_4"));
+  wait_candidate_state(SEQ_S_DRAIN, 100000, "drain of link 6 with a candidate");
+  $display("[cycle %0d] bank error of port %0d while link 6 drains", vif.cycle, port);
+  port_mem_error(port);
+  wait_records(1, 20000, "error record of link 6");
+  rec = env.records.records[0];
+  env.sb.check_eq(rec[0][55:53], 6, "error record link");
+  env.sb.check_eq(rec[0][50:48], 6, "error record state");
+  env.sb.check_eq(rec[0][47:0], field("slot_4"), "error record capture time");
+  env.sb.check_eq({rec[1][63:24], rec[1][18:8], rec[2][32:0], rec[3][31:0]}, 0,
+                  "detection fields zero in the error record");
+  env.read(REG_RES_BASE + 12'(6 * 32), data);
+  env.sb.check_eq(data[2:0], 6, "RES_STATE of link 6 shows the error");
+  env.read(REG_BANK_ERROR, data);
+  env.sb.check_eq(data, 1 << port, "BANK_ERROR names the port");
+  env.read(REG_IRQ_STATUS, data);
+  env.sb.check(data[6], "bank error interrupt pending");
+  env.write(REG_BANK_ERROR, 32'(1 << port));
+  env.write(REG_IRQ_STATUS, 32'hFF);
+  env.sb.check_eq(count_events(EV_GRANT, 6), 0, "no grant for the candidate of the failed job");
+  detect_after_held(2, "error in the drain state");
+  check_captures(1);
+  check_clean_end(0);
+endtask
+
+// Abort in the search while the frames of a decoy cell are in flight, then a new pass
+task automatic test_abort_in_flight();
+  longint budget = job_budget(0);
+  int link = int'(field("link_0"));
+  int clean_step = int'(field("clean_step"));
+  int from;
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(0);
+  feed_to(stream.size());
+
+  // Stop on the last cell before the decoy, whose frames are then in flight
+  arm_watchdog(200000, "cell before the decoy");
+  @(negedge clk);
+  while (!(last_event_is_cell(link, clean_step) && dut.u_seq.state_reg == 4'(SEQ_S_SEARCH)))
+    @(negedge clk);
+  disarm_watchdog();
+  $display("[cycle %0d] abort link %0d in its search before the decoy cell", vif.cycle, link);
+  abort_link(link);
+  wait_records(1, 20000, "aborted record");
+  check_record(0, env.records.records[0], 5, "abort before the decoy");
+  env.wait_cycles(1000);
+  env.sb.check(count_candidates() >= 1, "decoy candidate arrived after the abort");
+  env.sb.check(candidate_held(), "decoy candidate held in the verifier after the abort");
+
+  // The resubmitted pass must cover every cell again
+  from = events.size();
+  submit_job(0);
+  wait_records(2, 60000 * grid[0].size(), "not-found record of the resubmitted pass");
+  check_record(0, env.records.records[1], 4, "resubmitted pass");
+  check_pass(0, link, from, budget, (budget == 0) ? 1 : 0, "resubmitted pass");
+  env.sb.check(count_events(EV_VDONE) >= 1, "decoy verified in the resubmitted pass");
+  env.sb.check_eq(count_confirmed(), 0, "no verification confirmed");
+  check_captures(1);
   check_clean_end(0);
 endtask
 
@@ -518,5 +666,19 @@ endfunction
 function automatic int count_confirmed();
   int n = 0;
   foreach (events[i]) if (events[i].kind == EV_VDONE && events[i].flag) n++;
+  return n;
+endfunction
+
+// Candidates that arrive after the first cell of their activation, when every activation parks there
+function automatic int count_parked_candidates();
+  int n = 0;
+  int cells = 0;
+  foreach (events[i]) begin
+    if (events[i].kind == EV_START) cells = 0;
+    if (events[i].kind == EV_CELL) begin
+      if (events[i].flag && cells >= 1) n++;
+      cells++;
+    end
+  end
   return n;
 endfunction

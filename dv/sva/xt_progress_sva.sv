@@ -30,7 +30,9 @@ module xt_progress_sva (
     input logic                  vs_first,
     input logic                  vs_last,
     input logic                  vdone_valid,
-    input logic                  res_valid
+    input logic                  res_valid,
+    input logic                  engine_busy,
+    input logic                  cap_start
 );
 
   // Sizes and fixed latencies of the specification
@@ -150,10 +152,13 @@ module xt_progress_sva (
       engine_idle <= (engine_frames > 0 && !eng_valid) ? engine_idle + 1 : 0;
       if (engine_idle > engine_max) engine_max <= engine_idle;
 
-      // Count from a candidate to its grant
+      // Count from a candidate to its grant. A candidate from frames in flight after the job
+      // stopped waits for no grant: it is not counted once the engine is idle, and the
+      // verifier drops it at the end of the next capture.
       if (cell_valid && cell_candidate) candidate_open <= 1'b1;
-      else if (verify_grant || job_end) candidate_open <= 1'b0;
-      grant_wait <= (candidate_open && !verify_grant && !job_end) ? grant_wait + 1 : 0;
+      else if (verify_grant || job_end || cap_start) candidate_open <= 1'b0;
+      grant_wait <= (candidate_open && engine_busy && !verify_grant && !job_end && !cap_start) ?
+          grant_wait + 1 : 0;
       if (candidate_open && verify_grant && grant_wait > grant_max) grant_max <= grant_wait;
 
       // Count the verifier's gaps between passes

@@ -10,6 +10,7 @@ module xt_seq_sva (
     input logic [                     2:0] s_prep_done,
     input logic [                     2:0] m_flush,
     input logic                            verify_grant,
+    input logic                            verify_clear,
     input logic                            drained,
     input logic                            input_idle,
     input logic [`XT_BANKS*`XT_PORT_W-1:0] bank_owner,
@@ -28,6 +29,8 @@ module xt_seq_sva (
 );
 
   localparam logic [3:0] S_CAPTURE = 4'd3;
+  localparam logic [3:0] S_PREP = 4'd4;
+  localparam logic [3:0] S_PREP_WAIT = 4'd5;
   localparam logic [3:0] S_SEARCH = 4'd6;
   localparam logic [3:0] S_STOP = 4'd7;
 
@@ -84,6 +87,13 @@ module xt_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid |-> res[`XT_RES_STATE] >= `XT_JSTATE_DETECTED &&
                    res[`XT_RES_STATE] <= `XT_JSTATE_REJECTED);
+
+  // Verifier cleared as the capture ends, and no cell result of an earlier search after that
+  a_clear_capture_end :
+  assert property (@(posedge clk) disable iff (!rst_n) verify_clear |-> state_reg == S_PREP);
+  a_no_stale_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_cell_valid |-> state_reg != S_PREP && state_reg != S_PREP_WAIT);
 
   // A visited cell is the cursor cell
   a_cell_order :

@@ -57,6 +57,7 @@ module xt_seq (
     input  wire                                s_cell_candidate,
     output reg                                 verify_grant,
     output reg                                 verify_abort,
+    output reg                                 verify_clear,
     input  wire                                s_vdone_valid,
     input  wire                                s_vdone_confirmed,
     input  wire [              `XT_CODE_W-1:0] s_vdone_chips,
@@ -395,6 +396,7 @@ module xt_seq (
       cap_abort <= 1'b0;
       verify_grant <= 1'b0;
       verify_abort <= 1'b0;
+      verify_clear <= 1'b0;
       cursor_init <= 1'b0;
       cursor_load <= 1'b0;
       cursor_advance <= 1'b0;
@@ -422,6 +424,7 @@ module xt_seq (
       cap_abort <= 1'b0;
       verify_grant <= 1'b0;
       verify_abort <= 1'b0;
+      verify_clear <= 1'b0;
       cursor_init <= 1'b0;
       cursor_load <= 1'b0;
       cursor_advance <= 1'b0;
@@ -473,25 +476,18 @@ module xt_seq (
             state_reg <= S_ARM;
           end
         end
-        S_ARM: begin
-          // End the job as in S_ARMED. The setup started here stops in its wait state until
-          // the next pick restarts it, and cap_abort is harmless because cap_arm never rose.
+        S_ARM, S_ARMED: begin
+          // End the job before its capture. From S_ARM the setup started there stops in its
+          // wait state until the next pick restarts it, and cap_abort is harmless because
+          // cap_arm never rose.
           if (abort_here || error_here) begin
             cap_abort   <= 1'b1;
             outcome_reg <= stop_outcome;
             state_reg   <= S_QUIESCE;
             quiet_reg   <= 6'd63;
-          end else begin
+          end else if (state_reg == S_ARM) begin
             capture_use_reg <= USE_INGRESS;
             state_reg <= S_ARMED;
-          end
-        end
-        S_ARMED: begin
-          if (abort_here || error_here) begin
-            cap_abort   <= 1'b1;
-            outcome_reg <= stop_outcome;
-            state_reg   <= S_QUIESCE;
-            quiet_reg   <= 6'd63;
           end else if (cap_start) begin
             cursor_set_reg <= 1'b0;
             prefill_reg <= 1'b0;
@@ -516,6 +512,9 @@ module xt_seq (
             sched_stop  <= 1'b1;
             state_reg   <= S_STOP;
           end else if (cap_done) begin
+            // Clear the verifier before the search. A job that ended between a candidate and
+            // its grant leaves the candidate held there, and it would drop every cell result.
+            verify_clear <= 1'b1;
             capture_use_reg <= USE_WIPE;
             state_reg <= S_PREP;
           end else if (setup_ready && !cursor_set_reg) begin

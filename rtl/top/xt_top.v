@@ -172,6 +172,7 @@ module xt_top (
 
   // Verifier
   wire                                       verify_abort;
+  wire                                       verify_clear;
   wire [                     `XT_CODE_W-1:0] vdone_chips;
   wire [                                7:0] vdone_frac;
   wire [                                7:0] vdone_segment;
@@ -403,6 +404,7 @@ module xt_top (
       .s_cell_candidate(cell_candidate),
       .verify_grant(verify_grant),
       .verify_abort(verify_abort),
+      .verify_clear(verify_clear),
       .s_vdone_valid(vdone_valid),
       .s_vdone_confirmed(vdone_confirmed),
       .s_vdone_chips(vdone_chips),
@@ -587,10 +589,11 @@ module xt_top (
       .m_pk_exp(pk_exp)
   );
 
+  // Flush on a verification abort and at every capture end
   xt_verify u_verify (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(verify_abort),
+      .flush(verify_abort || verify_clear),
       .job(job_active),
       .code_cfg(code_cfg_active),
       .s_pk_valid(pk_valid),
