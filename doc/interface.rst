@@ -95,7 +95,9 @@ Top-level ports
 Reset
 -----
 
-There is one clock domain and one reset. While ``rst_n`` is low every ready
+There is one clock domain and one reset. Hold ``rst_n`` low for at least one
+rising edge of ``clk``; the block needs no other reset sequence and no
+initial register values. While ``rst_n`` is low every ready
 and valid output is low (``s_axis_sample_tready``, ``awready``, ``wready``,
 ``bvalid``, ``arready``, ``rvalid``, ``m_axis_meas_tvalid``) and ``irq`` is
 low. Reset clears every register to the value in the register map, empties
