@@ -145,9 +145,9 @@ time varies by a factor of a few from run to run.
      - 23 s
    * - ``seq_visits``
      - As ``seq_states``, without the answer times
-     - abc bmc3
-     - bounded, depth 30
-     - 129 s
+     - smtbmc yices
+     - unbounded, k-induction at depth 3
+     - 27 s (alone, 2 cores)
    * - ``trk_gen``
      - ``xt_trk_ctx``, full size, one task per link (8 tasks)
      - abc pdr
@@ -190,7 +190,11 @@ written (``a_ready_written``), a map with the channel and phase of ``K`` =
 gives a bank back at any written frame (``a_engine_held``). For the job
 state machine, an end state that waits on an input that can stay high
 (``a_state_bound``), and a cursor that steps by two (``a_visit_order``, in
-the proof and in ``seq_order_k1_kept``). For the context store, a loop
+the proof and in ``seq_order_k1_kept``). For the visits across parks, a
+saved flag that a save clears, so a resumed pass starts again at its first
+cell (``a_pass_first``), and a park that does not step the cursor, so the
+resumed pass visits the cell before the park again (``a_pass_cursor``).
+With either fault ``seq_visits`` no longer passes. For the context store, a loop
 write taken without the generation (``a_gen_rule``, ``a_stale_ignored``), a
 stop that keeps the generation (``a_gen_rule``), a pass rewrite taken
 without its generation (``a_rewrite_stale``) and a loop write taken on a
@@ -325,15 +329,39 @@ pass must visit next, in the order of the unit page (every step of a bin,
 then the next bin), and asserts that every cell result taken (a result in
 ``S_SEARCH`` that is not a candidate, or the end of a verification) is taken
 at that cell with the cursor at rest, that no cell beyond the grid is
-taken, and that a pass ends not found only after its last cell. It is
-bounded at 30 cycles from reset. In that time a pass reaches its second
-visit (at cycle 20), but a park and the resume after it take longer. An
-unbounded run, by property-directed reachability and by k-induction with
-helper invariants on the job store and the cursor, did not close within 25
-minutes. The same assertions run in every sequencer unit test for all eight
-links, and ``seq_budget`` and ``seq_rate_split_nth2`` and
-``seq_rate_split_nth4`` park and resume passes in them, so the order across
-parks and resumes is checked in simulation only.
+taken, and that a pass ends not found only after its last cell. The proof
+is unbounded, by k-induction at depth 3, so it holds across any number of
+parks and resumes, capture drops, false alarms, aborts and memory errors
+of either link, and resets, all of which the free inputs and the free
+budget flag produce in any order.
+
+Induction needs the checker to state what the job store and the cursor
+hold between visits. These invariants are assertions of the same task, so
+they are proved together with the visit order:
+
+- The pass lasts exactly while the link state is queued or active, and the
+  stored entry holds the job's step, span and bin count.
+- A pass that has not been visited since its acceptance or its last save is
+  at its first cell when its saved flag is clear, and otherwise its saved
+  cursor holds the next cell (step index, bin index and chip reach).
+- The cursor holds the next cell of the link that last set it, apart from
+  the cycle of a step in flight and after the last cell or a detection.
+- An active job equals its stored entry, with the saved flag and the saved
+  cursor read at the pick, and the cursor is set for it in every state that
+  visits or saves.
+- The job store and the state machine agree: a result is written to the link
+  state in the next cycle, a job is accepted only for a link without a
+  queued or active job, a waiting abort is for a link that is not active,
+  submissions are answered three cycles later one at a time, every state
+  holds only the outcomes it can reach, and the cursor moves only in the
+  states that set it or step it.
+
+Checker registers (the age of a submission, the link that last set the
+cursor and the moved flag of each pass) stand in for history that
+induction cannot see. A pass
+counts as ended, and not restarted, when a job is accepted for its link in
+the cycle in which an earlier result of that link is written, because the
+result then overwrites the accepted state.
 
 The ``seq_states`` proof adds the answer times of the neighbours (capture end 8
 cycles after the start, activation arithmetic 6 cycles after the capture
@@ -418,8 +446,6 @@ What is not proved
   as a partner that answers every grant, and its decision stage can hold a
   candidate after a job ends between the candidate and its grant
   (``doc/verification.rst``, "The hang").
-- The visit order beyond 30 cycles from reset, in particular across a park
-  and its resume, which only the sequencer's unit tests check.
 - Jobs on more than two links, with more than three steps or bins, or at
   other sizes in the job proofs. The visit order depends only on the step
   count, the bin count and the link, which the proofs take at small values.

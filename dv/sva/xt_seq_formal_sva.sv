@@ -46,7 +46,8 @@ module xt_seq_formal_sva #(
     parameter int T_IDLE      = `XT_SEQ_T_IDLE,
     parameter int T_DRAIN     = `XT_SEQ_T_DRAIN,
     parameter int T_VERIFY    = `XT_SEQ_T_VERIFY,
-    parameter int T_SETUP     = `XT_SEQ_T_SETUP
+    parameter int T_SETUP     = `XT_SEQ_T_SETUP,
+    parameter int CELL_W      = 188
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -81,7 +82,27 @@ module xt_seq_formal_sva #(
     input logic                    cursor_advance,
     input logic                    res_valid,
     input logic [   `XT_RES_W-1:0] res,
-    input logic [  `XT_LINK_W-1:0] chosen_free
+    input logic [  `XT_LINK_W-1:0] chosen_free,
+    // Job store and cursor
+    input logic [`XT_LINKS*`XT_JSTATE_W-1:0] link_state,
+    input logic [             `XT_LINKS-1:0] store_saved,
+    input logic [  `XT_LINKS*`XT_JOB_W-1:0] store_job,
+    input logic [       `XT_LINKS*CELL_W-1:0] store_cursor,
+    input logic                              saved,
+    input logic [                CELL_W-1:0] saved_cell,
+    input logic [                CELL_W-1:0] cursor_cell,
+    input logic                              cursor_init,
+    input logic                              cursor_load,
+    input logic                              cursor_set,
+    input logic                              save,
+    input logic [                       1:0] submit_stages,
+    input logic                              abort_queued,
+    input logic [            `XT_LINK_W-1:0] abort_link,
+    input logic                              set_state,
+    input logic [            `XT_LINK_W-1:0] set_link,
+    input logic [          `XT_JSTATE_W-1:0] set_value,
+    input logic [                       2:0] outcome,
+    input logic [                       1:0] drain_wait
 );
 
   localparam logic [3:0] S_IDLE = 4'd0;
@@ -97,6 +118,19 @@ module xt_seq_formal_sva #(
   localparam logic [3:0] S_QUIESCE = 4'd10;
   localparam logic [3:0] S_END = 4'd11;
   localparam int CW = `XT_CODE_W;
+  localparam int JW = `XT_JOB_W;
+  localparam int SW = `XT_JSTATE_W;
+  localparam logic [2:0] OUT_PARK = 3'd0;
+  localparam logic [2:0] OUT_VERIFY = 3'd1;
+  localparam logic [2:0] OUT_DETECTED = 3'd3;
+  localparam logic [2:0] OUT_NOT_FOUND = 3'd4;
+  localparam logic [2:0] OUT_ABORTED = 3'd5;
+  localparam logic [2:0] OUT_ERROR = 3'd6;
+  localparam logic [2:0] OUT_DROP = 3'd7;
+
+  // Cursor fields: bin index at the top, step index above the base, chip reach at the bottom
+  localparam int CELL_BIN = CELL_W - 8;
+  localparam int CELL_STEP = 2 * CW + 1;
   localparam int GROUP = `XT_SEQ_GROUP;
 
   // Longest time between two visits, or from the capture start to the first
@@ -291,6 +325,171 @@ module xt_seq_formal_sva #(
     assert property (@(posedge clk) !rst_n || !visit || (!cursor_busy && !cursor_advance));
   end
 
+  // ---------------------------------------------------------------------------
+  // Job store and cursor invariants, which make the visit order provable without a bound
+
+  // Record the link whose pass the cursor holds, from its last init or load
+  logic holder_valid_reg;
+  logic [`XT_LINK_W-1:0] holder_reg;
+  logic cursor_needed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holder_valid_reg <= 1'b0;
+      holder_reg <= '0;
+    end else if (cursor_init || cursor_load) begin
+      holder_valid_reg <= 1'b1;
+      holder_reg <= link;
+    end else if (accept && accept_job[`XT_JOB_LINK] == holder_reg) begin
+      holder_valid_reg <= 1'b0;
+    end
+  end
+
+  // The cursor is set for this activation, or will be visited or saved
+  assign cursor_needed = ((state_reg == S_CAPTURE || state_reg == S_PREP) && cursor_set) ||
+      state_reg == S_PREP_WAIT || state_reg == S_SEARCH || state_reg == S_VERIFY ||
+      ((state_reg == S_STOP || state_reg == S_DRAIN || state_reg == S_END) &&
+       (outcome == OUT_VERIFY || outcome == OUT_PARK || outcome == OUT_NOT_FOUND));
+
+  if (GROUP == 0 || GROUP == 1) begin : g_a_cursor_holder
+    a_cursor_holder :
+    assert property (@(posedge clk) !rst_n || !link_active || !cursor_needed ||
+                     cursor_init || cursor_load || (holder_valid_reg && holder_reg == link));
+  end
+
+  // The cursor is set during the capture or just before the search, and steps after a visit
+  if (GROUP == 0 || GROUP == 1) begin : g_a_cursor_pulse
+    a_cursor_pulse :
+    assert property (@(posedge clk) !rst_n ||
+                     ((!(cursor_init || cursor_load) ||
+                       state_reg == S_CAPTURE || state_reg == S_PREP_WAIT) &&
+                      (!cursor_advance || state_reg == S_SEARCH || state_reg == S_STOP ||
+                       state_reg == S_PREP_WAIT || state_reg == S_END)));
+  end
+
+  // Visits and saves find the cursor at rest
+  if (GROUP == 0 || GROUP == 1) begin : g_a_cursor_rest
+    a_cursor_rest :
+    assert property (@(posedge clk) !rst_n || !(state_reg == S_VERIFY ||
+                     (state_reg == S_DRAIN && drain_wait == 2'd0)) ||
+                     (!cursor_busy && !cursor_advance));
+  end
+
+  // Entries of the job store by link
+  logic [SW-1:0] entry_states[`XT_LINKS];
+  logic [JW-1:0] entry_jobs[`XT_LINKS];
+  logic [CELL_W-1:0] entry_cells[`XT_LINKS];
+
+  always_comb begin
+    for (int l = 0; l < `XT_LINKS; l++) begin
+      entry_states[l] = link_state[l*SW+:SW];
+      entry_jobs[l] = store_job[l*JW+:JW];
+      entry_cells[l] = store_cursor[l*CELL_W+:CELL_W];
+    end
+  end
+
+  // The active job is its stored entry, with the saved flag and the saved cursor read at the pick
+  logic [SW-1:0] active_state;
+  logic [JW-1:0] active_job;
+  logic [CELL_W-1:0] active_cell;
+  assign active_state = entry_states[link];
+  assign active_job = entry_jobs[link];
+  assign active_cell = entry_cells[link];
+
+  if (GROUP == 0 || GROUP == 1) begin : g_a_active_entry
+    a_active_entry :
+    assert property (@(posedge clk) !rst_n || !link_active ||
+                     ((active_state == `XT_JSTATE_QUEUED || active_state == `XT_JSTATE_ACTIVE) &&
+                      job_reg[`XT_JOB_STEP] == active_job[`XT_JOB_STEP] &&
+                      job_reg[`XT_JOB_WIN_SPAN] == active_job[`XT_JOB_WIN_SPAN] &&
+                      job_reg[`XT_JOB_BINS] == active_job[`XT_JOB_BINS] &&
+                      saved == store_saved[link] &&
+                      (!saved || (saved_cell[CELL_BIN+:8] == active_cell[CELL_BIN+:8] &&
+                                  saved_cell[CELL_STEP+:CW] == active_cell[CELL_STEP+:CW] &&
+                                  saved_cell[CW:0] == active_cell[CW:0]))));
+  end
+
+  // A result is written to the link state in the next cycle, and every final state comes with one
+  if (GROUP == 0 || GROUP == 1) begin : g_a_result_state
+    a_result_state :
+    assert property (@(posedge clk) !rst_n || (res_valid == (set_state &&
+                     set_value != `XT_JSTATE_QUEUED && set_value != `XT_JSTATE_ACTIVE)) &&
+                     (!res_valid || (set_link == res[`XT_RES_LINK] &&
+                                     set_value == res[`XT_RES_STATE])) &&
+                     (!set_state || !link_active || set_link != link ||
+                      set_value == `XT_JSTATE_ACTIVE));
+  end
+
+  // Submissions are answered three cycles later, one at a time
+  logic [2:0] submit_age_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) submit_age_reg <= '0;
+    else submit_age_reg <= {submit_age_reg[1:0], job_submit};
+  end
+
+  if (GROUP == 0 || GROUP == 1) begin : g_a_submit_answer
+    a_submit_answer :
+    assert property (@(posedge clk) !rst_n || ({job_answer, submit_stages} == submit_age_reg &&
+                     submit_open_reg == (|submit_age_reg) &&
+                     (submit_age_reg & (submit_age_reg - 3'd1)) == 3'd0));
+  end
+
+  // A job is accepted only for a link without a queued or active job
+  logic [SW-1:0] accept_state;
+  assign accept_state = entry_states[accept_job[`XT_JOB_LINK]];
+
+  if (GROUP == 0 || GROUP == 1) begin : g_a_accept_closed
+    a_accept_closed :
+    assert property (@(posedge clk) !rst_n || !accept ||
+                     (accept_state != `XT_JSTATE_QUEUED && accept_state != `XT_JSTATE_ACTIVE));
+  end
+
+  // An abort waits for a job that is not active. A second abort sent before the result of the
+  // first is written finds the job still queued, and waits as well
+  if (GROUP == 0 || GROUP == 1) begin : g_a_abort_waiting
+    a_abort_waiting :
+    assert property (@(posedge clk) !rst_n || !abort_queued ||
+                     (!(link_active && link == abort_link) &&
+                      entry_states[abort_link] != `XT_JSTATE_ACTIVE));
+  end
+
+  // Outcomes that each state can hold
+  logic outcome_allowed;
+
+  always_comb begin
+    case (state_reg)
+      S_ARM, S_ARMED, S_CAPTURE, S_PREP: outcome_allowed = outcome == OUT_PARK;
+      S_PREP_WAIT, S_SEARCH: outcome_allowed = outcome == OUT_PARK || outcome == OUT_VERIFY;
+      S_VERIFY: outcome_allowed = outcome == OUT_VERIFY;
+      S_QUIESCE: outcome_allowed = outcome == OUT_ABORTED || outcome == OUT_ERROR;
+      S_STOP, S_DRAIN: outcome_allowed = outcome != 3'd2 && outcome != OUT_DETECTED;
+      S_END: outcome_allowed = outcome != 3'd2 && outcome != OUT_VERIFY;
+      default: outcome_allowed = 1'b1;
+    endcase
+  end
+
+  if (GROUP == 0 || GROUP == 1) begin : g_a_outcome_state
+    a_outcome_state :
+    assert property (@(posedge clk) !rst_n || outcome_allowed);
+  end
+
+  // A queued or active entry holds a job of its own link
+  genvar e;
+  generate
+    for (e = 0; e < `XT_LINKS; e = e + 1) begin : g_entry
+      logic [SW-1:0] entry_state;
+      logic [JW-1:0] entry_job;
+      assign entry_state = entry_states[e];
+      assign entry_job = entry_jobs[e];
+      if (GROUP == 0 || GROUP == 1) begin : g_a_entry_link
+        a_entry_link :
+        assert property (@(posedge clk) !rst_n || !(entry_state == `XT_JSTATE_QUEUED ||
+                         entry_state == `XT_JSTATE_ACTIVE) ||
+                         entry_job[`XT_JOB_LINK] == `XT_LINK_W'(e));
+      end
+    end
+  endgenerate
+
   // Follow one link chosen freely in the proof, and every link in simulation
 `ifdef FORMAL
   logic [`XT_LINK_W-1:0] chosen_reg;
@@ -330,7 +529,8 @@ module xt_seq_formal_sva #(
           pass_reg <= 1'b0;
           next_step_reg <= '0;
           next_bin_reg <= '0;
-        end else if (accept && accept_job[`XT_JOB_LINK] == chosen) begin
+        end else if (accept && accept_job[`XT_JOB_LINK] == chosen && !ended) begin
+          // A result of the link written in the same cycle overwrites the accepted state
           pass_reg <= 1'b1;
           step_size_reg <= accept_job[`XT_JOB_STEP];
           span_reg <= accept_job[`XT_JOB_WIN_SPAN];
@@ -353,6 +553,92 @@ module xt_seq_formal_sva #(
         end
       end
 
+
+      // A visit since the last save or acceptance, so the store is behind the pass
+      logic moved_reg;
+      always_ff @(posedge clk) begin
+        if (!rst_n) moved_reg <= 1'b0;
+        else if ((save && link == chosen) || (accept && accept_job[`XT_JOB_LINK] == chosen))
+          moved_reg <= 1'b0;
+        else if (visit && mine) moved_reg <= 1'b1;
+      end
+
+      logic [SW-1:0] entry_state;
+      logic [JW-1:0] entry_job;
+      logic [CELL_W-1:0] entry_cell;
+      logic entry_open;
+      logic holder;
+      logic at_end;
+      logic entry_at_next;
+      logic cursor_at_next;
+
+      assign entry_state = entry_states[chosen];
+      assign entry_job = entry_jobs[chosen];
+      assign entry_cell = entry_cells[chosen];
+      assign entry_open = entry_state == `XT_JSTATE_QUEUED || entry_state == `XT_JSTATE_ACTIVE;
+      assign holder = holder_valid_reg && holder_reg == chosen;
+      assign at_end = link == chosen && (outcome == OUT_NOT_FOUND || outcome == OUT_DETECTED) &&
+          ((link_active && (state_reg == S_STOP || state_reg == S_DRAIN || state_reg == S_END)) ||
+           (!link_active && ended));
+      assign entry_at_next = entry_cell[CELL_STEP+:CW] == next_step_reg &&
+          entry_cell[CELL_BIN+:8] == next_bin_reg && entry_cell[CW:0] == reach_reg;
+      assign cursor_at_next = cursor_cell[CELL_STEP+:CW] == next_step_reg &&
+          cursor_cell[CELL_BIN+:8] == next_bin_reg && cursor_cell[CW:0] == reach_reg;
+
+      // The pass lasts while the entry is queued or active, and the entry holds its job
+      if (GROUP == 0 || GROUP == 1) begin : g_a_pass_entry
+        a_pass_entry :
+        assert property (@(posedge clk) !rst_n || (pass_reg == entry_open));
+      end
+      if (GROUP == 0 || GROUP == 1) begin : g_a_pass_job
+        a_pass_job :
+        assert property (@(posedge clk) !rst_n || !pass_reg ||
+                         (entry_job[`XT_JOB_STEP] == step_size_reg &&
+                          entry_job[`XT_JOB_WIN_SPAN] == span_reg &&
+                          entry_job[`XT_JOB_BINS] == bins_reg));
+      end
+
+      // Before its first visit a pass is at its first cell, and a parked pass at its saved cell
+      if (GROUP == 0 || GROUP == 1) begin : g_a_pass_first
+        a_pass_first :
+        assert property (@(posedge clk) !rst_n || !pass_reg || store_saved[chosen] || moved_reg ||
+                         (next_step_reg == '0 && next_bin_reg == '0 &&
+                          reach_reg == {1'b0, step_size_reg}));
+      end
+      if (GROUP == 0 || GROUP == 1) begin : g_a_pass_saved
+        a_pass_saved :
+        assert property (@(posedge clk) !rst_n || !pass_reg || !store_saved[chosen] ||
+                         moved_reg || entry_at_next);
+      end
+
+      // The cursor that holds the pass is at its next cell, apart from the step in flight
+      if (GROUP == 0 || GROUP == 1) begin : g_a_pass_cursor
+        a_pass_cursor :
+        assert property (@(posedge clk) !rst_n || !pass_reg || !holder || cursor_init ||
+                         cursor_load || cursor_advance || at_end || cursor_at_next);
+      end
+
+      // A pass that has moved is in its activation, or saving or ending
+      if (GROUP == 0 || GROUP == 1) begin : g_a_pass_moved
+        a_pass_moved :
+        assert property (@(posedge clk) !rst_n || !pass_reg || !moved_reg ||
+                         (holder && link == chosen && outcome != OUT_DROP &&
+                          ((link_active && state_reg != S_ARM && state_reg != S_ARMED &&
+                            state_reg != S_CAPTURE && state_reg != S_PREP) ||
+                           (!link_active && (save || ended)))));
+      end
+
+      // Past the last cell only on the way to not found
+      if (GROUP == 0 || GROUP == 1) begin : g_a_pass_inside
+        a_pass_inside :
+        assert property (@(posedge clk) !rst_n || !pass_reg || next_bin_reg < bins_reg ||
+                         (next_bin_reg == bins_reg && next_step_reg == '0 && at_end));
+      end
+      if (GROUP == 0 || GROUP == 1) begin : g_a_pass_not_found
+        a_pass_not_found :
+        assert property (@(posedge clk) !rst_n || !mine || outcome != OUT_NOT_FOUND ||
+                         (next_bin_reg == bins_reg && next_step_reg == '0));
+      end
 
       // Cells of the pass, for the stated bound
 `ifdef FORMAL
@@ -437,6 +723,31 @@ bind xt_seq xt_seq_formal_sva u_formal_sva (
     .cursor_advance  (cursor_advance),
     .res_valid       (res_valid),
     .res             (res),
-    .chosen_free     ({`XT_LINK_W{1'b0}})
+    .chosen_free     ({`XT_LINK_W{1'b0}}),
+    .link_state      (link_state),
+    .store_saved     (u_queue.saved_reg),
+    .store_job       ({u_queue.job_store_reg[7], u_queue.job_store_reg[6],
+                       u_queue.job_store_reg[5], u_queue.job_store_reg[4],
+                       u_queue.job_store_reg[3], u_queue.job_store_reg[2],
+                       u_queue.job_store_reg[1], u_queue.job_store_reg[0]}),
+    .store_cursor    ({u_queue.cursor_store_reg[7], u_queue.cursor_store_reg[6],
+                       u_queue.cursor_store_reg[5], u_queue.cursor_store_reg[4],
+                       u_queue.cursor_store_reg[3], u_queue.cursor_store_reg[2],
+                       u_queue.cursor_store_reg[1], u_queue.cursor_store_reg[0]}),
+    .saved           (saved_reg),
+    .saved_cell      (saved_cell_reg),
+    .cursor_cell     (cursor_cell),
+    .cursor_init     (cursor_init),
+    .cursor_load     (cursor_load),
+    .cursor_set      (cursor_set_reg),
+    .save            (save),
+    .submit_stages   ({u_queue.stage2_reg, u_queue.stage1_reg}),
+    .abort_queued    (abort_queued_reg),
+    .abort_link      (abort_link_reg),
+    .set_state       (set_state),
+    .set_link        (set_link),
+    .set_value       (set_value),
+    .outcome         (outcome_reg),
+    .drain_wait      (drain_wait_reg)
 );
 `endif

@@ -147,6 +147,19 @@ module seq_job_formal (
       .s_vdone_metric   (32'd0)
   );
 
+  // Read the job store and the saved cursors
+  localparam int CELL_W = 188;
+
+  logic [`XT_LINKS*`XT_JOB_W-1:0] store_job;
+  logic [`XT_LINKS*CELL_W-1:0] store_cursor;
+
+  always_comb begin
+    for (int l = 0; l < `XT_LINKS; l++) begin
+      store_job[l*`XT_JOB_W+:`XT_JOB_W] = dut.u_queue.job_store_reg[l];
+      store_cursor[l*CELL_W+:CELL_W] = dut.u_queue.cursor_store_reg[l];
+    end
+  end
+
   xt_seq_formal_sva u_check (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -181,7 +194,26 @@ module seq_job_formal (
       .cursor_advance  (dut.cursor_advance),
       .res_valid       (res_valid),
       .res             (res),
-      .chosen_free     (chosen_link)
+      .chosen_free     (chosen_link),
+      .link_state      (link_state),
+      .store_saved     (dut.u_queue.saved_reg),
+      .store_job       (store_job),
+      .store_cursor    (store_cursor),
+      .saved           (dut.saved_reg),
+      .saved_cell      (dut.saved_cell_reg),
+      .cursor_cell     (dut.cursor_cell),
+      .cursor_init     (dut.cursor_init),
+      .cursor_load     (dut.cursor_load),
+      .cursor_set      (dut.cursor_set_reg),
+      .save            (dut.save),
+      .submit_stages   ({dut.u_queue.stage2_reg, dut.u_queue.stage1_reg}),
+      .abort_queued    (dut.abort_queued_reg),
+      .abort_link      (dut.abort_link_reg),
+      .set_state       (dut.set_state),
+      .set_link        (dut.set_link),
+      .set_value       (dut.set_value),
+      .outcome         (dut.outcome_reg),
+      .drain_wait      (dut.drain_wait_reg)
   );
 
 endmodule

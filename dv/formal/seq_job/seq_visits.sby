@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 30
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D XT_SEQ_FORMAL_GROUP=1 xt_seq_coverage.v xt_seq_queue.v xt_seq_setup_abstract.v xt_seq_cell.v xt_seq_budget_abstract.v xt_seq_banks.v xt_seq_sched_abstract.v xt_seq.v xt_seq_formal_sva.sv seq_job_formal.sv --top seq_job_formal
