@@ -586,10 +586,9 @@ The proofs of ``doc/formal.rst`` cover the sequencer's side of this path.
 ``seq_states`` proves, without a bound on the trace, that every state of the
 job state machine is left within the answer time of the partner it waits
 for, including the stop, drain, grant and verification after a false alarm
-and an abort or error in any of them. ``seq_visits`` proves, for 30 cycles
-from reset, that the cells of a pass are visited once and in order, and the
-sequencer's unit tests assert the same order across parks and resumes. Both
-take the verifier as a partner that answers every grant, so the held
+and an abort or error in any of them. ``seq_visits`` proves, without a bound, that the cells of a pass are visited
+once and in order across parks, resumes, drops, false alarms and aborts.
+Both take the verifier as a partner that answers every grant, so the held
 candidate above is outside them. The cause of the one hung run remains
 unexplained.
 
