@@ -6,13 +6,15 @@
 # setup at the slow corner and hold at the fast corner in OpenSTA. Every
 # unit that xt_top instantiates is kept apart in place, so the cell report
 # gives figures by unit. Output goes to build/synth/xt_top/ (OUT overrides).
+# The whole design runs at effort 3 (EFFORT overrides): at effort 2 the
+# layout estimate missed by up to 3 % on paths that met in every unit.
 set -euo pipefail
 
 # Keep the units of the top apart
 units=$(sed -nE 's/^\s*(xt_[a-z0-9_]+)\s+(#|u_).*/\1/p' rtl/top/xt_top.v | sort -u | tr '\n' ' ')
 out=${OUT:-build/synth/xt_top}
 
-SDC=${SDC:-syn/xt.sdc} HOLD=1 KEEP="${KEEP-$units}" OUT=$out tools/synth_unit.sh xt_top rtl/xt.f
+SDC=${SDC:-syn/xt.sdc} EFFORT=${EFFORT:-3} HOLD=1 KEEP="${KEEP-$units}" OUT=$out tools/synth_unit.sh xt_top rtl/xt.f
 
 # Print cells and area by unit
 echo "synth_top: cells and area by unit ($out/cells.txt)"
