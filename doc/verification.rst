@@ -435,7 +435,7 @@ model, with the real jump engine and a capture memory.
    * - ``trk_pullin_limit``
      - Handoff at plus and minus half a Doppler step, then one live slot of
        400,000 samples on a 4,096-sample pull-in period that must reach
-       track (a listed known failure), and rejection reason 15 just above
+       track, and rejection reason 15 just above
        and at the limit
    * - ``trk_pullin_steps_n1024``, ``trk_pullin_steps_n4096``,
        ``trk_pullin_steps_n8192``

@@ -427,14 +427,15 @@ dump's ``t``, ``w`` and ``g``, and ``mp`` the CORDIC magnitude::
     rate    = (2^32 >> log2k) + ((fcw * AID) >>> 32) + dll
     rate0   = (2^32 >> log2k) + ((pll_int * AID) >>> 32)
     angle   = a
-    angle_valid = 1 on a handoff dump or the first dump of a slot, else 0
+    angle_valid = 1 on a handoff dump, the first dump of a slot or a settled
+                  dump, else 0
 
 ``pll_int`` and ``fcw`` wrap at 32 bits. A right shift by 31 or more gives
 0 or -1. The conditions are:
 
-* ``int`` (PLL integrator): every handoff dump, and the first dump of a
-  live slot when ``g`` is 0 or ``|phi| < 8192`` (1/8 cycle). Other live
-  dumps add no integrator term.
+* ``int`` (PLL integrator): every handoff dump, the first dump of a live
+  slot when ``g`` is 0 or ``|phi| < 8192`` (1/8 cycle), and every settled
+  dump. Other live dumps add no integrator term.
 * ``fll`` (FLL term): state 1 or 2, ``angle_valid`` set and ``first``
   clear. ``dphi`` is 0 otherwise.
 
@@ -449,12 +450,29 @@ over the gap. Its phase error is unambiguous only when the carried
 frequency is within about ``1 / (8 G)``, hence the 1/8-cycle condition.
 
 The FLL measures the phase change between two dumps that ran on the same
-carrier word. In a live slot these are the first two, so ``angle_valid``
-is set by the first dump only and the FLL takes the second dump. The later
-periods carry the PLL's phase corrections, which the FLL would read as a
-frequency error of the opposite sign, and a pair across a slot gap has a
-range of only ``1 / (4 G)``. A handoff pass runs without a gap, and every
-pair of its dumps is used.
+carrier word. In a live slot these are the first two, so the FLL takes the
+second dump. The periods that follow carry the PLL's corrections of the
+phase error carried over the gap, which the FLL would read as a frequency
+error of the opposite sign, and a pair across a slot gap has a range of
+only ``1 / (4 G)``. A handoff pass runs without a gap, and every pair of
+its dumps is used.
+
+A live dump is settled when ``2 + g0`` or more dumps of its slot came
+before it, where ``g0`` is the gap shift ``g`` of the slot's first dump
+(the third dump of a slot that starts less than half a period after its
+link's previous write). The first answer of a slot takes effect in its third
+period, and at the reset ``kp`` of 2 the answers then remove the phase
+error carried over the gap at about a factor of two per period. By the
+settled dumps it is no larger than the frequency error builds up over a
+period or two, so a settled dump measures the slot's own frequency error.
+It feeds the integrator at its normal scale, and in state 2 the FLL takes
+every pair of settled dumps, as in a handoff pass. A slot of 4,500 samples
+in every 36,000 at the reset period (``g0`` of 5) ends before its first
+settled dump, so its rules are unchanged. A slot that follows its link's
+previous write closely, such as a long slot right after the handoff pass,
+is settled from its third dump and can pull in within the slot. Both terms
+are needed there: while the PLL slips cycles its Costas error averages out,
+and the FLL removes the residual of up to 1/16 cycle per period.
 
 The FLL reads a phase change of more than 1/4 cycle per period as its
 alias, and the Costas error folds at the same point. After a handoff the
@@ -652,12 +670,12 @@ takes the worst error of every dump from the seventh slot on:
      - 0.52/256 chip (126/256)
      - 0.23/256
      - 1.24/256
-     - 1.15/256
+     - 1.14/256
    * - 2
      - 0.26/256 (191/256)
      - 0.11/256
-     - 0.62/256
-     - 0.51/256
+     - 0.61/256
+     - 0.50/256
    * - 4
      - 0.07/256 (255/256)
      - 0.07/256

@@ -344,6 +344,38 @@ def study_pull(args, gains=RESET_GAINS, t_pull=10, slot=SLOT, frame=FRAME, round
     return ok
 
 
+def study_long(args, gains=RESET_GAINS, t_pull=12, slot=400_000, gap=0):
+    """One long live slot after a handoff at the acquisition's coarsest step, residual at +-half a step."""
+    print("pull-in within one live slot of %d samples, %d samples after the pass, t_pull %d, gains 0x%08x" % (
+        slot, gap, t_pull, gains))
+    ok = True
+    for log2n in (10, 12, 13):
+        for log2k in (0, 1, 2):
+            if log2n + log2k > 14:
+                continue
+            step = (1 << 32) >> (1 + log2n + log2k)
+            for sign in (1, -1):
+                # Commit the lower code lock threshold that the longer period needs
+                settings = make_settings(periods=(2 << 16) | (t_pull << 8) | 10, gains=gains,
+                                         cn0_thr=RESET_CN0_THR - 16 * (t_pull - 10), lock_count=2)
+                link = make_links(1, 96.0, log2k=log2k, seed=args.seed + log2n + 4 * log2k, settings=settings)[0]
+                tracker = Tracker()
+                cap_time = 1_000_000
+                hand_off(tracker, link, cap_time, log2n=log2n, fcw_error=sign * (step // 2 - 1))
+                start = cap_time + (4 << (log2n + log2k)) + gap
+                serve(tracker, link, slot, start, 0)
+                dumps = link.slots[-1]["dumps"]
+                first = next((n for n, d in enumerate(dumps) if d["state_after"] == TRACK), None)
+                good = tracker.state[0] == TRACK
+                ok = ok and good
+                print("  N %5d K %d residual %+.3e: track from dump %s of %d, state %d at the end, %+.1e left%s" % (
+                    1 << log2n, 1 << log2k, sign * step / 2 ** 33, "never" if first is None else first, len(dumps),
+                    tracker.state[0], freq_error(link, tracker.ctx[0].pll_int), "" if good else "  MISS"),
+                    flush=True)
+    print("long slot: %s" % ("every case in track at the end" if ok else "MISSED"))
+    return ok
+
+
 def noise_context(code, log2k, settings, state):
     ctx = handoff_context(code, log2k, 100, 0, 0, 0, settings)
     ctx.state = state
@@ -511,7 +543,7 @@ def study_settings(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("study", nargs="*", default=["all"],
-                        help="eight, eight-noise, two, uneven, loss, pull, noise, disappear, settings or all")
+                        help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, settings or all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--gains", type=lambda v: int(v, 0), default=RESET_GAINS)
     parser.add_argument("--noise-gains", type=lambda v: int(v, 0), default=NOISE_GAINS)
@@ -519,6 +551,7 @@ def main():
     parser.add_argument("--t-pull", type=int, default=10)
     parser.add_argument("--slot", type=int, default=SLOT, help="live slot of the pull-in study")
     parser.add_argument("--frame", type=int, default=FRAME, help="live slot period of the pull-in study")
+    parser.add_argument("--gap", type=int, default=0, help="samples from the pass to the slot of the long study")
     parser.add_argument("--periods", type=lambda v: int(v, 0), default=RESET_PERIODS, help="TRK_PERIODS of settings")
     parser.add_argument("--pll-thr", type=lambda v: int(v, 0), default=0x0800, help="TRK_PLL_THR of settings")
     parser.add_argument("--lock-count", type=int, default=8, help="TRK_LOCK_COUNT of settings")
@@ -544,6 +577,8 @@ def main():
         results["lock loss, noise-free"] = study_loss(args, None, 96.0, args.gains)
     if every or "pull" in studies:
         results["pull-in"] = study_pull(args, gains=args.gains, t_pull=args.t_pull, slot=args.slot, frame=args.frame)
+    if every or "long" in studies:
+        results["long slot"] = study_long(args, gains=args.gains, gap=args.gap)
     if every or "noise" in studies:
         study_noise(args)
     if every or "disappear" in studies:

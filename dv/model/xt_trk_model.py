@@ -286,6 +286,8 @@ def discriminators(ctx, dump):
 
 # A slot's first dump feeds the PLL integrator only with a phase error below 1/8 cycle
 GATE_PHI = 8192
+# A live slot is settled from this dump on, later by the gap shift of its first dump
+SETTLE_ANSWERS = 2
 
 
 def loop(ctx, dump, settings):
@@ -310,7 +312,7 @@ def loop(ctx, dump, settings):
     if handoff:
         take = True
     else:
-        take = dump["first"] and (gap == 0 or abs(phi) < GATE_PHI)
+        take = (dump["first"] and (gap == 0 or abs(phi) < GATE_PHI)) or dump["settled"]
 
     # Filters
     dll = (q << 17) >> (t + settings.kd + w)
@@ -325,8 +327,8 @@ def loop(ctx, dump, settings):
     out.rate = (nominal_rate(ctx.log2k) + aid_term(fcw, settings.aid) + dll) & MASK34
     out.rate0 = steady_rate(pll_int, ctx.log2k, settings.aid)
     out.angle = d["a"]
-    # Keep the angle only where the next dump ran on the same carrier word
-    out.angle_valid = int(handoff or dump["first"])
+    # Keep the angle where the next dump ran on the same carrier word, or where the slot is settled
+    out.angle_valid = int(handoff or dump["first"] or dump["settled"])
 
     # Lock detectors
     # Restart the indicator and the C/N0 filters on the first live dump after a handoff: its samples have
@@ -463,6 +465,7 @@ class Tracker:
         t_pass = None if live else pass_log2(self.log2n[link], log2k)
         log2t_start = settings.period_log2(ctx.state, t_pass)
         answers = {}
+        settle_from = None
         dumps = []
         position = 0
         period = 0
@@ -480,7 +483,8 @@ class Tracker:
             full = count == size
             final = position + count == total
             dump = {"link": link, "lane": "live" if live else "handoff", "full": full, "last": final,
-                    "first": period == 0, "gen": gen, "count": count, "log2t": log2t, "sums": sums,
+                    "first": period == 0, "settled": settle_from is not None and period >= settle_from,
+                    "gen": gen, "count": count, "log2t": log2t, "sums": sums,
                     "means": means(sums, log2t), "chip": (after >> 32) % length, "frac": after & MASK32,
                     "cphase": theta_after, "time": (t0 + position + count) & MASK48, "rate_used": rate,
                     "fcw_used": fcw}
@@ -492,6 +496,9 @@ class Tracker:
                 self.stop(link, dump["time"])
             new.gen = gen
             dump["terms"] = terms
+            if live and period == 0 and terms is not None:
+                # Settle the slot once the answers have worked off the phase error carried over its gap
+                settle_from = SETTLE_ANSWERS + terms["gap"]
             if full:
                 # A pass keeps its own period even after a stop
                 period_next = t_pass if not live else settings.period_log2(new.state)

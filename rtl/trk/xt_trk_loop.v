@@ -53,6 +53,7 @@ module xt_trk_loop #(
   localparam [SHIFT_W-1:0] FILTER_SHIFT = 7'd3;
   localparam [PHASE_ERR_W:0] GATE_PHI = 16'd8192;
   localparam [SKIP_W-1:0] SKIP_MAX = {SKIP_W{1'b1}};
+  localparam [EXP_W-1:0] SETTLE_FIRST = 6'd1;
 
   // Processing steps
   localparam STEP_W = 5;
@@ -196,13 +197,22 @@ module xt_trk_loop #(
   };
   wire signed [ALU_W-1:0] q_scaled = {{(ALU_W - Q_W - 17) {code_error[Q_W-1]}}, code_error, 17'd0};
 
-  // Take the FLL between the first two dumps of a slot and between any two of a pass
+  // Settle a live slot once its answers have worked off the phase error carried over the gap
+  // One count serves every link, because the live dumps reach the processor in slot order and the
+  // first dump of each slot loads it.
+  reg [EXP_W-1:0] settle_wait_reg;
+  wire live_dump = (head_lane != LANE_HANDOFF);
+  wire head_settled = live_dump && !head_first && (settle_wait_reg == {EXP_W{1'b0}});
+
+  // Take the FLL between the first two dumps of a slot, between two settled ones and between any
+  // two of a pass
   wire pull_in = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL);
   wire use_fll = pull_in && angle_valid && !head_first;
 
-  // Feed the integrator from the pass, and from a live slot's first dump within 1/8 cycle
+  // Feed the integrator from the pass, from a live slot's first dump within 1/8 cycle and from
+  // every settled live dump
   wire use_integrator = (head_lane == LANE_HANDOFF) ||
-      (head_first && (gap_reg == {EXP_W{1'b0}} || phi_magnitude < GATE_PHI));
+      (head_first && (gap_reg == {EXP_W{1'b0}} || phi_magnitude < GATE_PHI)) || head_settled;
 
   // Start the indicator and the C/N0 filters again at the first live dump after a pass
   // The pass correlates 4-bit samples without gaps, so neither its level nor its phase error
@@ -582,6 +592,16 @@ module xt_trk_loop #(
     end
   end
 
+  // Count down to the first settled dump of a live slot, dump 2 + g
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_wait_reg <= {EXP_W{1'b0}};
+    end else if (write_now && live_dump) begin
+      if (head_first) settle_wait_reg <= gap_reg + SETTLE_FIRST;
+      else if (!head_settled) settle_wait_reg <= settle_wait_reg - 1'b1;
+    end
+  end
+
   // Keep the CORDIC and logarithm results
   always @(posedge clk) begin
     if (step_reg == ST_CORDIC && cordic_ready_reg) begin
@@ -636,7 +656,8 @@ module xt_trk_loop #(
       ctx_reg[`XT_CTX_TIME] <= head_time;
       ctx_reg[`XT_CTX_STATE] <= state_next;
       ctx_reg[`XT_CTX_GEN] <= head[`XT_DUMP_GEN];
-      ctx_reg[`XT_CTX_ANGLE_VALID] <= dump_taken && (head_lane == LANE_HANDOFF || head_first);
+      ctx_reg[`XT_CTX_ANGLE_VALID] <= dump_taken &&
+          (head_lane == LANE_HANDOFF || head_first || head_settled);
       if (dump_taken) ctx_reg[`XT_CTX_ANGLE] <= angle_reg;
       if (head_full) ctx_reg[`XT_CTX_SIG_VALID] <= 1'b1;
       if (dump_left_out && skipped != SKIP_MAX) begin
