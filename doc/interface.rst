@@ -404,8 +404,9 @@ counter whose event arrives becomes 1.
    * - 0x000
      - ``ID``
      - RO
-     - 0x58540001
-     - Block identifier and version
+     - 0x58540100
+     - ``[31:16]`` block identifier 0x5854, ``[15:8]`` major and ``[7:0]``
+       minor version (1.0)
    * - 0x004
      - ``STATUS``
      - RO
@@ -571,7 +572,9 @@ The shadow registers are RW with reset value 0, and they are copied into the
 job when ``JOB_CMD[0]`` is written. The answer appears in ``JOB_RESULT``
 before any later register access completes. The submission clears
 ``JOB_RESULT``, and until the answer every ready of the register port is low
-(at most five cycles). An accepted job reads reason 0.
+(at most five cycles). An accepted job reads reason 0. Every job gives
+exactly one result, so an abort of a link whose job has already ended or is
+already being aborted, such as a repeated abort, is ignored.
 
 .. list-table:: Result, link ``L`` at ``0x400 + 0x20*L`` (RO)
    :header-rows: 1
