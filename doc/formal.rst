@@ -142,12 +142,12 @@ time varies by a factor of a few from run to run.
        one to three steps and bins on two links
      - abc pdr
      - unbounded
-     - 23 s
+     - 13 s
    * - ``seq_visits``
      - As ``seq_states``, without the answer times
      - smtbmc yices
      - unbounded, k-induction at depth 3
-     - 27 s (alone, 2 cores)
+     - 22 s (alone, 2 cores)
    * - ``trk_gen``
      - ``xt_trk_ctx``, full size, one task per link (8 tasks)
      - abc pdr
@@ -194,7 +194,10 @@ the proof and in ``seq_order_k1_kept``). For the visits across parks, a
 saved flag that a save clears, so a resumed pass starts again at its first
 cell (``a_pass_first``), and a park that does not step the cursor, so the
 resumed pass visits the cell before the park again (``a_pass_cursor``).
-With either fault ``seq_visits`` no longer passes. For the context store, a loop
+With either fault ``seq_visits`` no longer passes. For the aborts, a single
+pending abort in place of one per link, which loses one of two aborts in
+consecutive cycles and takes an abort sent in the cycle after its emit a
+second time (``a_abort_waiting``, in a bounded run at depth 9). For the context store, a loop
 write taken without the generation (``a_gen_rule``, ``a_stale_ignored``), a
 stop that keeps the generation (``a_gen_rule``), a pass rewrite taken
 without its generation (``a_rewrite_stale``) and a loop write taken on a
@@ -317,9 +320,8 @@ so a search can be parked after any cell. Jobs have ``N`` = 1,024, ``F`` =
 4, ``Nth`` = 2 and ``K`` = 1, steps of 1,024 chips, one to three steps and
 one to three bins, on links 0 and 1. Submissions, aborts, capture starts,
 ends and drops, memory errors, cell results, candidates and verification
-results are free, within the rules of the neighbours: one submission or
-abort at a time and aborts at least three cycles apart (the register block
-holds every write until the answer), a capture start only when armed and
+results are free, within the rules of the neighbours: one submission at a
+time (the register block holds every write until the answer), a capture start only when armed and
 one end per capture, a cell result in ``S_SEARCH`` only when the cursor has
 settled, and a verification result only after a grant.
 
@@ -351,10 +353,24 @@ they are proved together with the visit order:
   visits or saves.
 - The job store and the state machine agree: a result is written to the link
   state in the next cycle, a job is accepted only for a link without a
-  queued or active job, a waiting abort is for a link that is not active,
+  queued or active job, a pending abort is for a queued job that is not active,
   submissions are answered three cycles later one at a time, every state
   holds only the outcomes it can reach, and the cursor moves only in the
   states that set it or step it.
+
+An abort is free in every cycle and may name any link. The ``seq_visits``
+proof also follows the aborts of the chosen link. An abort that finds a
+queued job, judged on the state being written in that cycle when the write
+names the link, owes the link one aborted result. The checker asserts that
+the owed abort stays pending until that result and its job is never picked
+meanwhile (``a_abort_pending``), that the next result of the link is the
+aborted one (``a_abort_result``), and that every result of the link ends an
+open job, so no job gets two results (``a_result_once``). A pending abort
+is emitted in every cycle in which the state machine neither ends a job nor
+starts or drops a capture and no result was written in the cycle before
+(``a_abort_emit``). With the state bound of ``seq_states`` that limits its
+wait, and simulation asserts the limit of ``8 + 2 * 8`` cycles
+(``a_abort_time``).
 
 Checker registers (the age of a submission, the link that last set the
 cursor and the moved flag of each pass) stand in for history that

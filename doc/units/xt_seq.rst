@@ -644,7 +644,15 @@ activation resumes at that cell on a fresh capture with ``W'`` moved by the
 elapsed time. Each activation therefore completes at least one cell. When the
 last cell of the last bin is visited, the job ends as not found.
 
-``job_abort`` for a queued job ends it at once. A picked job counts as armed
+``job_abort`` for a queued job ends it at once. The abort is judged on the
+link's state in its own cycle, which is the state being written when the
+sequencer writes that link's state in the same cycle. Each link has a
+pending-abort bit, and the pending aborts are emitted one at a time, lowest
+link first. An emit waits while the state machine writes a state or ends a
+job, and in the cycle after any result, and ``S_END`` in turn waits out the
+cycle after an emit, so results never come in consecutive cycles. Aborts in
+consecutive cycles are therefore all kept, and a repeated abort gives no
+second result. No job is picked while any abort is pending. A picked job counts as armed
 from the cycle after its pick, one cycle before ``cap_arm`` rises. For the
 armed or active job it pulses ``cap_abort`` (armed or capturing) or
 ``verify_abort`` (verifying) and then waits 64 cycles, or it stops the search

@@ -214,6 +214,23 @@ def park_candidate(stream, args):
     return [job], {"clean_step": 1}
 
 
+def abort_pairs(stream, args):
+    """A job armed on link 4 with two short jobs queued behind it, then slots of every link."""
+    rng = np.random.default_rng(31)
+    jobs = [QueueJob(4, 10, 4, 2, 1, 2, rng=rng),
+            QueueJob(0, 10, 4, 2, 1, 1, rng=rng),
+            QueueJob(3, 10, 4, 2, 1, 1, rng=rng)]
+    stream.idle(400)
+    marks = {"slot_0": stream.slot(4, 4 * jobs[0].n + TAIL)}
+    stream.idle(200)
+    marks["end_0"] = stream.time
+    for _ in range(int(args.get("rounds", "4"))):
+        for job in jobs:
+            stream.slot(job.job["link"], 4 * job.n + TAIL)
+            stream.idle(int(rng.integers(1500, 3000)))
+    return jobs, marks
+
+
 def bank_wait(stream, args):
     """A second job whose link has a slot while the first job holds the banks."""
     rng = np.random.default_rng(19)
@@ -240,7 +257,7 @@ def reject(stream, args):
 SCENARIOS = {"eight_links": eight_links, "budget_split": budget_split, "budget_false_alarm": budget_false_alarm,
              "capture_drop": capture_drop,
              "slot_end_search": slot_end_search, "abort_stages": abort_stages, "park_candidate": park_candidate,
-             "bank_wait": bank_wait,
+             "abort_pairs": abort_pairs, "bank_wait": bank_wait,
              "reject": reject}
 
 

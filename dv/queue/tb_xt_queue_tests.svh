@@ -682,3 +682,240 @@ function automatic int count_parked_candidates();
   end
   return n;
 endfunction
+
+// Sequencer state and link states read by the abort tests
+localparam int SEQ_S_IDLE = 0;
+localparam int SEQ_S_END = 11;
+localparam int JSTATE_QUEUED = 1;
+localparam int JSTATE_NOT_FOUND = 4;
+localparam int JSTATE_ABORTED = 5;
+
+// Results of a link at the sequencer, of one state or of any state
+function automatic int count_results(int link, int state = -1);
+  int n = 0;
+  foreach (events[i])
+  if (events[i].kind == EV_RESULT && events[i].link == link && (state < 0 || events[i].bin == state))
+    n++;
+  return n;
+endfunction
+
+// Wait at a falling edge until the sequencer is in a state
+task automatic wait_seq_state(int state, longint bound, string what);
+  arm_watchdog(bound, what);
+  @(negedge clk);
+  while (dut.u_seq.state_reg != 4'(state)) @(negedge clk);
+  disarm_watchdog();
+endtask
+
+// Let the results settle, then match every record to a result and check the counts of a link
+task automatic settle_results(longint cycles, string tag);
+  int results;
+  int record = 0;
+  env.wait_cycles(int'(cycles));
+  results = count_events(EV_RESULT);
+  wait_records(results, 20000, {tag, ": a record for every result"});
+  env.sb.check_eq(env.records.records.size(), results, {tag, ": records equal the results"});
+  foreach (events[i]) begin
+    if (events[i].kind != EV_RESULT) continue;
+    if (record < env.records.records.size()) begin
+      env.sb.check_eq(env.records.records[record][0][55:53], events[i].link, $sformatf(
+                      "%s: record %0d link", tag, record));
+      env.sb.check_eq(env.records.records[record][0][50:48], events[i].bin, $sformatf(
+                      "%s: record %0d state", tag, record));
+    end
+    record++;
+  end
+endtask
+
+task automatic check_link(int link, int aborted, int results, int arms, string tag, bit queued = 0);
+  bit [31:0] data;
+  env.sb.check_eq(count_results(link, JSTATE_ABORTED), aborted, $sformatf(
+                  "%s: aborted results of link %0d", tag, link));
+  env.sb.check_eq(count_results(link), results, $sformatf("%s: results of link %0d", tag, link));
+  env.sb.check_eq(count_events(EV_ARM, link), arms, $sformatf("%s: armings of link %0d", tag, link
+                  ));
+  if (aborted == results && aborted > 0 && !queued) begin
+    env.read(REG_RES_BASE + 12'(link * 32), data);
+    env.sb.check_eq(data[2:0], JSTATE_ABORTED, $sformatf("%s: RES_STATE of link %0d", tag, link));
+  end
+  $display("[cycle %0d] %s: link %0d has %0d results, %0d aborted, %0d armings", vif.cycle, tag,
+           link, count_results(link), count_results(link, JSTATE_ABORTED), count_events(EV_ARM, link
+           ));
+endtask
+
+// Clear the outcome interrupts of the aborts
+task automatic clear_outcomes();
+  env.write(REG_IRQ_STATUS, 32'h07);
+endtask
+
+// Link 4 armed on its first job, links 0 and 3 queued behind it
+task automatic queue_pairs();
+  bit [31:0] data;
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(0);
+  wait_event(EV_ARM, 4, 1, 2000, "arming of link 4");
+  submit_job(1);
+  submit_job(2);
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data[7:0], 8'h19, "STATUS with link 4 armed and links 0 and 3 queued");
+endtask
+
+// Every job of links 0, 3 and 4 has its result
+function automatic bit pairs_ended(int aborted);
+  return count_results(0) > aborted && count_results(3) > aborted && count_results(4) > 0;
+endfunction
+
+// The jobs of links 0 and 3 submitted after the aborts run to their results
+task automatic run_after_aborts(bit link3_queued, int aborted, string tag);
+  bit [31:0] data;
+  submit_job(1);
+  if (!link3_queued) submit_job(2);
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data[3:0], 4'h9, {tag, ": STATUS with links 0 and 3 queued again"});
+  feed_to(stream.size());
+  arm_watchdog(400000, {tag, ": results of links 0, 3 and 4"});
+  while (!pairs_ended(aborted)) @(posedge clk);
+  disarm_watchdog();
+  settle_results(200, tag);
+  check_link(4, 0, 1, 1, tag);
+  check_link(0, aborted, aborted + 1, 1, tag);
+  check_link(3, aborted, aborted + 1, 1, tag);
+  foreach (events[i])
+    if (events[i].kind == EV_RESULT && events[i].bin != JSTATE_ABORTED)
+      env.sb.check_eq(events[i].bin, JSTATE_NOT_FOUND, $sformatf(
+                      "%s: link %0d searched its window without a detection", tag, events[i].link));
+  check_captures(1);
+  check_clean_end(0);
+endtask
+
+// Two aborts of queued links in consecutive cycles, the second meeting the emit of the first
+task automatic test_abort_at_emit();
+  bit [31:0] data;
+  queue_pairs();
+
+  // Register writes back to back: two links, then one link twice
+  env.axil.valid_delay_max = 0;
+  env.axil.ready_delay_max = 0;
+  $display("[cycle %0d] abort links 0, 3 and 3 by register writes back to back", vif.cycle);
+  abort_link(0);
+  abort_link(3);
+  abort_link(3);
+  env.axil.valid_delay_max = 2;
+  env.axil.ready_delay_max = 2;
+  settle_results(300, "register aborts");
+  check_link(0, 1, 1, 0, "register aborts");
+  check_link(3, 1, 1, 0, "register aborts");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, 32'h10, "STATUS with link 4 alone after the register aborts");
+  clear_outcomes();
+
+  // At the port in consecutive cycles
+  submit_job(1);
+  submit_job(2);
+  @(negedge clk);
+  $display("[cycle %0d] abort links 0 and 3 at the port in consecutive cycles", vif.cycle);
+  port_abort(0);
+  port_abort(3);
+  settle_results(300, "port aborts");
+  check_link(0, 2, 2, 0, "port aborts");
+  check_link(3, 2, 2, 0, "port aborts");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, 32'h10, "STATUS with link 4 alone after the port aborts");
+  clear_outcomes();
+  run_after_aborts(0, 2, "after the aborts at the emit");
+endtask
+
+// Two aborts of queued links while the state machine ends a job and in the cycle after
+task automatic test_abort_two_at_end();
+  queue_pairs();
+  feed_to(field("end_0"));
+  wait_seq_state(SEQ_S_END, 200000, "end of the link 4 job");
+  $display("[cycle %0d] abort links 0 and 3 at the port as link 4 ends", vif.cycle);
+  port_abort(0);
+  port_abort(3);
+  settle_results(500, "aborts at the end");
+  check_link(4, 0, 1, 1, "aborts at the end");
+  check_link(0, 1, 1, 0, "aborts at the end");
+  check_link(3, 1, 1, 0, "aborts at the end");
+  clear_outcomes();
+  run_after_aborts(0, 1, "after the aborts at the end");
+endtask
+
+// Repeated aborts of one queued link around its emit, and a job accepted as a repeat arrives
+task automatic test_abort_twice();
+  bit [31:0] data;
+  queue_pairs();
+
+  // Link 0 in the cycle of the abort, of its emit and of its state write
+  @(negedge clk);
+  $display("[cycle %0d] abort link 0 at the port in three consecutive cycles", vif.cycle);
+  port_abort(0);
+  port_abort(0);
+  port_abort(0);
+  settle_results(300, "link 0 aborted three times");
+  check_link(0, 1, 1, 0, "link 0 aborted three times");
+
+  // Link 3 in the cycle before a new job of link 3 is submitted and again in the cycle of its
+  // state write, so that a repeated result would meet the acceptance
+  program_job(2);
+  fork
+    begin
+      bit [31:0] result;
+      submit(result);
+      env.sb.check_eq(result, 32'h101, "JOB_RESULT of the job submitted between the aborts");
+    end
+    begin
+      arm_watchdog(2000, "JOB_CMD write of the link 3 submission");
+      @(negedge clk);
+      while (!dut.u_csr.wr_job_cmd) @(negedge clk);
+      disarm_watchdog();
+      $display("[cycle %0d] abort link 3, submit its next job, abort link 3 again", vif.cycle);
+      port_abort(3);
+      @(negedge clk);
+      port_abort(3);
+    end
+  join
+  settle_results(300, "link 3 aborted around a submission");
+  check_link(3, 1, 1, 0, "link 3 aborted around a submission", 1);
+  env.read(REG_RES_BASE + 12'(3 * 32), data);
+  env.sb.check_eq(data[2:0], JSTATE_QUEUED, "the job submitted between the aborts is queued");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, 32'h18, "STATUS with link 4 armed and link 3 queued");
+  clear_outcomes();
+  run_after_aborts(1, 1, "after the repeated aborts");
+endtask
+
+// Abort in the cycle in which a parked job is written back to queued
+task automatic test_abort_after_park();
+  longint budget = job_budget(0);
+  int link = int'(field("link_0"));
+  int arms;
+  int from;
+  env.write(REG_IRQ_ENABLE, 32'h87);
+  submit_job(0);
+  feed_to(stream.size());
+  arm_watchdog(300000, "park of the split pass");
+  @(negedge clk);
+  while (!(dut.u_seq.state_reg == 4'(SEQ_S_IDLE) && dut.u_seq.set_state &&
+           dut.u_seq.set_link == 3'(link) && dut.u_seq.set_value == 3'(JSTATE_QUEUED)))
+    @(negedge clk);
+  disarm_watchdog();
+  arms = count_events(EV_ARM, link);
+  $display("[cycle %0d] abort link %0d at the port as its parked job is queued again", vif.cycle,
+           link);
+  port_abort(link);
+  settle_results(3000, "abort at the park");
+  check_link(link, 1, 1, arms, "abort at the park");
+  if (env.records.records.size() >= 1)
+    check_record(0, env.records.records[0], 5, "abort at the park");
+
+  // A new pass after the abort covers every cell
+  from = events.size();
+  submit_job(1);
+  wait_records(2, 60000 * grid[1].size(), "not-found record of the pass after the abort");
+  check_record(1, env.records.records[1], 4, "pass after the abort");
+  check_pass(1, link, from, budget, 0, "pass after the abort");
+  check_link(link, 1, 2, count_events(EV_ARM, link), "pass after the abort");
+  check_captures(1);
+  check_clean_end(0);
+endtask

@@ -56,6 +56,7 @@ module xt_seq_formal_sva #(
     input logic                    job_submit,
     input logic                    job_answer,
     input logic                    job_abort,
+    input logic [  `XT_LINK_W-1:0] job_abort_link,
     input logic                    accept,
     input logic [   `XT_JOB_W-1:0] accept_job,
     input logic                    cap_arm,
@@ -96,8 +97,7 @@ module xt_seq_formal_sva #(
     input logic                              cursor_set,
     input logic                              save,
     input logic [                       1:0] submit_stages,
-    input logic                              abort_queued,
-    input logic [            `XT_LINK_W-1:0] abort_link,
+    input logic [             `XT_LINKS-1:0] abort_pending,
     input logic                              set_state,
     input logic [            `XT_LINK_W-1:0] set_link,
     input logic [          `XT_JSTATE_W-1:0] set_value,
@@ -133,6 +133,9 @@ module xt_seq_formal_sva #(
   localparam int CELL_STEP = 2 * CW + 1;
   localparam int GROUP = `XT_SEQ_GROUP;
 
+  // Longest wait of a pending abort: the end of a job, then one result every other cycle
+  localparam int T_ABORT = 8 + 2 * `XT_LINKS;
+
   // Longest time between two visits, or from the capture start to the first
   // visit, or from the last visit to the end: every wait at most once, the
   // 63-cycle quiet time of an abort and 16 cycles of steps
@@ -163,7 +166,6 @@ module xt_seq_formal_sva #(
   logic [3:0] state_d1_reg;
   logic setup_open_reg;
   logic submit_open_reg;
-  logic [1:0] since_abort_reg;
   logic stopped_reg;
   logic idle_d1_reg;
   logic drained_d1_reg;
@@ -184,7 +186,6 @@ module xt_seq_formal_sva #(
       setup_open_reg <= 1'b0;
       setup_wait_reg <= '0;
       submit_open_reg <= 1'b0;
-      since_abort_reg <= 2'd3;
       stopped_reg <= 1'b1;
       idle_d1_reg <= 1'b0;
       drained_d1_reg <= 1'b0;
@@ -193,8 +194,6 @@ module xt_seq_formal_sva #(
       else if (sched_stop) stopped_reg <= 1'b1;
       idle_d1_reg <= input_idle;
       drained_d1_reg <= drained;
-      if (job_abort) since_abort_reg <= 2'd1;
-      else if (since_abort_reg != 2'd3) since_abort_reg <= since_abort_reg + 1'b1;
       if (job_submit) submit_open_reg <= 1'b1;
       else if (job_answer) submit_open_reg <= 1'b0;
       if (state_reg == S_ARM) setup_open_reg <= 1'b0;
@@ -222,11 +221,6 @@ module xt_seq_formal_sva #(
 
   r_submit_single :
   `XT_SEQ_RULE property (@(posedge clk) !rst_n || !job_submit || !submit_open_reg || job_answer);
-  // Register commands come at least three cycles apart, and none while a submission waits
-  r_abort_held :
-  `XT_SEQ_RULE property (@(posedge clk) !rst_n || !job_abort || !submit_open_reg || job_answer);
-  r_abort_spacing :
-  `XT_SEQ_RULE property (@(posedge clk) !rst_n || !job_abort || since_abort_reg == 2'd3);
   r_capture_armed :
   `XT_SEQ_RULE property (@(posedge clk) !rst_n || !cap_start || (cap_arm && !capture_open_reg));
   r_capture_inside :
@@ -444,13 +438,37 @@ module xt_seq_formal_sva #(
                      (accept_state != `XT_JSTATE_QUEUED && accept_state != `XT_JSTATE_ACTIVE));
   end
 
-  // An abort waits for a job that is not active. A second abort sent before the result of the
-  // first is written finds the job still queued, and waits as well
+  // A pending abort is for a queued job that is not active
+  logic abort_pending_queued;
+
+  always_comb begin
+    abort_pending_queued = 1'b1;
+    for (int l = 0; l < `XT_LINKS; l++) begin
+      if (abort_pending[l] && (entry_states[l] != `XT_JSTATE_QUEUED ||
+                               (link_active && link == `XT_LINK_W'(l))))
+        abort_pending_queued = 1'b0;
+    end
+  end
+
   if (GROUP == 0 || GROUP == 1) begin : g_a_abort_waiting
     a_abort_waiting :
-    assert property (@(posedge clk) !rst_n || !abort_queued ||
-                     (!(link_active && link == abort_link) &&
-                      entry_states[abort_link] != `XT_JSTATE_ACTIVE));
+    assert property (@(posedge clk) !rst_n || abort_pending_queued);
+  end
+
+  // A pending abort is emitted unless the state machine writes a state or a result was written
+  logic emit_due_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) emit_due_reg <= 1'b0;
+    else
+      emit_due_reg <= (|abort_pending) && !res_valid && state_reg != S_END &&
+          !(state_reg == S_ARMED && cap_start) && !(state_reg == S_CAPTURE && cap_drop);
+  end
+
+  if (GROUP == 0 || GROUP == 1) begin : g_a_abort_emit
+    a_abort_emit :
+    assert property (@(posedge clk) !rst_n || !emit_due_reg ||
+                     (res_valid && res[`XT_RES_STATE] == `XT_JSTATE_ABORTED));
   end
 
   // Outcomes that each state can hold
@@ -667,6 +685,55 @@ module xt_seq_formal_sva #(
                          (next_bin_reg == bins_reg && next_step_reg == '0));
       end
 
+      // An abort of a queued job owes the link one aborted result. The state it is judged on
+      // includes a write of the same cycle, which link_state shows only in the next.
+      logic [SW-1:0] judged_state;
+      logic abort_taken;
+      logic owed_reg;
+      logic [5:0] owed_age_reg;
+
+      assign judged_state = (set_state && set_link == chosen) ? set_value : entry_state;
+      assign abort_taken = job_abort && job_abort_link == chosen &&
+          judged_state == `XT_JSTATE_QUEUED && !mine;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          owed_reg <= 1'b0;
+          owed_age_reg <= '0;
+        end else begin
+          if (abort_taken) owed_reg <= 1'b1;
+          else if (ended) owed_reg <= 1'b0;
+          owed_age_reg <= (owed_reg && !ended && owed_age_reg != '1) ? owed_age_reg + 1'b1 : '0;
+        end
+      end
+
+      // Every result ends an open job, so no job gets two, and an owed result is the abort
+      if (GROUP == 0 || GROUP == 1) begin : g_a_result_once
+        a_result_once :
+        assert property (@(posedge clk) !rst_n || !ended ||
+                         (pass_reg && !(accept && accept_job[`XT_JOB_LINK] == chosen)));
+      end
+      if (GROUP == 0 || GROUP == 1) begin : g_a_abort_result
+        a_abort_result :
+        assert property (@(posedge clk) !rst_n || !ended || !owed_reg ||
+                         res[`XT_RES_STATE] == `XT_JSTATE_ABORTED);
+      end
+
+      // The owed abort stays pending until its result, and its job never runs
+      if (GROUP == 0 || GROUP == 1) begin : g_a_abort_pending
+        a_abort_pending :
+        assert property (@(posedge clk) !rst_n ||
+                         ((!abort_pending[chosen] || owed_reg) &&
+                          (!owed_reg || abort_pending[chosen] || ended) && !(owed_reg && mine)));
+      end
+
+      // A pending abort waits at most for one job end and the results of the other links. The
+      // proofs show a_abort_emit instead, and the state bound limits the job end.
+      if (GROUP == 0) begin : g_a_abort_time
+        a_abort_time :
+        assert property (@(posedge clk) !rst_n || owed_age_reg < 6'(T_ABORT));
+      end
+
       // An activation ends within one segment per cell of its pass and one more
       if (GROUP == 0 || GROUP == 3) begin : g_a_job_bound
         a_job_bound :
@@ -697,6 +764,7 @@ bind xt_seq xt_seq_formal_sva u_formal_sva (
     .job_submit      (job_submit),
     .job_answer      (job_answer),
     .job_abort       (job_abort),
+    .job_abort_link  (job_abort_link),
     .accept          (u_queue.accept_now),
     .accept_job      (u_queue.sub_job_reg),
     .cap_arm         (cap_arm),
@@ -742,8 +810,7 @@ bind xt_seq xt_seq_formal_sva u_formal_sva (
     .cursor_set      (cursor_set_reg),
     .save            (save),
     .submit_stages   ({u_queue.stage2_reg, u_queue.stage1_reg}),
-    .abort_queued    (abort_queued_reg),
-    .abort_link      (abort_link_reg),
+    .abort_pending   (abort_pending_reg),
     .set_state       (set_state),
     .set_link        (set_link),
     .set_value       (set_value),

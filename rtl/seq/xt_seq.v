@@ -111,8 +111,7 @@ module xt_seq (
   reg [5:0] quiet_reg;
   reg flush_reg;
   reg [1:0] drain_wait_reg;
-  reg abort_queued_reg;
-  reg [`XT_LINK_W-1:0] abort_link_reg;
+  reg [`XT_LINKS-1:0] abort_pending_reg;
   reg [`XT_RES_W-1:0] detect_reg;
   reg cursor_set_reg;
   reg prefill_reg;
@@ -368,15 +367,34 @@ module xt_seq (
   wire overridable = (outcome_reg == OUT_VERIFY) || (outcome_reg == OUT_PARK) ||
       (outcome_reg == OUT_DROP);
   wire cursor_settled = !cursor_busy && !cursor_init && !cursor_load && !cursor_advance;
-  // A state written this cycle is not yet in pick_valid, so an aborted job could be picked
+  // A state written this cycle is not yet in pick_valid, so an aborted job could be picked.
+  // A pending abort of any link holds the pick, which also keeps its emit clear of a rejection.
   assign can_pick = (state_reg == S_IDLE) && pick_valid && drained && banks_free &&
-      !abort_queued_reg && !job_abort && !set_state;
+      !(|abort_pending_reg) && !job_abort && !set_state;
 
-  // Queue an abort of a waiting job
-  wire [`XT_JSTATE_W-1:0] abort_state = link_state[job_abort_link*`XT_JSTATE_W+:`XT_JSTATE_W];
+  // Judge an abort on the state being written when the write names its link, because
+  // link_state shows that state one cycle later
+  wire abort_link_written = set_state && (set_link == job_abort_link);
+  wire [`XT_JSTATE_W-1:0] abort_state = abort_link_written ? set_value :
+      link_state[job_abort_link*`XT_JSTATE_W+:`XT_JSTATE_W];
+  wire abort_take = job_abort && (abort_state == `XT_JSTATE_QUEUED) &&
+      !(busy_job && job_abort_link == link) && !abort_pending_reg[job_abort_link];
+  wire [`XT_LINKS-1:0] abort_set = {{(`XT_LINKS - 1) {1'b0}}, abort_take} << job_abort_link;
+
+  // Emit the lowest pending link, never next to another result
+  reg [`XT_LINK_W-1:0] emit_link;
+  integer a;
+  always @(*) begin
+    emit_link = {`XT_LINK_W{1'b0}};
+    for (a = `XT_LINKS - 1; a >= 0; a = a - 1) begin
+      if (abort_pending_reg[a]) emit_link = a[`XT_LINK_W-1:0];
+    end
+  end
+
   wire fsm_sets_state = (state_reg == S_ARMED && cap_start) ||
       (state_reg == S_CAPTURE && cap_drop) || (state_reg == S_END);
-  wire abort_emit = abort_queued_reg && !fsm_sets_state && !(state_reg == S_END);
+  wire abort_emit = (|abort_pending_reg) && !fsm_sets_state && !res_valid;
+  wire [`XT_LINKS-1:0] abort_clear = {{(`XT_LINKS - 1) {1'b0}}, abort_emit} << emit_link;
 
   // Job state machine
   always @(posedge clk) begin
@@ -413,8 +431,7 @@ module xt_seq (
       res_valid <= 1'b0;
       res <= {`XT_RES_W{1'b0}};
       detect_reg <= {`XT_RES_W{1'b0}};
-      abort_queued_reg <= 1'b0;
-      abort_link_reg <= {`XT_LINK_W{1'b0}};
+      abort_pending_reg <= {`XT_LINKS{1'b0}};
       ho_valid <= 1'b0;
       ho_hold_reg <= 1'b0;
       ho_cmd <= {`XT_HO_W{1'b0}};
@@ -439,19 +456,14 @@ module xt_seq (
       if (quiet_reg != 6'd0) quiet_reg <= quiet_reg - 1'b1;
 
       // Abort of a queued job
-      if (job_abort && !abort_here && abort_state == `XT_JSTATE_QUEUED &&
-          !(busy_job && job_abort_link == link)) begin
-        abort_queued_reg <= 1'b1;
-        abort_link_reg   <= job_abort_link;
-      end
+      abort_pending_reg <= (abort_pending_reg & ~abort_clear) | abort_set;
       if (abort_emit) begin
-        abort_queued_reg <= 1'b0;
         set_state <= 1'b1;
-        set_link <= abort_link_reg;
+        set_link <= emit_link;
         set_value <= `XT_JSTATE_ABORTED;
         res_valid <= 1'b1;
         res <= {`XT_RES_W{1'b0}};
-        res[`XT_RES_LINK] <= abort_link_reg;
+        res[`XT_RES_LINK] <= emit_link;
         res[`XT_RES_STATE] <= `XT_JSTATE_ABORTED;
       end
 
@@ -633,7 +645,8 @@ module xt_seq (
           if (quiet_reg == 6'd0) state_reg <= S_END;
         end
         S_END: begin
-          if (!cursor_busy && !cursor_advance) begin
+          // Wait out the result of an abort emitted in the cycle before
+          if (!cursor_busy && !cursor_advance && !res_valid) begin
             capture_use_reg <= USE_NONE;
             buffers_on_reg <= 1'b0;
             set_state <= 1'b1;
