@@ -8,3 +8,9 @@ ELAB_CMD = gatesyn lint --top xt_top --rules chip --no-latches \
 	$(addprefix --ours ,$(MACRO_MODELS)) -f rtl/xt.f
 
 SYNTH_CMD = tools/synth_top.sh
+
+PNR_CMD = tools/pnr_unit.sh
+
+EQUIV_CMD = tools/eqcheck_unit.sh
+
+GATES_CMD = tools/gate_sim.sh
