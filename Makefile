@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
 MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold,trk
 
-.PHONY: all ci lint test elab mutants formal coverage loss sweep ranging synth synth-units clean
+.PHONY: all ci lint test elab mutants formal coverage loss sweep ranging synth synth-units pnr equiv gates clean
 
 all: ci
 
@@ -47,6 +47,49 @@ SYNTH_UNITS = xt_fft xt_wipe xt_xmul xt_specwr xt_peak xt_verify xt_csr xt_ingre
 
 synth-units:
 	for unit in $(SYNTH_UNITS); do tools/synth_unit.sh $$unit || exit 1; done
+
+# Unit layouts and their report, outside CI
+# The three largest units are laid out at reduced sizes, set by module
+# parameters. UNIT=<name> lays out one unit, PNR_BUILD moves the products.
+PNR_UNITS = xt_frame_mux xt_specwr xt_codegen_gen xt_ingress xt_wipe xt_codegen_jump \
+	xt_xmul xt_fold xt_csr xt_mem xt_seq xt_verify xt_peak xt_trk xt_fft
+PNR_PARAMS_xt_fft = LOG2_MAX=8 FLOP_LINE_BITS=512
+PNR_PARAMS_xt_trk = LINKS=1
+PNR_PARAMS_xt_peak = LOG2N_MAX=10 LOG2_BLOCKS=6
+PNR_BUILD ?= build/pnr
+UNIT ?=
+
+pnr:
+ifneq ($(UNIT),)
+	PARAMS='$(PNR_PARAMS_$(UNIT))' PNR_BUILD=$(PNR_BUILD) $(PNR_CMD) $(UNIT)
+	$(PYTHON) syn/layout/report.py --build $(PNR_BUILD) $(UNIT)
+else
+	@failed=; \
+	$(foreach unit,$(PNR_UNITS),PARAMS='$(PNR_PARAMS_$(unit))' PNR_BUILD=$(PNR_BUILD) \
+	  $(PNR_CMD) $(unit) || failed="$$failed $(unit)"; ) \
+	$(PYTHON) syn/layout/report.py --build $(PNR_BUILD) $(PNR_UNITS) && test -z "$$failed" || \
+	  { echo "pnr: layout failed:$$failed"; exit 1; }
+endif
+
+# Equivalence of each routed unit to its RTL, outside CI
+# It reads the products of make pnr under the same PNR_BUILD. UNIT=<name>
+# proves one unit.
+EQ_UNITS ?= $(PNR_UNITS)
+
+equiv:
+	@failed=; \
+	for unit in $(or $(UNIT),$(EQ_UNITS)); do \
+	  PNR_BUILD=$(PNR_BUILD) $(EQUIV_CMD) $$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "equiv: not proved:$$failed"; exit 1; }; \
+	echo "equiv: every unit proved equivalent"
+
+# Gate-level simulation of the synthesized whole design, outside CI
+# It synthesizes into GATES_BUILD, then runs the tests of dv/gate/runs.txt.
+GATES_BUILD ?= build/gates
+
+gates:
+	GATES_BUILD=$(GATES_BUILD) $(GATES_CMD)
 
 # Studies on the models, outside CI
 loss:
