@@ -621,19 +621,20 @@ time of each step.
        with the case files of ``dv/trk/gen.py`` and the testbench
        ``dv/trk/tb_xt_trk_top.sv``
      - 58,152
-     - 99 s
+     - 83 s
    * - ``reset_x``
      - netlist
-     - Control outputs known after reset from X
-     - 366
-     - 5 s
+     - Control outputs known after a one-cycle reset from X
+     - 357
+     - 3 s
    * - ``reset_x_rtl``
      - RTL
      - The same, as a control
-     - 366
-     - 1 s
+     - 357
+     - under 1 s
 
-Synthesis takes about a minute, and the whole target under three minutes.
+In the last run synthesis took 121 s, the tracking test 83 s and the whole
+target 3 min 27 s.
 The tracking test takes 6 s on the RTL in the same simulator.
 
 The tracking test is the shortest top-level test that hands an acquisition
@@ -646,8 +647,8 @@ bound checkers of ``dv/sva`` are left out of the netlist runs, because the
 modules that they bind into have no internal signals after synthesis.
 
 ``dv/gate/tb_xt_reset_x.sv`` drives every input to a known value from the
-start and holds ``rst_n`` low for 10 cycles, as the other top-level
-testbenches do. At the falling edge of the last reset cycle every ready,
+start and holds ``rst_n`` low for one cycle, the shortest reset of
+``doc/interface.rst``. At the falling edge of the reset cycle every ready,
 every valid and ``irq`` must be low. From the release on, the outputs
 below are sampled at every falling edge, and an X or Z in any of them fails
 the test. After 200 idle cycles the test writes ``IRQ_ENABLE`` and reads it
@@ -670,7 +671,7 @@ A port that is never sampled also fails the test.
    * - ``s_axil_rresp``, ``s_axil_rdata``
      - while ``s_axil_rvalid`` is high
 
-One reset cycle is enough from X, on the netlist and on the RTL. With
+With
 ``+reset_cycles=0`` the register port's readies and valids,
 ``m_axis_meas_tvalid``, ``m_axis_meas_tlast`` and ``irq`` stay X and both
 runs fail. The tracking test fails on the netlist with
