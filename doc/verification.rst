@@ -8,7 +8,10 @@ gives the reference performance of the method. A class-based SystemVerilog
 testbench in ``dv/tb`` drives ``xt_top`` through its ports only, checks
 every response against a register model or against the bit-exact model,
 and collects functional coverage. Unit testbenches under ``dv/unit`` cover
-each unit alone and are described in the unit pages.
+each unit alone and are described in the unit pages. The FFT engine, the
+tracker and the peak search also run their unit tests at the reduced sizes
+of their layouts (``dv/unit/fft_small``, ``dv/unit/trk_small``,
+``dv/unit/peak_small``).
 
 Models
 ------
@@ -389,6 +392,16 @@ verification grants and results, because no port shows a cell visit.
    * - ``queue_bank_wait``, ``queue_reject``, ``queue_reset_with_queue``
      - A job that waits for banks, every rejection reason 1 to 13, and a
        reset with eight jobs queued
+   * - ``queue_abort_at_emit``, ``queue_abort_two_at_end``,
+       ``queue_abort_twice``, ``queue_abort_after_park``
+     - Aborts of queued jobs back to back, in the cycle of another abort's
+       result, while the sequencer ends a job, twice for one link around a
+       new submission, and in the cycle a parked job is queued again: one
+       ABORTED result per aborted job, and later jobs run
+   * - ``queue_abort_in_stop``, ``queue_error_in_drain``,
+       ``queue_abort_in_flight``, ``queue_park_candidate``
+     - A job that ends between a candidate and its grant, then a search
+       that must finish (see "The hang")
 
 Every wait in these tests has its own cycle watchdog, and a bound checker
 (``dv/sva/xt_progress_sva.sv``) in every top-level test bounds each
