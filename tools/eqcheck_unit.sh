@@ -10,6 +10,7 @@
 # netlist, such as an edited copy), EQ_WALL (seconds, default 3600), THREADS
 # (default 2), CLOCKS (default clk).
 set -euo pipefail
+source "$(dirname "$0")/unit_common.sh"
 
 unit=${1:?usage: tools/eqcheck_unit.sh UNIT [FILE_LIST]}
 build=${PNR_BUILD:-build/pnr}
@@ -17,7 +18,6 @@ wall=${EQ_WALL:-3600}
 threads=${THREADS:-2}
 clocks=${CLOCKS:-clk}
 flow_home=${FLOW_HOME:?FLOW_HOME must name the flow}
-lib_dir=$flow_home/platforms/asap7/lib/NLDM
 lef_dir=$flow_home/platforms/asap7/lef
 
 products=$(realpath -m "$build/$unit")
@@ -48,12 +48,7 @@ params=$(tr '\n' ' ' <"$synth/params.txt" | sed 's/ *$//')
 if [ $# -ge 2 ]; then
   flist=$2
 else
-  case $unit in
-    xt_specwr | xt_xmul) flist=rtl/xmul/xmul.f ;;
-    xt_codegen_gen | xt_codegen_jump) flist=rtl/codegen/codegen.f ;;
-    xt_frame_mux | xt_seq) flist=rtl/seq/seq.f ;;
-    *) flist=rtl/${unit#xt_}/${unit#xt_}.f ;;
-  esac
+  flist=$(unit_flist "$unit")
 fi
 [ -f "$flist" ] || fail "no file list $flist"
 
@@ -61,33 +56,19 @@ fi
 # The reference is read from the repository, so a layout of other sources
 # fails here rather than in the proof.
 listed=()
-expand() {
-  local word rest
-  while read -r word rest; do
-    case $word in
-      '' | '#'* | //*) ;;
-      +incdir+*) listed+=("+incdir+$(realpath -m "${word#+incdir+}")") ;;
-      -f) expand "$rest" ;;
-      *) listed+=("$(realpath -m "$word")") ;;
-    esac
-  done <"$1"
-}
-expand "$flist"
+while read -r word; do
+  case $word in
+    +incdir+*) listed+=("+incdir+$(realpath -m "${word#+incdir+}")") ;;
+    *) listed+=("$(realpath -m "$word")") ;;
+  esac
+done < <(flist_words "$flist")
 if ! diff <(printf '%s\n' "${listed[@]}") "$synth/files.f" >/dev/null; then
   diff <(printf '%s\n' "${listed[@]}") "$synth/files.f" | head -n 10 >&2 || true
   fail "synthesis read other files than $flist ($synth/files.f)"
 fi
 
 # Same cell libraries as synthesis, macros last
-libs=(
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_2048x39.lib"
-  "$lib_dir/fakeram7_256x32.lib"
-)
+mapfile -t libs < <(slow_libs "$flow_home")
 
 # Start a fresh work folder
 # eqcheck refuses inputs in its working folder and paths through links, so

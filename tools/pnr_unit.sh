@@ -15,6 +15,7 @@
 # Environment: PNR_BUILD, PARAMS (NAME=VALUE words), NUM_CORES (default 4),
 # FLOW_TARGET (default all), SYNTH (0 reuses the netlist), EFFORT.
 set -euo pipefail
+source "$(dirname "$0")/unit_common.sh"
 
 unit=${1:?usage: tools/pnr_unit.sh UNIT [FILE_LIST]}
 build=${PNR_BUILD:-build/pnr}
@@ -22,7 +23,6 @@ cores=${NUM_CORES:-4}
 target=${FLOW_TARGET:-all}
 effort=${EFFORT:-2}
 flow_home=${FLOW_HOME:?FLOW_HOME must name the flow}
-lib_dir=$flow_home/platforms/asap7/lib/NLDM
 repo=$(pwd)
 work=$(realpath -m "$build/$unit")
 synth=$work/synth
@@ -31,12 +31,7 @@ synth=$work/synth
 if [ $# -ge 2 ]; then
   flist=$2
 else
-  case $unit in
-    xt_specwr | xt_xmul) flist=rtl/xmul/xmul.f ;;
-    xt_codegen_gen | xt_codegen_jump) flist=rtl/codegen/codegen.f ;;
-    xt_frame_mux | xt_seq) flist=rtl/seq/seq.f ;;
-    *) flist=rtl/${unit#xt_}/${unit#xt_}.f ;;
-  esac
+  flist=$(unit_flist "$unit")
 fi
 [ -f "$flist" ] || {
   echo "pnr_unit: no file list $flist" >&2
@@ -46,29 +41,15 @@ fi
 # Flatten the file list into sources and include folders
 sources=()
 incdirs=()
-expand() {
-  local word rest
-  while read -r word rest; do
-    case $word in
-      '' | '#'* | //*) ;;
-      +incdir+*) incdirs+=("$repo/${word#+incdir+}") ;;
-      -f) expand "$rest" ;;
-      *) sources+=("$repo/$word") ;;
-    esac
-  done <"$1"
-}
-expand "$flist"
+while read -r word; do
+  case $word in
+    +incdir+*) incdirs+=("$repo/${word#+incdir+}") ;;
+    *) sources+=("$repo/$word") ;;
+  esac
+done < <(flist_words "$flist")
 
-# Slow-corner cells first (picoseconds), the macros (nanoseconds) last
-libs=(
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_2048x39.lib"
-  "$lib_dir/fakeram7_256x32.lib"
-)
+# Slow-corner cells first, the macros last
+mapfile -t libs < <(slow_libs "$flow_home")
 
 start=$(date +%s)
 mkdir -p "$synth"

@@ -13,6 +13,7 @@
 # Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT, STA (0 skips),
 # HOLD, KEEP, PARAMS.
 set -euo pipefail
+source "$(dirname "$0")/unit_common.sh"
 
 top=${1:?usage: tools/synth_unit.sh TOP [FILE_LIST]}
 sdc=${SDC:-syn/unit.sdc}
@@ -20,19 +21,13 @@ threads=${THREADS:-8}
 effort=${EFFORT:-2}
 goal=${GOAL:-balanced}
 mem_max_bits=${MEM_MAX_BITS:-4096}
-lib_dir=${FLOW_HOME:?FLOW_HOME must name the flow}/platforms/asap7/lib/NLDM
+flow_home=${FLOW_HOME:?FLOW_HOME must name the flow}
 
 # Pick the unit's file list
 if [ $# -ge 2 ]; then
   flist=$2
 else
-  case $top in
-    xt_specwr | xt_xmul) flist=rtl/xmul/xmul.f ;;
-    xt_codegen_gen | xt_codegen_jump) flist=rtl/codegen/codegen.f ;;
-    xt_frame_mux | xt_seq) flist=rtl/seq/seq.f ;;
-    xt_top) flist=rtl/xt.f ;;
-    *) flist=rtl/${top#xt_}/${top#xt_}.f ;;
-  esac
+  flist=$(unit_flist "$top")
 fi
 [ -f "$flist" ] || {
   echo "synth_unit: no file list $flist" >&2
@@ -45,29 +40,15 @@ mkdir -p "$out"
 # Flatten the file list into sources and include folders
 sources=()
 incdirs=()
-expand() {
-  local word
-  while read -r word rest; do
-    case $word in
-      '' | '#'* | //*) ;;
-      +incdir+*) incdirs+=("${word#+incdir+}") ;;
-      -f) expand "$rest" ;;
-      *) sources+=("$word") ;;
-    esac
-  done <"$1"
-}
-expand "$flist"
+while read -r word; do
+  case $word in
+    +incdir+*) incdirs+=("${word#+incdir+}") ;;
+    *) sources+=("$word") ;;
+  esac
+done < <(flist_words "$flist")
 
-# Slow-corner cells first (picoseconds), the macros (nanoseconds) last
-libs=(
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_2048x39.lib"
-  "$lib_dir/fakeram7_256x32.lib"
-)
+# Slow-corner cells first, the macros last
+mapfile -t libs < <(slow_libs "$flow_home")
 
 # Fast-corner cells for hold, the macros have one corner only
 fast_libs=("${libs[@]//_SS_/_FF_}")

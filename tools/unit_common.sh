@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# Shared pieces of the unit scripts
+
+# Print the file list of a unit
+unit_flist() {
+  case $1 in
+    xt_specwr | xt_xmul) echo rtl/xmul/xmul.f ;;
+    xt_codegen_gen | xt_codegen_jump) echo rtl/codegen/codegen.f ;;
+    xt_frame_mux | xt_seq) echo rtl/seq/seq.f ;;
+    xt_top) echo rtl/xt.f ;;
+    *) echo "rtl/${1#xt_}/${1#xt_}.f" ;;
+  esac
+}
+
+# Print the sources and +incdir+ words of a file list, nested lists expanded
+flist_words() {
+  local word rest
+  while read -r word rest; do
+    case $word in
+      '' | '#'* | //*) ;;
+      -f) flist_words "$rest" ;;
+      *) echo "$word" ;;
+    esac
+  done <"$1"
+}
+
+# Print the slow-corner cell libraries (picoseconds), the macros (nanoseconds) last
+slow_libs() {
+  local dir=$1/platforms/asap7/lib/NLDM
+  printf '%s\n' \
+    "$dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
+    "$dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz" \
+    "$dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz" \
+    "$dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz" \
+    "$dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz" \
+    "$dir/fakeram7_2048x39.lib" \
+    "$dir/fakeram7_256x32.lib"
+}
