@@ -186,7 +186,10 @@ scanned for the second peak of the previous frame. ``m_pk_valid`` is
 asserted 138 cycles after the clock edge at which the frame's last beat is
 taken, always before the next frame's result. A frame of ``N`` from 1,024 to 8,192 is supported
 (``desc.log2n`` 10 to 13). A frame shorter than its ``N`` implies, or a
-``flush`` in the middle of it, produces no result.
+``flush`` in the middle of it, produces no result. A ``flush`` at any edge
+from the one that takes the last beat up to the one that asserts
+``m_pk_valid`` drops that frame's result as well, and the next frame may
+start in the cycle after the ``flush``.
 
 Resources
 ---------
@@ -205,3 +208,34 @@ The sum of the two squares, the sum of the lane pair and the frame sum are
 each added in two halves, with the high half formed for both values of the
 carry and picked by the low half's carry, so that no full carry chain sits in
 one cycle.
+
+Verification
+------------
+
+The testbench in ``dv/unit/peak`` streams frames in bit-reversed, natural,
+reversed and random order and compares every result with the model in its
+generator (``gen.py``), which computes the peaks, the block-rounded window,
+the sum and the threshold test directly from the definitions above. Each
+test runs at the full size and again at the reduced size of the layout
+(``dv/unit/peak_small``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Frames
+   * - ``random``
+     - Noise at three levels, with or without a strong peak pair, and some X
+       frames that must give no result
+   * - ``adversarial``
+     - Strong points just inside and just outside the window, across the
+       frame wrap and at the block edges
+   * - ``threshold``, ``boundary``
+     - A peak at, one below and one above the exact threshold product
+   * - ``ties``
+     - Flat frames and equal powers, which the position must order
+   * - ``flush``
+     - A ``flush`` in the cycle in which the last beat is in stage 0 to 5
+       (stage 3 in four frames of twelve), mostly with the next frame
+       starting in the following cycle, and kept frames in between that
+       must give their results

@@ -8,6 +8,11 @@ from pathlib import Path
 KIND_X = 0
 KIND_Y = 2
 
+# Flush plan of the flush mode, the stage that holds the last beat when the
+# flush is sampled (None keeps the frame), repeated over the frames
+FLUSH_PLAN = [3, None, 3, 0, 1, None, 2, 3, 4, 5, None, 3]
+NO_FLUSH = 0xFF
+
 
 def power(re, im):
     return re * re + im * im
@@ -182,7 +187,7 @@ def build_frame(rng, mode, log2n, index, log2_blocks):
     excl = rng.randrange(0, n)
     thr = rng.randrange(0, 1 << 16)
     points = noise_frame(rng, m, rng.choice([30, 300, 3000]))
-    if mode == "random":
+    if mode in ("random", "flush"):
         if rng.random() < 0.5:
             delay = rng.randrange(m)
             points[delay] = (20000, -15000)
@@ -258,6 +263,7 @@ def main():
         points, excl, thr = build_frame(rng, mode, log2n, f, log2_blocks)
         vals = [power(re, im) for re, im in points]
         kind = KIND_Y
+        flush = FLUSH_PLAN[f % len(FLUSH_PLAN)] if mode == "flush" else None
         if mode == "boundary":
             check_boundary(vals, log2n, excl, thr, f, log2_blocks)
         if mode == "random" and rng.random() < 0.2:
@@ -274,18 +280,21 @@ def main():
         exp_val = rng.randrange(-20, 20) & 0xFF
         desc = (kind | (log2n << 5) | (rng.randrange(1 << 16) << 12) | (rng.randrange(256) << 28)
                 | (rng.randrange(8) << 125))
-        stim.append("F %x %x %x %x %x %032x" % (log2n, excl, thr, exp_val, gap, desc))
+        stim.append("F %x %x %x %x %x %032x %x" % (log2n, excl, thr, exp_val, gap, desc,
+                                                   NO_FLUSH if flush is None else flush))
         for k in order:
             re0, im0 = points[k]
             re1, im1 = points[k + n]
             d0 = ((re0 & 0xFFFF) << 16) | (im0 & 0xFFFF)
             d1 = ((re1 & 0xFFFF) << 16) | (im1 & 0xFFFF)
             stim.append("%x %08x %08x" % (k, d0, d1))
-        if kind == KIND_Y:
+        # A flushed frame gives no result
+        if kind == KIND_Y and flush is None:
             count_y += 1
             p0, v0, s0, p1, v1, s1, total = expected(vals, log2n, excl, thr, log2_blocks)
             exp_lines.append("%x %x %x %x %x %x %x %032x %x" % (p0, v0, int(s0), p1, v1, int(s1), total, desc, exp_val))
-        print("frame %d: log2n %d kind %d order %s excl %d thr %d" % (f, log2n, kind, style, excl, thr))
+        print("frame %d: log2n %d kind %d order %s excl %d thr %d%s" %
+              (f, log2n, kind, style, excl, thr, "" if flush is None else " flush at stage %d" % flush))
     (out / "stim.txt").write_text("%x\n" % frames + "\n".join(stim) + "\n")
     (out / "expected.txt").write_text("%x\n" % count_y + "\n".join(exp_lines) + "\n")
 

@@ -89,6 +89,7 @@ module tb_xt_peak;
   int max_latency = 0;
   int pass_checks = 0;
   int pass_set = 0;
+  int flushed = 0;
   int min_latency = 1 << 30;
   string cases;
 
@@ -158,6 +159,7 @@ module tb_xt_peak;
     int thr;
     int expv;
     int gap;
+    int flush_stage;
     int plus_blocks;
     int n;
     int k;
@@ -211,7 +213,8 @@ module tb_xt_peak;
     rst_n = 1'b1;
 
     for (int f = 0; f < frames; f++) begin
-      code = $fscanf(fd, "%s %h %h %h %h %h %h", tag, log2n, excl, thr, expv, gap, desc);
+      code = $fscanf(fd, "%s %h %h %h %h %h %h %h", tag, log2n, excl, thr, expv, gap, desc,
+                     flush_stage);
       n = 1 << log2n;
       if (log2n > LOG2N_MAX) begin
         $display("TEST FAILED: frame %0d of log2N %0d is longer than the design takes", f, log2n);
@@ -219,10 +222,12 @@ module tb_xt_peak;
       end
       job[`XT_JOB_EXCL] = excl[13:0];
       job[`XT_JOB_PEAK_THR] = thr[15:0];
-      $display("frame %0d: N %0d excl %0d thr %0d kind %0d", f, n, excl, thr, desc[1:0]);
+      $display("frame %0d: N %0d excl %0d thr %0d kind %0d%s", f, n, excl, thr, desc[1:0],
+               (flush_stage == 'hff) ? "" : $sformatf(" flush at stage %0d", flush_stage));
       for (int b = 0; b < n; b++) begin
         code = $fscanf(fd, "%h %h %h", k, d0, d1);
         @(negedge clk);
+        flush       = 1'b0;
         s_eng_valid = 1'b1;
         s_eng_first = (b == 0);
         s_eng_last  = (b == n - 1);
@@ -237,10 +242,23 @@ module tb_xt_peak;
           job[`XT_JOB_PEAK_THR] = ~thr[15:0];
         end
       end
-      if (desc[1:0] == `XT_KIND_Y) last_beat_q.push_back(cycle + 1);
+      if (desc[1:0] == `XT_KIND_Y && flush_stage == 'hff) last_beat_q.push_back(cycle + 1);
+
+      // Flush in the cycle in which the last beat is in the given stage
+      if (flush_stage != 'hff) begin
+        @(negedge clk);
+        s_eng_valid = 1'b0;
+        s_eng_first = 1'b0;
+        s_eng_last  = 1'b0;
+        repeat (flush_stage) @(negedge clk);
+        flush = 1'b1;
+        flushed++;
+      end
+
       // Leave the gap, or none for back-to-back frames
       if (gap > 0 || f == frames - 1) begin
         @(negedge clk);
+        flush       = 1'b0;
         s_eng_valid = 1'b0;
         s_eng_first = 1'b0;
         s_eng_last  = 1'b0;
@@ -255,6 +273,7 @@ module tb_xt_peak;
     $display("results %0d of %0d, latency %0d to %0d cycles after the last beat", results,
              expected_total, min_latency, max_latency);
     $display("threshold flags compared: %0d, %0d of them expected set", pass_checks, pass_set);
+    $display("frames flushed: %0d", flushed);
     if (results != expected_total) begin
       errors++;
       $display("missing results");
