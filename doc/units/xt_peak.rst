@@ -205,9 +205,8 @@ high 24 bits with the carry in the next). The product runs during the block
 scan, so it does not add to the result latency.
 
 The sum of the two squares, the sum of the lane pair and the frame sum are
-each added in two halves, with the high half formed for both values of the
-carry and picked by the low half's carry, so that no full carry chain sits in
-one cycle.
+plain adds, each with registered operands and a stage of its own
+(``syn/README.rst`` gives their timing).
 
 Verification
 ------------

@@ -55,13 +55,6 @@ module xt_peak #(
   localparam WIN_W = EXCL_W + 2;
   localparam HALF_W = SUM_W / 2;
 
-  // Adder halves
-  localparam SQ_W = 32;
-  localparam SQ_LOW_W = 16;
-  localparam SQ_HIGH_W = SQ_W - SQ_LOW_W;
-  localparam PAIR_LOW_W = 17;
-  localparam PAIR_HIGH_W = VAL_W - PAIR_LOW_W;
-
   // Finish sequence
   localparam [2:0] FIN_IDLE = 3'd0;
   localparam [2:0] FIN_WINDOW = 3'd1;
@@ -336,19 +329,9 @@ module xt_peak #(
     s1_log2n_reg <= s0_log2n_reg;
   end
 
-  // Stage 2: add the squares in two halves, the high half for either carry
-  wire [SQ_LOW_W:0] pw0_low = {1'b0, s1_re0_reg[SQ_LOW_W-1:0]} + {1'b0, s1_im0_reg[SQ_LOW_W-1:0]};
-  wire [SQ_HIGH_W:0] pw0_high = {1'b0, s1_re0_reg[SQ_W-1:SQ_LOW_W]} +
-      {1'b0, s1_im0_reg[SQ_W-1:SQ_LOW_W]};
-  wire [SQ_HIGH_W:0] pw0_high_carry = {1'b0, s1_re0_reg[SQ_W-1:SQ_LOW_W]} +
-      {1'b0, s1_im0_reg[SQ_W-1:SQ_LOW_W]} + {{SQ_HIGH_W{1'b0}}, 1'b1};
-  wire [VAL_W-1:0] pw0_sum = {pw0_low[SQ_LOW_W] ? pw0_high_carry : pw0_high, pw0_low[SQ_LOW_W-1:0]};
-  wire [SQ_LOW_W:0] pw1_low = {1'b0, s1_re1_reg[SQ_LOW_W-1:0]} + {1'b0, s1_im1_reg[SQ_LOW_W-1:0]};
-  wire [SQ_HIGH_W:0] pw1_high = {1'b0, s1_re1_reg[SQ_W-1:SQ_LOW_W]} +
-      {1'b0, s1_im1_reg[SQ_W-1:SQ_LOW_W]};
-  wire [SQ_HIGH_W:0] pw1_high_carry = {1'b0, s1_re1_reg[SQ_W-1:SQ_LOW_W]} +
-      {1'b0, s1_im1_reg[SQ_W-1:SQ_LOW_W]} + {{SQ_HIGH_W{1'b0}}, 1'b1};
-  wire [VAL_W-1:0] pw1_sum = {pw1_low[SQ_LOW_W] ? pw1_high_carry : pw1_high, pw1_low[SQ_LOW_W-1:0]};
+  // Stage 2: add the squares
+  wire [VAL_W-1:0] pw0_sum = {1'b0, s1_re0_reg} + {1'b0, s1_im0_reg};
+  wire [VAL_W-1:0] pw1_sum = {1'b0, s1_re1_reg} + {1'b0, s1_im1_reg};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -383,17 +366,8 @@ module xt_peak #(
   wire [POS_W-1:0] s2_pos0 = {1'b0, s2_index_reg};
   wire s2_pick0 = (s2_pw0_reg >= s2_pw1_reg);
 
-  // Sum the lane pair in two halves with the high half for either carry
-  // The whole 34-bit carry chain does not fit the cycle in the full design.
-  wire [PAIR_LOW_W:0] pair_low = {1'b0, s2_pw0_reg[PAIR_LOW_W-1:0]} +
-      {1'b0, s2_pw1_reg[PAIR_LOW_W-1:0]};
-  wire [PAIR_HIGH_W:0] pair_high = {1'b0, s2_pw0_reg[VAL_W-1:PAIR_LOW_W]} +
-      {1'b0, s2_pw1_reg[VAL_W-1:PAIR_LOW_W]};
-  wire [PAIR_HIGH_W:0] pair_high_carry = {1'b0, s2_pw0_reg[VAL_W-1:PAIR_LOW_W]} +
-      {1'b0, s2_pw1_reg[VAL_W-1:PAIR_LOW_W]} + {{PAIR_HIGH_W{1'b0}}, 1'b1};
-  wire [VAL_W:0] pair_sum = {
-    pair_low[PAIR_LOW_W] ? pair_high_carry : pair_high, pair_low[PAIR_LOW_W-1:0]
-  };
+  // Sum the lane pair
+  wire [VAL_W:0] pair_sum = {1'b0, s2_pw0_reg} + {1'b0, s2_pw1_reg};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -436,16 +410,10 @@ module xt_peak #(
       ((s3_pw1_reg == cur1[ENTRY_W-1:OFF_W]) && (s3_off_reg < cur1[OFF_W-1:0]));
   wire [ENTRY_W-1:0] new0 = take0 ? cand0 : cur0;
   wire [ENTRY_W-1:0] new1 = take1 ? cand1 : cur1;
-  // Accumulate the frame sum in two halves, the high half for either carry
+  // Accumulate the frame sum
   wire [SUM_W-1:0] run_base = s3_first_reg ? {SUM_W{1'b0}} : run_sum_reg;
   wire [SUM_W-1:0] run_addend = {{(SUM_W - VAL_W - 1) {1'b0}}, s3_pair_sum_reg};
-  wire [HALF_W:0] run_low = {1'b0, run_base[HALF_W-1:0]} + {1'b0, run_addend[HALF_W-1:0]};
-  wire [HALF_W-1:0] run_high = run_base[SUM_W-1:HALF_W] + run_addend[SUM_W-1:HALF_W];
-  wire [HALF_W-1:0] run_high_carry = run_base[SUM_W-1:HALF_W] + run_addend[SUM_W-1:HALF_W] +
-      {{(HALF_W - 1) {1'b0}}, 1'b1};
-  wire [SUM_W-1:0] run_sum_next = {
-    run_low[HALF_W] ? run_high_carry : run_high, run_low[HALF_W-1:0]
-  };
+  wire [SUM_W-1:0] run_sum_next = run_base + run_addend;
 
   wire run_take = s3_first_reg || (s3_pair_val_reg > run_val_reg) ||
       ((s3_pair_val_reg == run_val_reg) && (s3_pair_pos_reg < run_pos_reg));
