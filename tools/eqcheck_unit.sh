@@ -55,13 +55,14 @@ fi
 # Check that synthesis read the same files
 # The reference is read from the repository, so a layout of other sources
 # fails here rather than in the proof.
+flist_split "$flist"
 listed=()
-while read -r word; do
-  case $word in
-    +incdir+*) listed+=("+incdir+$(realpath -m "${word#+incdir+}")") ;;
-    *) listed+=("$(realpath -m "$word")") ;;
-  esac
-done < <(flist_words "$flist")
+for dir in "${incdirs[@]}"; do
+  listed+=("+incdir+$(realpath -m "$dir")")
+done
+for source in "${sources[@]}"; do
+  listed+=("$(realpath -m "$source")")
+done
 if ! diff <(printf '%s\n' "${listed[@]}") "$synth/files.f" >/dev/null; then
   diff <(printf '%s\n' "${listed[@]}") "$synth/files.f" | head -n 10 >&2 || true
   fail "synthesis read other files than $flist ($synth/files.f)"

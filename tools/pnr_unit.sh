@@ -39,14 +39,7 @@ fi
 }
 
 # Flatten the file list into sources and include folders
-sources=()
-incdirs=()
-while read -r word; do
-  case $word in
-    +incdir+*) incdirs+=("$repo/${word#+incdir+}") ;;
-    *) sources+=("$repo/$word") ;;
-  esac
-done < <(flist_words "$flist")
+flist_split "$flist" "$repo/"
 
 # Slow-corner cells first, the macros last
 mapfile -t libs < <(slow_libs "$flow_home")

@@ -38,14 +38,7 @@ out=${OUT:-build/synth/$top}
 mkdir -p "$out"
 
 # Flatten the file list into sources and include folders
-sources=()
-incdirs=()
-while read -r word; do
-  case $word in
-    +incdir+*) incdirs+=("${word#+incdir+}") ;;
-    *) sources+=("$word") ;;
-  esac
-done < <(flist_words "$flist")
+flist_split "$flist"
 
 # Slow-corner cells first, the macros last
 mapfile -t libs < <(slow_libs "$flow_home")

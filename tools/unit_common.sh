@@ -8,6 +8,7 @@ unit_flist() {
     xt_codegen_gen | xt_codegen_jump) echo rtl/codegen/codegen.f ;;
     xt_frame_mux | xt_seq) echo rtl/seq/seq.f ;;
     xt_top) echo rtl/xt.f ;;
+    xt_trk_*) echo rtl/trk/trk.f ;;
     *) echo "rtl/${1#xt_}/${1#xt_}.f" ;;
   esac
 }
@@ -22,6 +23,20 @@ flist_words() {
       *) echo "$word" ;;
     esac
   done <"$1"
+}
+
+# Sort the words of a file list into the arrays sources and incdirs
+# A second argument is put before every path.
+flist_split() {
+  local prefix=${2:-} word
+  sources=()
+  incdirs=()
+  while read -r word; do
+    case $word in
+      +incdir+*) incdirs+=("$prefix${word#+incdir+}") ;;
+      *) sources+=("$prefix$word") ;;
+    esac
+  done < <(flist_words "$1")
 }
 
 # Print the slow-corner cell libraries (picoseconds), the macros (nanoseconds) last
