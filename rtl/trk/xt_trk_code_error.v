@@ -16,6 +16,7 @@ module xt_trk_code_error (
   localparam MEAN_W = 32;
   localparam SHORT_W = 16;
   localparam SHIFT_W = 5;
+  localparam EXTENDED_W = (1 << SHIFT_W) + SHORT_W - 1;
   localparam FACTOR_W = 18;
   localparam HALF_W = 8;
   localparam PART_W = FACTOR_W + HALF_W + 1;
@@ -112,11 +113,14 @@ module xt_trk_code_error (
 
   // Shift the means
   // The shift is at most 16, so the window never reaches past the sign bit.
+  // Sign bits above the mean cover every value of the shift register as well.
   function [SHORT_W-1:0] shorten;
     input [MEAN_W-1:0] value;
     input [SHIFT_W-1:0] amount;
+    reg [EXTENDED_W-1:0] extended;
     begin
-      shorten = value[amount+:SHORT_W];
+      extended = {{(EXTENDED_W - MEAN_W) {value[MEAN_W-1]}}, value};
+      shorten  = extended[{1'b0, amount}+:SHORT_W];
     end
   endfunction
 

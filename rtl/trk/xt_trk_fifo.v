@@ -128,7 +128,16 @@ module xt_trk_fifo #(
   end
 
   // Read the head
-  wire [ENTRY_W-1:0] head = entry_mem[read_ptr_reg];
+  // Select the entry by constant indexes, so the read stays within the array
+  // at any DEPTH. A pointer past PTR_LAST, which never occurs, reads zero.
+  reg [ENTRY_W-1:0] head;
+  integer entry;
+  always @(*) begin
+    head = {ENTRY_W{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (read_ptr_reg == entry[PTR_W-1:0]) head = entry_mem[entry];
+    end
+  end
 
   assign m_valid    = !empty_reg;
   assign m_data     = head[LINK_LSB-1:DATA_LSB];

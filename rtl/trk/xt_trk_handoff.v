@@ -279,7 +279,8 @@ module xt_trk_handoff #(
   wire [2:0] block = ({2'd0, channel_reg} << log2k) | {1'b0, phase_index_reg};
   wire [LANE_AW-1:0] block_base = {{(LANE_AW - 3) {1'b0}}, block} << (log2n - 4'd2);
   wire [LANE_AW-1:0] word = block_base | {2'd0, (position_reg & position_mask) >> 2};
-  wire upper_lane = position_reg[log2n];
+  wire [M_W-1:0] upper_bit = {{(M_W - 1) {1'b0}}, 1'b1} << log2n;
+  wire upper_lane = |(position_reg & upper_bit);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -9,7 +9,7 @@ module xt_trk_log2 #(
 
   localparam POS_W = 6;
   localparam FRAC_W = 4;
-  localparam WIDE_W = VALUE_W + FRAC_W;
+  localparam WIDE_W = (1 << POS_W) + FRAC_W - 1;
 
   reg [VALUE_W-1:0] value_reg;
   reg [POS_W-1:0] position_reg;
@@ -31,8 +31,10 @@ module xt_trk_log2 #(
   end
 
   // Take the four bits below it
-  wire [WIDE_W-1:0] wide = {value_reg, {FRAC_W{1'b0}}};
-  wire [FRAC_W-1:0] fraction = wide[position_reg+:FRAC_W];
+  // Zeros above the value cover every position the register can hold, so the
+  // window never passes the end of the vector.
+  wire [WIDE_W-1:0] wide = {{(WIDE_W - VALUE_W - FRAC_W) {1'b0}}, value_reg, {FRAC_W{1'b0}}};
+  wire [FRAC_W-1:0] fraction = wide[{1'b0, position_reg}+:FRAC_W];
 
   always @(posedge clk) begin
     log_reg <= {position_reg, fraction};
