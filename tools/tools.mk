@@ -4,7 +4,7 @@ export XT_ALT_SIM
 
 MACRO_MODELS = dv/macros/fakeram7_2048x39.v dv/macros/fakeram7_256x32.v
 
-ELAB_CMD = gatesyn lint --top xt_top --rules chip --no-latches \
+ELAB_CMD = tools/elab.sh --top xt_top --rules chip --no-latches \
 	$(addprefix --ours ,$(MACRO_MODELS)) -f rtl/xt.f
 
 SYNTH_CMD = tools/synth_top.sh
