@@ -218,6 +218,9 @@ EOF
 # Write the job and run the proof
 # Registers are free and mode replace lets the netlist power up in any
 # state that the RTL can also take, because data registers have no reset.
+# An open value of the RTL (golden_x free) holds the netlist to every value
+# it can take, so a read past the end of an array can leave the proof
+# without an answer, which fails.
 quote_list() {
   local first=1 word
   printf '['
@@ -237,7 +240,7 @@ prove() {
     echo "verilog_design2_top: '$unit'"
     echo "liberty_files: $(quote_list "${libs[@]}")"
     echo "mode: replace"
-    echo "golden_x: $1"
+    echo "golden_x: free"
     echo "coarse_cells: true"
     # shellcheck disable=SC2086
     echo "clock: $(quote_list $clocks)"
@@ -248,7 +251,7 @@ prove() {
     echo "budget_wall_s: $wall"
     echo "threads: $threads"
   } >"$work/job.yaml"
-  echo "eqcheck_unit: proving $unit (golden_x: $1), at most $wall s on $threads threads, log in $work/eqcheck.log"
+  echo "eqcheck_unit: proving $unit, at most $wall s on $threads threads, log in $work/eqcheck.log"
   rm -f "$work/report.json"
   set +e
   (cd "$work" && timeout $((wall + 300)) eqcheck --config job.yaml >eqcheck.out 2>&1)
@@ -257,23 +260,8 @@ prove() {
   grep -E 'Verdict|Found difference|diagnosis' "$work/eqcheck.out" | head -n 20 |
     sed -E 's/^(\[[^]]*\] ){3}//; s/^/eqcheck_unit:   /' || true
 }
-golden_x=free
-prove $golden_x
+prove
 
-# Take the open values of the RTL as don't care where they stopped the proof
-# A read past the end of an array, an x constant or an undriven net gives x
-# in simulation, and synthesis may choose any value there. The first proof
-# holds the netlist to every value of such an x, so it can end without an
-# answer. Only then, and only where the reference names such values, is the
-# proof run again with them as don't care, which the pass line states.
-open_values=$(awk '$1 ~ /^(x|undriven|full_case|parallel_case)$/ {count[$1]++} END {for (kind in count) printf " %s %d", kind, count[kind]}' "$work/in/findings.txt")
-if [ "$status" = 2 ] && [ -n "$open_values" ] && grep -q '"golden-x"' "$work/report.json" 2>/dev/null; then
-  echo "eqcheck_unit: no answer with the open values of the RTL held to every value (findings:$open_values)"
-  mv -f "$work/eqcheck.out" "$work/eqcheck_free.out"
-  mv -f "$work/eqcheck.log" "$work/eqcheck_free.log" 2>/dev/null || true
-  golden_x=dont_care
-  prove $golden_x
-fi
 seconds=$(($(date +%s) - start))
 case $status in
   0) ;;
@@ -321,4 +309,4 @@ for problem in problems:
     print(f"eqcheck_unit:   {problem}")
 sys.exit(1 if problems else 0)
 EOF
-echo "eqcheck_unit: $unit EQUIVALENT in $seconds s (golden_x: $golden_x)"
+echo "eqcheck_unit: $unit EQUIVALENT in $seconds s"
