@@ -49,12 +49,14 @@ synth-units:
 	for unit in $(SYNTH_UNITS); do tools/synth_unit.sh $$unit || exit 1; done
 
 # Unit layouts and their report, outside CI
-# The three largest units are laid out at reduced sizes, set by module
-# parameters. UNIT=<name> lays out one unit, PNR_BUILD moves the products.
+# The engine and the peak search are laid out at reduced sizes, set by module
+# parameters, and the tracker by its modules at full size. UNIT=<name> lays
+# out one unit, PNR_BUILD moves the products.
+TRK_UNITS = xt_trk_fifo xt_trk_ctx xt_trk_loop xt_trk_live xt_trk_handoff xt_trk_lane \
+	xt_trk_prop xt_trk_strobe
 PNR_UNITS = xt_frame_mux xt_specwr xt_codegen_gen xt_ingress xt_wipe xt_codegen_jump \
-	xt_xmul xt_fold xt_csr xt_mem xt_seq xt_verify xt_peak xt_trk xt_fft
+	xt_xmul xt_fold xt_csr xt_mem xt_seq xt_verify xt_peak $(TRK_UNITS) xt_fft
 PNR_PARAMS_xt_fft = LOG2_MAX=8 FLOP_LINE_BITS=512
-PNR_PARAMS_xt_trk = LINKS=1
 PNR_PARAMS_xt_peak = LOG2N_MAX=10 LOG2_BLOCKS=6
 PNR_BUILD ?= build/pnr
 UNIT ?=

@@ -8,10 +8,10 @@ gives the reference performance of the method. A class-based SystemVerilog
 testbench in ``dv/tb`` drives ``xt_top`` through its ports only, checks
 every response against a register model or against the bit-exact model,
 and collects functional coverage. Unit testbenches under ``dv/unit`` cover
-each unit alone and are described in the unit pages. The FFT engine, the
-tracker and the peak search also run their unit tests at the reduced sizes
-of their layouts (``dv/unit/fft_small``, ``dv/unit/trk_small``,
-``dv/unit/peak_small``).
+each unit alone and are described in the unit pages. The FFT engine and
+the peak search also run their unit tests at the reduced sizes of their
+layouts (``dv/unit/fft_small``, ``dv/unit/peak_small``), and the tracker at
+one link (``dv/unit/trk_small``).
 
 Models
 ------

@@ -803,10 +803,11 @@ handoff command, the dumps, the loop answers and the measurement records
 keep their 3-bit link fields, with the link zero-extended. Every link index
 that reaches the unit must be below ``LINKS``.
 
-A reduced tracker is built for layout only. At one link it synthesizes to
-about 66,300 cells, against about 81,600 at eight, because the two lanes
-and the loop processor do not depend on the link count. The unit tests
-that track a single link also run at ``LINKS`` of 1 (``dv/unit/trk_small``).
+At one link the tracker synthesizes to about 66,300 cells, against about
+81,600 at eight, because the two lanes and the loop processor do not depend
+on the link count. It is laid out by its modules at eight links
+(``syn/README.rst``). The unit tests that track a single link also run at
+``LINKS`` of 1 (``dv/unit/trk_small``).
 
 Reset
 -----
