@@ -20,7 +20,7 @@ lint:
 	slang --quiet -f rtl/xt.f -f dv/macros/macros.f --top xt_top
 
 elab:
-	@echo "elab: synthesis read of xt_top (latches, loops, undriven and multiply driven nets)"
+	@echo "elab: synthesis read of xt_top (latches, loops, undriven and multiply driven nets, reads past an end)"
 	$(ELAB_CMD)
 
 # The Verilator pass carries coverage, so the coverage target only reads its data
