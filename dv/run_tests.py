@@ -9,8 +9,10 @@ import os
 import queue
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 from pathlib import Path
@@ -19,6 +21,7 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve()
 KNOWN = ROOT / "dv" / "tests" / "known_failing.txt"
 TIMES = BUILD / "runs" / "times.json"
+TABLE = ROOT / "dv" / "tests" / "run_times.tsv"
 BUILD_THREADS = 4
 
 # Slots a build holds: its compile runs BUILD_THREADS jobs, but Verilator's own pass runs mostly on one
@@ -27,6 +30,38 @@ BUILD_SLOTS = 2
 # Run-time guess of a test never run before: its cycle limit at about 20,000 cycles per second
 GUESS_CYCLES = 200000
 GUESS_RATE = 20000.0
+
+# Build-time guess of a testbench never built before, in processor seconds
+GUESS_BUILD = 120.0
+
+
+def measured_run(cmd, timeout=None, log=None, **kwargs):
+    """Run a command and return its exit status (None on a time-out), output, and processor seconds.
+
+    The processor seconds are those of the command and every process it waited for, so they stay
+    near the run's wall time on an idle core however loaded the machine is.
+    """
+    with tempfile.TemporaryFile() as out, tempfile.TemporaryFile() as err:
+        process = subprocess.Popen(cmd, stdout=log or out, stderr=subprocess.STDOUT if log else err, **kwargs)
+        deadline = time.time() + timeout if timeout else None
+        killed = False
+
+        # Reap the child here, because only wait4 gives its processor time
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if deadline and time.time() > deadline and not killed:
+                os.kill(process.pid, signal.SIGKILL)
+                killed = True
+            time.sleep(0.1)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output = ""
+        if not log:
+            out.seek(0)
+            err.seek(0)
+            output = out.read().decode(errors="replace") + err.read().decode(errors="replace")
+    return (None if killed else process.returncode), output, usage.ru_utime + usage.ru_stime
 
 
 def read_lines(path):
@@ -71,13 +106,19 @@ def build_verilator(folder, top, coverage):
     log = obj.parent / (tag + ".build.log")
     obj.parent.mkdir(parents=True, exist_ok=True)
     with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
-        return None, log
-    return obj / ("V" + top), log
+        status, _, cpu = measured_run(cmd, cwd=ROOT, log=handle)
+    if status != 0:
+        return None, log, cpu
+    return obj / ("V" + top), log, cpu
+
+
+def build_key(folder, top, coverage):
+    tag = folder.relative_to(ROOT / "dv").as_posix().replace("/", "_") + "_" + top
+    return "build/%s/%s" % ("cov" if coverage else "verilator", tag)
 
 
 def run_one(test, binary, sim, timeout, coverage):
+    """Run one test and return whether it passed, a note, and its processor seconds."""
     work = BUILD / "runs" / sim / test["name"]
     work.mkdir(parents=True, exist_ok=True)
     if sim == "verilator":
@@ -91,7 +132,7 @@ def run_one(test, binary, sim, timeout, coverage):
         result = subprocess.run([sys.executable, str(gen), "--out", str(work), "--seed", test["seed"]] + test["args"],
                                 cwd=ROOT, capture_output=True, text=True)
         if result.returncode != 0:
-            return False, "case generator failed:\n" + result.stdout + result.stderr
+            return False, "case generator failed:\n" + result.stdout + result.stderr, None
     if sim == "verilator":
         cmd = [str(binary), "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2"] + plusargs
         if coverage:
@@ -99,14 +140,12 @@ def run_one(test, binary, sim, timeout, coverage):
     else:
         cmd = shlex.split(os.environ["XT_ALT_SIM"]) + [str(test["dir"] / "files.f"), test["top"], test["seed"]] + plusargs
     start = time.time()
-    try:
-        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return False, "wall-clock time-out after %d s" % timeout
-    output = result.stdout + result.stderr
+    status, output, cpu = measured_run(cmd, timeout, cwd=ROOT)
+    if status is None:
+        return False, "wall-clock time-out after %d s" % timeout, None
     (work / "sim.log").write_text(output)
-    passed = result.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
-    return passed, "%.1f s, log %s" % (time.time() - start, work / "sim.log")
+    passed = status == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+    return passed, "%.1f s, %.1f s processor, log %s" % (time.time() - start, cpu, work / "sim.log"), cpu
 
 
 class Slots:
@@ -136,10 +175,23 @@ class Slots:
 
 
 def load_times():
+    """Return the wall and processor seconds of the last run of every test and build."""
     try:
-        return json.loads(TIMES.read_text())
+        times = json.loads(TIMES.read_text())
     except (OSError, ValueError):
         return {}
+    return {key: value if isinstance(value, dict) else {"wall": value} for key, value in times.items()}
+
+
+def load_table():
+    """Return the committed processor seconds of each test and build."""
+    if not TABLE.exists():
+        return {}
+    table = {}
+    for line in read_lines(TABLE):
+        key, seconds = line.split()
+        table[key] = float(seconds)
+    return table
 
 
 def run_all(args, sims):
@@ -147,23 +199,38 @@ def run_all(args, sims):
     tests = discover(args.filter)
     known = known_failing()
     times = load_times()
+    table = load_table()
     slots = Slots(max(1, args.jobs))
     work = queue.PriorityQueue()
     lock = threading.Lock()
-    tally = {sim: {"passed": 0, "failed": 0, "known": 0, "left": len(tests), "end": 0.0} for sim in sims}
+    tally = {sim: {"passed": 0, "failed": 0, "known": 0, "left": len(tests), "end": 0.0,
+                   "cpu": 0.0} for sim in sims}
     left = [len(tests) * len(sims)]
     done = threading.Event()
     start = time.time()
     order = itertools.count()
 
+    def known_seconds(key):
+        # Prefer processor seconds, which do not depend on the load of the last run
+        if "cpu" in times.get(key, {}):
+            return times[key]["cpu"]
+        if key in table:
+            return table[key]
+        return times.get(key, {}).get("wall")
+
     def estimate(sim, test):
-        # Guess from the cycle limit when there is no time from an earlier run
-        if sim + "/" + test["name"] in times:
-            return times[sim + "/" + test["name"]]
+        # Guess from the cycle limit when neither the last run nor the table has the test
+        seconds = known_seconds(sim + "/" + test["name"])
+        if seconds is not None:
+            return seconds
         limits = [word.split("=", 1)[1] for word in test["args"] if word.startswith("+max_cycles=")]
         return float(limits[0] if limits else GUESS_CYCLES) / GUESS_RATE
 
-    def report(sim, test, ok, info, seconds):
+    def build_estimate(folder, top):
+        seconds = known_seconds(build_key(folder, top, args.coverage))
+        return (GUESS_BUILD if seconds is None else seconds) / BUILD_THREADS
+
+    def report(sim, test, ok, info, seconds, cpu):
         with lock:
             counts = tally[sim]
             if ok:
@@ -175,8 +242,9 @@ def run_all(args, sims):
             else:
                 counts["failed"] += 1
                 print("FAIL %s %s (%s)" % (sim, test["name"], info), flush=True)
-            if seconds is not None:
-                times[sim + "/" + test["name"]] = round(seconds, 1)
+            if cpu is not None:
+                times[sim + "/" + test["name"]] = {"wall": round(seconds, 1), "cpu": round(cpu, 1)}
+                counts["cpu"] += cpu
             counts["left"] -= 1
             if counts["left"] == 0:
                 counts["end"] = time.time() - start
@@ -195,19 +263,26 @@ def run_all(args, sims):
             taken = slots.take(1, build=False)
             began = time.time()
             try:
-                ok, info = run_one(test, binary, sim, args.timeout, args.coverage)
+                ok, info, cpu = run_one(test, binary, sim, args.timeout, args.coverage)
             except Exception as error:  # noqa: BLE001, a runner fault fails the test instead of hanging
-                ok, info = False, "runner error: %r" % error
+                ok, info, cpu = False, "runner error: %r" % error, None
             finally:
                 slots.give(taken)
-            report(sim, test, ok, info, time.time() - began)
+            report(sim, test, ok, info, time.time() - began, cpu)
 
     def build(folder, top):
         taken = slots.take(BUILD_SLOTS, build=True)
+        began = time.time()
         try:
-            return build_verilator(folder, top, args.coverage)
+            binary, log, cpu = build_verilator(folder, top, args.coverage)
         finally:
             slots.give(taken)
+        if binary:
+            with lock:
+                times[build_key(folder, top, args.coverage)] = {"wall": round(time.time() - began, 1),
+                                                                "cpu": round(cpu, 1)}
+                tally["verilator"]["cpu"] += cpu
+        return binary, log, time.time() - began, cpu
 
     for sim in sims:
         print("running %d tests on %s%s" % (len(tests), sim, " with coverage" if sim == "verilator" and args.coverage
@@ -221,25 +296,28 @@ def run_all(args, sims):
         for test in tests:
             queue_test("alt", test, None)
 
-    # Build the testbenches with the longest runs first, and queue their tests as each build ends
+    # Build first the testbenches whose build and longest test take longest, and queue their tests as
+    # each build ends
     if "verilator" in sims and tests:
         groups = collections.defaultdict(list)
         for test in tests:
             groups[(test["dir"], test["top"])].append(test)
-        keys = sorted(groups, key=lambda key: -sum(estimate("verilator", t) for t in groups[key]))
+        keys = sorted(groups, key=lambda key: -(build_estimate(*key)
+                                                + max(estimate("verilator", t) for t in groups[key])))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // BUILD_THREADS)) as pool:
             futures = {pool.submit(build, folder, top): (folder, top) for folder, top in keys}
             for future in concurrent.futures.as_completed(futures):
                 key = futures[future]
-                binary, log = future.result()
+                binary, log, seconds, cpu = future.result()
                 if binary:
-                    print("built %s %s" % (key[0].relative_to(ROOT), key[1]), flush=True)
+                    print("built %s %s (%.1f s, %.1f s processor)" % (key[0].relative_to(ROOT), key[1], seconds, cpu),
+                          flush=True)
                     for test in groups[key]:
                         queue_test("verilator", test, binary)
                 else:
                     print("BUILD FAILED %s %s, log %s" % (key[0].relative_to(ROOT), key[1], log), flush=True)
                     for test in groups[key]:
-                        report("verilator", test, False, "build failed", None)
+                        report("verilator", test, False, "build failed", None, None)
 
     done.wait()
     for _ in threads:
@@ -250,8 +328,8 @@ def run_all(args, sims):
     TIMES.write_text(json.dumps(times, indent=1, sort_keys=True))
     for sim in sims:
         counts = tally[sim]
-        print("%s: %d passed, %d failed, %d known failures, last result after %.0f s" % (
-            sim, counts["passed"], counts["failed"], counts["known"], counts["end"]), flush=True)
+        print("%s: %d passed, %d failed, %d known failures, last result after %.0f s, %.0f processor seconds" % (
+            sim, counts["passed"], counts["failed"], counts["known"], counts["end"], counts["cpu"]), flush=True)
     print("wall time %.0f s on %d jobs" % (time.time() - start, args.jobs), flush=True)
     return sum(tally[sim]["passed"] for sim in sims), sum(tally[sim]["failed"] for sim in sims)
 
