@@ -11,7 +11,9 @@ MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold,trk
 
 all: ci
 
-ci: lint elab test coverage formal mutants
+# The stages run side by side and share JOBS processor slots, the tests first
+ci:
+	$(PYTHON) dv/ci.py --jobs $(JOBS)
 
 lint:
 	@echo "lint: Verilator -Wall on xt_top"

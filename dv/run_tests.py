@@ -17,6 +17,8 @@ import threading
 import time
 from pathlib import Path
 
+import cores
+
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve()
 KNOWN = ROOT / "dv" / "tests" / "known_failing.txt"
@@ -36,7 +38,7 @@ GUESS_BUILD = 120.0
 
 
 def measured_run(cmd, timeout=None, log=None, **kwargs):
-    """Run a command and return its exit status (None on a time-out), output, and processor seconds.
+    """Run a command and return its exit status (None on a time-out), output, errors and processor seconds.
 
     The processor seconds are those of the command and every process it waited for, so they stay
     near the run's wall time on an idle core however loaded the machine is.
@@ -56,12 +58,11 @@ def measured_run(cmd, timeout=None, log=None, **kwargs):
                 killed = True
             time.sleep(0.1)
         process.returncode = os.waitstatus_to_exitcode(status)
-        output = ""
-        if not log:
-            out.seek(0)
-            err.seek(0)
-            output = out.read().decode(errors="replace") + err.read().decode(errors="replace")
-    return (None if killed else process.returncode), output, usage.ru_utime + usage.ru_stime
+        out.seek(0)
+        err.seek(0)
+        output = out.read().decode(errors="replace")
+        errors = err.read().decode(errors="replace")
+    return (None if killed else process.returncode), output, errors, usage.ru_utime + usage.ru_stime
 
 
 def read_lines(path):
@@ -106,7 +107,7 @@ def build_verilator(folder, top, coverage):
     log = obj.parent / (tag + ".build.log")
     obj.parent.mkdir(parents=True, exist_ok=True)
     with open(log, "w") as handle:
-        status, _, cpu = measured_run(cmd, cwd=ROOT, log=handle)
+        status, _, _, cpu = measured_run(cmd, cwd=ROOT, log=handle)
     if status != 0:
         return None, log, cpu
     return obj / ("V" + top), log, cpu
@@ -140,16 +141,20 @@ def run_one(test, binary, sim, timeout, coverage):
     else:
         cmd = shlex.split(os.environ["XT_ALT_SIM"]) + [str(test["dir"] / "files.f"), test["top"], test["seed"]] + plusargs
     start = time.time()
-    status, output, cpu = measured_run(cmd, timeout, cwd=ROOT)
+    status, output, errors, cpu = measured_run(cmd, timeout, cwd=ROOT)
     if status is None:
         return False, "wall-clock time-out after %d s" % timeout, None
+    output += errors
     (work / "sim.log").write_text(output)
     passed = status == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
     return passed, "%.1f s, %.1f s processor, log %s" % (time.time() - start, cpu, work / "sim.log"), cpu
 
 
 class Slots:
-    """Processor slots shared by builds and test runs, with builds served first."""
+    """Processor slots shared by builds and test runs, with builds served first.
+
+    Inside a CI run the slots are also taken from the run's broker, which shares the cores among stages.
+    """
 
     def __init__(self, count):
         self.count = count
@@ -166,9 +171,16 @@ class Slots:
             if build:
                 self.builds_waiting -= 1
             self.free -= wanted
-        return wanted
+        try:
+            handle = cores.take(wanted)
+        except BaseException:
+            self.give((wanted, None))
+            raise
+        return wanted, handle
 
-    def give(self, count):
+    def give(self, taken):
+        count, handle = taken
+        cores.give(handle)
         with self.cond:
             self.free += count
             self.cond.notify_all()

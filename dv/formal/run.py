@@ -9,10 +9,14 @@ import re
 import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import cores  # noqa: E402
+
 FORMAL = ROOT / "dv" / "formal"
 BUILD = pathlib.Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve() / "formal"
 TIMES = BUILD / "times.json"
@@ -50,7 +54,7 @@ def slots_of(mode, engine):
 
 
 class Slots:
-    """Counting semaphore that hands out several slots at once."""
+    """Counting semaphore that hands out several slots at once, and takes them from the CI run's broker."""
 
     def __init__(self, total):
         self.total = total
@@ -63,9 +67,11 @@ class Slots:
             while self.free < count:
                 self.cond.wait()
             self.free -= count
-        return count
+        return count, cores.take(count)
 
-    def give(self, count):
+    def give(self, taken):
+        count, handle = taken
+        cores.give(handle)
         with self.cond:
             self.free += count
             self.cond.notify_all()
@@ -80,7 +86,7 @@ def child_env():
 
 
 def run_task(unit, timeout):
-    """Run one task of one proof and return its status, time and failed assertions."""
+    """Run one task of one proof and return its status, wall and processor seconds, and failed assertions."""
     sby, task = unit["sby"], unit["task"]
     work = BUILD / sby.parent.name
     work.mkdir(parents=True, exist_ok=True)
@@ -91,16 +97,25 @@ def run_task(unit, timeout):
         command.append(task)
     start = time.monotonic()
     # Run in its own process group so that a time-out also stops the solvers
-    process = subprocess.Popen(command, cwd=sby.parent, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True,
-                               env=child_env())
-    try:
-        output, _ = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        return "TIMEOUT", time.monotonic() - start, ""
+    with tempfile.TemporaryFile() as log:
+        process = subprocess.Popen(command, cwd=sby.parent, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=child_env())
+
+        # Reap the task here, because only wait4 gives its processor time
+        while True:
+            pid, _, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                os.wait4(process.pid, 0)
+                return "TIMEOUT", time.monotonic() - start, 0.0, ""
+            time.sleep(0.2)
+        process.returncode = 0
+        log.seek(0)
+        output = log.read().decode(errors="replace")
     seconds = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
     done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
     status = done[-1] if done else "ERROR"
     failed = [line.split("summary:", 1)[1].strip() for line in output.splitlines()
@@ -108,7 +123,7 @@ def run_task(unit, timeout):
     if status != "PASS" and not failed:
         failed = [line.strip() for line in output.splitlines()
                   if "ERROR" in line or "Error" in line][-3:]
-    return status, seconds, "\n".join(failed)
+    return status, seconds, cpu, "\n".join(failed)
 
 
 def main():
@@ -153,12 +168,12 @@ def main():
     def worker(unit, taken):
         try:
             begin = time.monotonic() - wall_start
-            status, seconds, detail = run_task(unit, args.timeout)
+            status, seconds, cpu, detail = run_task(unit, args.timeout)
         finally:
             slots.give(taken)
         with lock:
-            results[unit["name"]] = (unit["sby"].stem, status, seconds, begin, begin + seconds)
-            print(f"  {unit['name']}: {status} in {seconds:.0f} s", flush=True)
+            results[unit["name"]] = (unit["sby"].stem, status, seconds, begin, begin + seconds, cpu)
+            print(f"  {unit['name']}: {status} in {seconds:.0f} s, {cpu:.0f} s processor", flush=True)
             if detail:
                 print("    " + detail.replace("\n", "\n    "), flush=True)
 
@@ -184,13 +199,14 @@ def main():
         status = "PASS" if statuses == {"PASS"} else "/".join(sorted(statuses - {"PASS"}))
         span = max(row[4] for row in rows) - min(row[3] for row in rows)
         work = sum(row[2] for row in rows)
+        cpu = sum(row[5] for row in rows)
         engine, kind, tasks = kinds[sby.stem]
         if status == "PASS":
             passed += 1
         else:
             failed += 1
         summary[sby.stem] = {"status": status, "kind": kind, "engine": engine, "tasks": tasks,
-                             "wall": round(span), "task_seconds": round(work)}
+                             "wall": round(span), "task_seconds": round(work), "cpu_seconds": round(cpu)}
         print(f"  {sby.stem}: {status}, {kind}, {engine}, {round(span)} s wall"
               + (f", {tasks} tasks, {round(work)} s of task time" if tasks else ""), flush=True)
 
@@ -199,7 +215,8 @@ def main():
     TIMES.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
     (BUILD / "summary.json").write_text(json.dumps({"wall": round(wall), "jobs": args.jobs,
                                                     "proofs": summary}, indent=1) + "\n")
-    print(f"total wall time {wall:.0f} s on {args.jobs} cores")
+    total_cpu = sum(value[5] for value in results.values())
+    print(f"total wall time {wall:.0f} s on {args.jobs} cores, {total_cpu:.0f} processor seconds")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

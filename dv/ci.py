@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""CI stages"""
+import argparse
+import heapq
+import itertools
+import os
+import socket
+import subprocess
+import sys
+import tempfile
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve()
+LOGS = BUILD / "ci"
+
+# Stages: name, the stages it waits for, the priority of its slots (0 is served first), and the
+# slots it holds for its whole run (none for a stage whose runner takes a slot per job). The
+# tests hold the longest chain, so they come first, and the proofs and mutants fill the cores
+# that the tests leave idle.
+STAGES = [
+    ("lint", [], 0, 1),
+    ("elab", [], 0, 1),
+    ("test", [], 0, 0),
+    ("coverage", ["test"], 0, 1),
+    ("formal", [], 1, 0),
+    ("mutants", [], 2, 0),
+]
+
+
+class Broker:
+    """Hands out the run's processor slots to the stages, by priority and then in order of asking."""
+
+    def __init__(self, total, address):
+        self.total = total
+        self.free = total
+        self.waiting = []
+        self.order = itertools.count()
+        self.cond = threading.Condition()
+        self.server = socket.socket(socket.AF_UNIX, socket.SOCK_STREAM)
+        self.server.bind(address)
+        self.server.listen(64)
+        threading.Thread(target=self.serve, daemon=True).start()
+
+    def serve(self):
+        while True:
+            client, _ = self.server.accept()
+            threading.Thread(target=self.hold, args=(client,), daemon=True).start()
+
+    def hold(self, client):
+        # Keep the slots until the client closes its end, on purpose or by dying
+        try:
+            request = b""
+            while not request.endswith(b"\n"):
+                chunk = client.recv(64)
+                if not chunk:
+                    return
+                request += chunk
+            count, priority = (int(word) for word in request.split())
+            count = max(1, min(count, self.total))
+            self.take(count, priority)
+            try:
+                client.sendall(b"ok\n")
+                while client.recv(64):
+                    pass
+            finally:
+                self.give(count)
+        except (OSError, ValueError):
+            pass
+        finally:
+            client.close()
+
+    def take(self, count, priority):
+        ticket = (priority, next(self.order))
+        with self.cond:
+            heapq.heappush(self.waiting, ticket)
+            self.cond.wait_for(lambda: self.waiting[0] == ticket and self.free >= count)
+            heapq.heappop(self.waiting)
+            self.free -= count
+            self.cond.notify_all()
+
+    def give(self, count):
+        with self.cond:
+            self.free += count
+            self.cond.notify_all()
+
+
+def run_stage(stage, broker, address, lock, start, results):
+    """Run one make target, print its lines with the stage name in front, and keep its log."""
+    name, _, priority, held = stage
+    env = dict(os.environ, XT_CORES=address, XT_CORES_PRIORITY=str(priority))
+    log_path = LOGS / (name + ".log")
+    if held:
+        broker.take(held, priority)
+    began = time.time()
+    with lock:
+        print("[%s] started at %.0f s" % (name, began - start), flush=True)
+    try:
+        with open(log_path, "w") as log:
+            process = subprocess.Popen(["make", "--no-print-directory", name], cwd=ROOT, env=env,
+                                       stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace")
+            for line in process.stdout:
+                log.write(line)
+                with lock:
+                    sys.stdout.write("[%s] %s" % (name, line))
+                    sys.stdout.flush()
+            status = process.wait()
+    except OSError as error:
+        # A stage that cannot start fails
+        with lock:
+            print("[%s] could not start: %s" % (name, error), flush=True)
+        status = 127
+    finally:
+        if held:
+            broker.give(held)
+    ended = time.time()
+    results[name] = (status, began - start, ended - start, log_path)
+    with lock:
+        print("[%s] %s at %.0f s after %.0f s, log %s" % (name, "passed" if status == 0 else "FAILED (exit %d)" % status,
+                                                         ended - start, ended - began, log_path), flush=True)
+
+
+def guarded(stage, broker, address, lock, start, results):
+    # A fault in the driver fails the stage instead of leaving the run waiting for it
+    try:
+        run_stage(stage, broker, address, lock, start, results)
+    except Exception as error:  # noqa: BLE001
+        with lock:
+            print("[%s] driver error: %r" % (stage[0], error), flush=True)
+        results.setdefault(stage[0], (1, 0.0, time.time() - start, None))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="processor slots of the whole run")
+    parser.add_argument("--stages", default=",".join(stage[0] for stage in STAGES),
+                        help="comma-separated stages to run, every stage by default")
+    args = parser.parse_args()
+    chosen = args.stages.split(",")
+    unknown = set(chosen) - {stage[0] for stage in STAGES}
+    if unknown:
+        parser.error("unknown stage " + ", ".join(sorted(unknown)))
+    stages = [stage for stage in STAGES if stage[0] in chosen]
+    LOGS.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    lock = threading.Lock()
+    results = {}
+
+    # Keep the broker's socket in a short path, because a Unix socket path is limited to about 100 bytes
+    with tempfile.TemporaryDirectory(prefix="xt_ci_") as folder:
+        address = os.path.join(folder, "cores")
+        broker = Broker(max(1, args.jobs), address)
+        print("running %s on %d processor slots, logs in %s" % (", ".join(stage[0] for stage in stages), args.jobs,
+                                                                 LOGS), flush=True)
+
+        # Start each stage once the stages it waits for have ended, passed or not
+        threads = {}
+        pending = list(stages)
+        while pending:
+            for stage in list(pending):
+                name, after = stage[:2]
+                if all(before in results or before not in chosen for before in after):
+                    pending.remove(stage)
+                    threads[name] = threading.Thread(target=guarded,
+                                                     args=(stage, broker, address, lock, start, results))
+                    threads[name].start()
+            time.sleep(1)
+        for thread in threads.values():
+            thread.join()
+
+    # Summarize every stage
+    print("ci summary:")
+    failed = []
+    for name in (stage[0] for stage in stages):
+        status, began, ended, log_path = results.get(name, (None, 0, 0, None))
+        if status != 0:
+            failed.append(name)
+        print("  %-9s %s, %4.0f s to %4.0f s, log %s" % (name, "passed" if status == 0 else "FAILED", began, ended,
+                                                       log_path), flush=True)
+    print("ci: %s after %.0f s on %d slots" % ("every stage passed" if not failed else "failed: " + ", ".join(failed),
+                                               time.time() - start, args.jobs), flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

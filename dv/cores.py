@@ -1,0 +1,34 @@
+"""Processor slots shared by the stages of one CI run"""
+import os
+import socket
+
+# Set by dv/ci.py for the stages it starts
+ADDRESS = os.environ.get("XT_CORES")
+PRIORITY = int(os.environ.get("XT_CORES_PRIORITY", "0"))
+
+
+def take(count):
+    """Wait for count slots of the CI run and return a handle for them, or None outside a CI run.
+
+    The slots stay taken while the handle is open, so a process that dies gives them back.
+    """
+    if not ADDRESS:
+        return None
+    handle = socket.socket(socket.AF_UNIX, socket.SOCK_STREAM)
+    handle.connect(ADDRESS)
+    handle.sendall(b"%d %d\n" % (count, PRIORITY))
+    reply = b""
+    while not reply.endswith(b"\n"):
+        chunk = handle.recv(16)
+        if not chunk:
+            break
+        reply += chunk
+    if reply.strip() != b"ok":
+        handle.close()
+        raise RuntimeError("slot broker refused %d slots: %r" % (count, reply))
+    return handle
+
+
+def give(handle):
+    if handle is not None:
+        handle.close()
