@@ -2,7 +2,8 @@
 """Applies each mutant row to a copy of the repository and runs its test there.
 
 Every row of mutants.tsv is a deliberate test bug. The product is never
-changed: the copy lives under build/mutants.
+changed: the copy lives under build/mutants, and every row builds in a
+build folder of its own inside its copy.
 """
 import argparse
 import concurrent.futures
@@ -10,7 +11,13 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
+import time
 from table import ROOT, TABLE, load, mutate
+
+sys.path.insert(0, str(ROOT / "dv"))
+import cores  # noqa: E402
+from run_tests import BUILD, build_key, discover, load_table, measured_run  # noqa: E402
 
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
@@ -26,40 +33,84 @@ def apply(copy, row):
     return True
 
 
+def row_estimate(row, table, row_jobs):
+    """Guess the processor seconds of a row's build and tests on its own cores."""
+    tests = discover(row["test"])
+    benches = {(test["dir"], test["top"]) for test in tests}
+    build = 0.0
+    for folder, top in benches:
+        # A coverage build takes longer than a plain one, so it stands in when the plain one is missing
+        build += table.get(build_key(folder, top, False), table.get(build_key(folder, top, True), 120.0))
+    runs = sum(table.get("verilator/" + test["name"], 10.0) for test in tests)
+    return build + runs / row_jobs
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated RTL folders whose rows run; empty runs all")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2), help="rows at once")
+    parser.add_argument("--row-jobs", type=int, default=2, help="test runs at once within a row")
     args = parser.parse_args()
     units = set(filter(None, args.units.split(",")))
     waived = {row["id"]: row["reason"] for row in load(WAIVED)}
     equivalent = {row["id"]: row["method"] for row in load(EQUIVALENT)}
-    if equivalent:
-        print("rerunning the equivalence proofs", flush=True)
-        proofs = subprocess.run(["bash", str(PROOFS)], cwd=ROOT, capture_output=True, text=True)
-        if proofs.returncode != 0:
-            print(proofs.stdout[-2000:] + proofs.stderr[-2000:])
-            print("the equivalence proofs did not all pass, so their rows count as survivors")
-            equivalent = {}
     rows = [row for row in load(TABLE) if not units or row["file"].split("/")[1] in units]
     if not rows:
         print("no mutant rows selected")
         print("0 passed, 1 failed")
         return 1
+    start = time.time()
+
+    # Rerun the equivalence proofs beside the rows, and wait for them only where a row needs them
+    proved = {"ok": False}
+    proofs_done = threading.Event()
+
+    def prove():
+        # Take a slot of a CI run for each proof, because run.sh runs them side by side
+        try:
+            handle = cores.take(len(equivalent))
+            try:
+                result = subprocess.run(["bash", str(PROOFS)], cwd=ROOT, capture_output=True, text=True)
+            finally:
+                cores.give(handle)
+            proved["ok"] = result.returncode == 0
+            print("equivalence proofs %s after %.0f s" % ("passed" if proved["ok"] else "FAILED", time.time() - start),
+                  flush=True)
+            if not proved["ok"]:
+                print(result.stdout[-2000:] + result.stderr[-2000:])
+                print("the equivalence proofs did not all pass, so their rows count as survivors", flush=True)
+        finally:
+            proofs_done.set()
+
+    if equivalent:
+        print("rerunning the equivalence proofs", flush=True)
+        threading.Thread(target=prove, daemon=True).start()
+    else:
+        proofs_done.set()
+
+    # Start the rows whose build and tests take longest first
+    table = load_table()
+    order = sorted(rows, key=lambda row: -row_estimate(row, table, args.row_jobs))
+    print("running %d rows, %d at once with %d test runs each, longest first: %s" % (
+        len(rows), args.jobs, args.row_jobs, " ".join(row["id"] for row in order)), flush=True)
 
     def attempt(row):
-        copy = ROOT / "build" / "mutants" / row["id"]
+        copy = BUILD / "mutants" / row["id"]
         if copy.exists():
             shutil.rmtree(copy)
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+        began = time.time()
         try:
             if not apply(copy, row):
                 return False, "SURVIVED %s: the old text of line %s of %s is gone" % (row["id"], row["line"], row["file"])
-            result = subprocess.run([sys.executable, "dv/run_tests.py", "--sim", "verilator", "--jobs", "2",
-                                     "--filter", row["test"]], cwd=copy, capture_output=True, text=True)
+
+            # Point the copy's runner at a build folder inside the copy, whatever XT_BUILD says
+            env = dict(os.environ, XT_BUILD=str(copy / "build"))
+            status, output, _, cpu = measured_run([sys.executable, "dv/run_tests.py", "--sim", "verilator", "--jobs",
+                                                str(args.row_jobs), "--filter", row["test"]], cwd=copy, env=env)
         finally:
             shutil.rmtree(copy)
-        output = result.stdout
+        print("  %s ran in %.0f s, %.0f s processor" % (row["id"], time.time() - began, cpu), flush=True)
         last = output.strip().splitlines()[-1] if output.strip() else ""
         counts = last.replace(",", "").split()
         failed = int(counts[2]) if len(counts) == 4 and counts[3] == "failed" else -1
@@ -74,19 +125,30 @@ def main():
         if row["id"] in waived and not timed_out:
             return True, "WAIVED %s: %s" % (row["id"], waived[row["id"]])
         if row["id"] in equivalent:
-            return True, "EQUIVALENT %s: proved by %s" % (row["id"], equivalent[row["id"]])
+            proofs_done.wait()
+            if proved["ok"]:
+                return True, "EQUIVALENT %s: proved by %s" % (row["id"], equivalent[row["id"]])
         if timed_out:
             return False, "SURVIVED %s: its tests only ran out of wall-clock time, which is no kill" % row["id"]
         return False, "SURVIVED %s (%s:%s %s -> %s)" % (row["id"], row["file"], row["line"], row["old"], row["new"])
 
     killed = survived = 0
+    verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ok, message in pool.map(attempt, rows):
-            print(message, flush=True)
-            if ok:
-                killed += 1
-            else:
-                survived += 1
+        futures = {pool.submit(attempt, row): row["id"] for row in order}
+        for future in concurrent.futures.as_completed(futures):
+            verdicts[futures[future]] = future.result()
+
+    # Give the verdicts in table order
+    proofs_done.wait()
+    for row in rows:
+        ok, message = verdicts[row["id"]]
+        print(message, flush=True)
+        if ok:
+            killed += 1
+        else:
+            survived += 1
+    print("wall time %.0f s" % (time.time() - start))
     print("%d passed, %d failed" % (killed, survived))
     return 0 if survived == 0 else 1
 
