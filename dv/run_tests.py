@@ -129,11 +129,12 @@ def run_one(test, binary, sim, timeout, coverage):
         (work / "sim.log").unlink(missing_ok=True)
     gen = test["dir"] / "gen.py"
     plusargs = list(test["args"]) + ["+seed=" + test["seed"], "+cases=" + str(work)]
+    generated = 0.0
     if gen.exists():
-        result = subprocess.run([sys.executable, str(gen), "--out", str(work), "--seed", test["seed"]] + test["args"],
-                                cwd=ROOT, capture_output=True, text=True)
-        if result.returncode != 0:
-            return False, "case generator failed:\n" + result.stdout + result.stderr, None
+        status, output, errors, generated = measured_run(
+            [sys.executable, str(gen), "--out", str(work), "--seed", test["seed"]] + test["args"], cwd=ROOT)
+        if status != 0:
+            return False, "case generator failed:\n" + output + errors, None
     if sim == "verilator":
         cmd = [str(binary), "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2"] + plusargs
         if coverage:
@@ -142,6 +143,7 @@ def run_one(test, binary, sim, timeout, coverage):
         cmd = shlex.split(os.environ["XT_ALT_SIM"]) + [str(test["dir"] / "files.f"), test["top"], test["seed"]] + plusargs
     start = time.time()
     status, output, errors, cpu = measured_run(cmd, timeout, cwd=ROOT)
+    cpu += generated
     if status is None:
         return False, "wall-clock time-out after %d s" % timeout, None
     output += errors
