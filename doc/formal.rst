@@ -22,7 +22,9 @@ REGEX`` to run some proofs, ``--jobs N`` to give the runner ``N`` cores (all
 cores by default) and ``--timeout S`` to change the limit of one task (900
 s by default). The runner starts every task of every proof in parallel, as
 many at once as fit on the cores, counting two cores for a k-induction task
-because it runs its base case and its step at once. It starts the longest
+because it runs its base case and its step at once. Inside ``make ci``
+it takes these cores from the slots that the stages share
+(``doc/verification.rst``, "Running the tests"). It starts the longest
 tasks first, by the times of the last run kept in ``times.json`` beside the
 work folders, and without them the single proofs before the tasks of the
 split ones. Each task works in a folder of its own,
@@ -31,7 +33,7 @@ split ones. Each task works in a folder of its own,
 remove it under each other.
 
 The runner prints the engine and the kind of each proof as it starts, each
-task's result and time as it ends, then for each proof its result, its kind
+task's result, wall time and processor time as it ends, then for each proof its result, its kind
 (unbounded, or bounded at a stated depth) and its wall time, the total wall
 time and ``N passed, N failed``. A proof passes only when every task passed.
 A failed assertion, an undecided result, an error and a time-out all count
