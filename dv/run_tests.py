@@ -197,6 +197,14 @@ def load_times():
     return {key: value if isinstance(value, dict) else {"wall": value} for key, value in times.items()}
 
 
+def save_times(times):
+    # Write after every result, so that a stopped run keeps the times of the runs it finished
+    TIMES.parent.mkdir(parents=True, exist_ok=True)
+    partial = TIMES.with_suffix(".part")
+    partial.write_text(json.dumps(times, indent=1, sort_keys=True))
+    partial.replace(TIMES)
+
+
 def load_table():
     """Return the committed processor seconds of each test and build."""
     if not TABLE.exists():
@@ -259,6 +267,7 @@ def run_all(args, sims):
             if cpu is not None:
                 times[sim + "/" + test["name"]] = {"wall": round(seconds, 1), "cpu": round(cpu, 1)}
                 counts["cpu"] += cpu
+                save_times(times)
             counts["left"] -= 1
             if counts["left"] == 0:
                 counts["end"] = time.time() - start
@@ -338,8 +347,7 @@ def run_all(args, sims):
         work.put((float("inf"), True, next(order), None, None, None))
     for thread in threads:
         thread.join()
-    TIMES.parent.mkdir(parents=True, exist_ok=True)
-    TIMES.write_text(json.dumps(times, indent=1, sort_keys=True))
+    save_times(times)
     for sim in sims:
         counts = tally[sim]
         print("%s: %d passed, %d failed, %d known failures, last result after %.0f s, %.0f processor seconds" % (
