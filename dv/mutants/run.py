@@ -66,18 +66,18 @@ def main():
     proofs_done = threading.Event()
 
     def prove():
-        # Take a slot of a CI run for each proof, because run.sh runs them side by side
+        # Take one slot of a CI run for the proofs, because the proof of M16 runs far longer than the others
         try:
-            handle = cores.take(len(equivalent))
+            handle = cores.take(1)
             try:
-                result = subprocess.run(["bash", str(PROOFS)], cwd=ROOT, capture_output=True, text=True)
+                status, output, errors, cpu = measured_run(["bash", str(PROOFS)], cwd=ROOT)
             finally:
                 cores.give(handle)
-            proved["ok"] = result.returncode == 0
-            print("equivalence proofs %s after %.0f s" % ("passed" if proved["ok"] else "FAILED", time.time() - start),
-                  flush=True)
+            proved["ok"] = status == 0
+            print("equivalence proofs %s after %.0f s, %.0f s processor" % (
+                "passed" if proved["ok"] else "FAILED", time.time() - start, cpu), flush=True)
             if not proved["ok"]:
-                print(result.stdout[-2000:] + result.stderr[-2000:])
+                print(output[-2000:] + errors[-2000:])
                 print("the equivalence proofs did not all pass, so their rows count as survivors", flush=True)
         finally:
             proofs_done.set()
