@@ -149,7 +149,7 @@ def main():
     results = {}
 
     # Keep the broker's socket in a short path, because a Unix socket path is limited to about 100 bytes
-    with tempfile.TemporaryDirectory(prefix="xt_ci_") as folder:
+    with tempfile.TemporaryDirectory(prefix="xt_ci_", dir="/tmp") as folder:
         address = os.path.join(folder, "cores")
         broker = Broker(max(1, args.jobs), address)
         print("running %s on %d processor slots, logs in %s" % (", ".join(stage[0] for stage in stages), args.jobs,
