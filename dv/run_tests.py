@@ -240,13 +240,30 @@ def run_all(args, sims):
             return table[key]
         return times.get(key, {}).get("wall")
 
+    def cycle_guess(test):
+        limits = [word.split("=", 1)[1] for word in test["args"] if word.startswith("+max_cycles=")]
+        return float(limits[0] if limits else GUESS_CYCLES) / GUESS_RATE
+
+    # Scale the cycle-limit guesses of each simulator and testbench to the seconds known for their other
+    # tests, so that guessed and known tests are ordered alike
+    scales = {}
+    for sim in sims:
+        sums = collections.defaultdict(lambda: [0.0, 0.0])
+        for test in tests:
+            seconds = known_seconds(sim + "/" + test["name"])
+            if seconds is not None:
+                for key in ((test["dir"], test["top"]), None):
+                    sums[key][0] += seconds
+                    sums[key][1] += cycle_guess(test)
+        scales[sim] = {key: known / guessed for key, (known, guessed) in sums.items() if guessed > 0}
+
     def estimate(sim, test):
         # Guess from the cycle limit when neither the last run nor the table has the test
         seconds = known_seconds(sim + "/" + test["name"])
         if seconds is not None:
             return seconds
-        limits = [word.split("=", 1)[1] for word in test["args"] if word.startswith("+max_cycles=")]
-        return float(limits[0] if limits else GUESS_CYCLES) / GUESS_RATE
+        scale = scales[sim].get((test["dir"], test["top"]), scales[sim].get(None, 1.0))
+        return scale * cycle_guess(test)
 
     def build_estimate(folder, top):
         seconds = known_seconds(build_key(folder, top, args.coverage))
