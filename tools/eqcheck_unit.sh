@@ -4,15 +4,19 @@
 # Usage: tools/eqcheck_unit.sh UNIT [FILE_LIST]
 # Proves the routed netlist of tools/pnr_unit.sh (PNR_BUILD/UNIT/) equal to
 # the unit's RTL with eqcheck, at the parameters that synthesis used. The
-# RAM macros are compared at their pins. Exits 0 on a proof only.
+# RAM macros are compared at their pins, and so are the black boxes of a
+# unit laid out with BOXES, which go back into the routed netlist on the
+# ports that stood for their pins. Exits 0 on a proof only.
 # Environment: PNR_BUILD (default build/pnr), EQ_BUILD (work goes to
 # EQ_BUILD/UNIT/, default PNR_BUILD/UNIT/eqcheck/), NETLIST (another routed
 # netlist, such as an edited copy), EQ_WALL (seconds, default 3600), THREADS
-# (default 2), CLOCKS (default clk).
+# (default 2), CLOCKS (default clk), TOP (the top module when it differs from
+# UNIT).
 set -euo pipefail
 source "$(dirname "$0")/unit_common.sh"
 
 unit=${1:?usage: tools/eqcheck_unit.sh UNIT [FILE_LIST]}
+top=${TOP:-$unit}
 build=${PNR_BUILD:-build/pnr}
 wall=${EQ_WALL:-3600}
 threads=${THREADS:-2}
@@ -41,8 +45,13 @@ for file in "$netlist" "$def" "$synth/files.f" "$synth/params.txt" "$synth/top.t
   "$synth/stages/ladder.txt"; do
   [ -f "$file" ] || fail "missing $file (run make pnr UNIT=$unit first)"
 done
-[ "$(cat "$synth/top.txt")" = "$unit" ] || fail "$synth/top.txt names $(cat "$synth/top.txt")"
+[ "$(cat "$synth/top.txt")" = "$top" ] || fail "$synth/top.txt names $(cat "$synth/top.txt")"
 params=$(tr '\n' ' ' <"$synth/params.txt" | sed 's/ *$//')
+boxes=
+if [ -s "$synth/boxes.txt" ]; then
+  boxes=$(tr '\n' ' ' <"$synth/boxes.txt" | sed 's/ *$//')
+  [ -f "$synth/boxes.json" ] || fail "missing $synth/boxes.json"
+fi
 
 # Pick the unit's file list
 if [ $# -ge 2 ]; then
@@ -78,7 +87,7 @@ rm -rf "$work"
 mkdir -p "$work/in"
 work=$(cd -P "$work" && pwd)
 start=$(date +%s)
-echo "eqcheck_unit: $unit${params:+ ($params)}, routed netlist $netlist, work in $work"
+echo "eqcheck_unit: $unit${params:+ ($params)}${boxes:+ (black boxes $boxes)}, routed netlist $netlist, work in $work"
 
 # Account for the cells the routed netlist leaves out
 # The flow writes the routed netlist without its physical-only cells. Every
@@ -166,20 +175,33 @@ macros=$(awk '/^macros/ {print $2}' "$work/physical.txt")
 echo "eqcheck_unit: $dropped physical-only cells left out of the netlist, none with a signal pin ($work/physical.txt)"
 
 # Copy the netlist and the stages of synthesis
-cp "$netlist" "$work/in/net.v"
+# The black boxes go back on the ports that stood for their pins.
+if [ -n "$boxes" ]; then
+  python3 syn/layout/box_ports.py close --netlist "$netlist" --map "$synth/boxes.json" \
+    -o "$work/in/net.v" | sed 's/^/eqcheck_unit: /'
+  [ "${PIPESTATUS[0]}" = 0 ] || fail "the black boxes could not be put back"
+else
+  cp "$netlist" "$work/in/net.v"
+fi
 cp -rL "$synth/stages" "$work/in/stages"
 for clock in $clocks; do
   grep -qE "^\s*input\s+(wire\s+)?$clock\s*[,;]" "$work/in/net.v" || fail "no clock input $clock in the netlist"
 done
 
 # Write the reference from the RTL at the same parameters
-ref_args=(--top "$unit" -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f "$flist")
+ref_args=(--top "$top" -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f "$flist")
 for lib in "${libs[@]}"; do
   ref_args+=(--lib "$lib")
 done
 for param in $params; do
   ref_args+=(-G "$param")
 done
+if [ -n "$boxes" ]; then
+  ref_args+=(--boxes-by-parameters)
+  for box in $boxes; do
+    ref_args+=(--blackbox "$box")
+  done
+fi
 gatesyn ref "${ref_args[@]}" >"$work/ref.log" 2>&1 || {
   tail -n 5 "$work/ref.log" >&2
   fail "the reference could not be written ($work/ref.log)"
@@ -236,8 +258,8 @@ prove() {
     echo "input_paths:"
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"
     echo "  - ['in/net.v', 'in/ref.v.boxes']"
-    echo "verilog_design1_top: '$unit'"
-    echo "verilog_design2_top: '$unit'"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
     echo "liberty_files: $(quote_list "${libs[@]}")"
     echo "mode: replace"
     echo "golden_x: free"
@@ -274,12 +296,13 @@ case $status in
 esac
 
 # Read the report and refuse a proof that compared nothing
-python3 - "$work/report.json" "$macros" <<'EOF' || fail "the report does not show a complete proof ($work/report.json)"
+python3 - "$work/report.json" "$macros" "$boxes" <<'EOF' || fail "the report does not show a complete proof ($work/report.json)"
 import json
 import sys
 
 report = json.load(open(sys.argv[1]))
 macros = int(sys.argv[2])
+boxes = sys.argv[3].split()
 comparison = report["comparison"]
 counted = report["counted"]
 problems = []
@@ -299,10 +322,12 @@ if any(counted["instances_dropped"]):
     problems.append(f"instances dropped {counted['instances_dropped']}")
 if macros and counted["box_pins_compared"] == 0:
     problems.append(f"{macros} macros but no macro pin compared")
+if boxes and counted["box_pins_compared"] == 0:
+    problems.append("black boxes but no box pin compared")
 stores = counted["stores"]
 print(
     f"eqcheck_unit:   {counted['outputs_compared']} outputs and "
-    f"{counted['box_pins_compared']} macro pins compared, registers "
+    f"{counted['box_pins_compared']} macro and box pins compared, registers "
     f"{stores[0]} in the RTL and {stores[1]} in the netlist"
 )
 for problem in problems:

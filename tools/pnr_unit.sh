@@ -12,12 +12,16 @@
 #   synth/params.txt   top-level parameters, NAME=VALUE, one per line
 #   results/asap7/UNIT/base/6_final.v   routed netlist
 #   reports/asap7/UNIT/base/6_corners.rpt  figures of syn/layout/report.py
-# Environment: PNR_BUILD, PARAMS (NAME=VALUE words), NUM_CORES (default 4),
-# FLOW_TARGET (default all), SYNTH (0 reuses the netlist), EFFORT.
+# Environment: PNR_BUILD, PARAMS (NAME=VALUE words), TOP (the top module when
+# it differs from UNIT, such as a lane at other parameters), NUM_CORES
+# (default 4), FLOW_TARGET (default all), SYNTH (0 reuses the netlist), EFFORT,
+# BOXES (child modules kept as black boxes, whose pins become ports of the
+# layout; synth/UNIT.boxed.v keeps them and synth/boxes.json maps the pins).
 set -euo pipefail
 source "$(dirname "$0")/unit_common.sh"
 
 unit=${1:?usage: tools/pnr_unit.sh UNIT [FILE_LIST]}
+top=${TOP:-$unit}
 build=${PNR_BUILD:-build/pnr}
 cores=${NUM_CORES:-4}
 target=${FLOW_TARGET:-all}
@@ -60,7 +64,13 @@ if [ "${SYNTH:-1}" != 0 ] || [ ! -f "$synth/$unit.v" ]; then
   for param in ${PARAMS:-}; do
     echo "$param" >>"$synth/params.txt"
   done
-  echo "$unit" >"$synth/top.txt"
+  echo "$top" >"$synth/top.txt"
+  : >"$synth/boxes.txt"
+  for box in ${BOXES:-}; do
+    echo "$box" >>"$synth/boxes.txt"
+  done
+  netlist=$synth/$unit.v
+  [ -z "${BOXES:-}" ] || netlist=$synth/$unit.boxed.v
   tcl=$synth/run.tcl
   {
     for lib in "${libs[@]}"; do
@@ -72,7 +82,11 @@ if [ "${SYNTH:-1}" != 0 ] || [ ! -f "$synth/$unit.v" ]; then
     echo "set_design_rules -same_polarity"
     echo "set_reset_inputs rst_n"
     echo "set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}"
-    printf 'read_rtl -top %s' "$unit"
+    printf 'read_rtl -top %s' "$top"
+    if [ -n "${BOXES:-}" ]; then
+      printf ' -boxes_by_parameters'
+      printf ' -blackbox %s' ${BOXES}
+    fi
     for dir in "${incdirs[@]}"; do
       printf ' -include %s' "$dir"
     done
@@ -85,15 +99,42 @@ if [ "${SYNTH:-1}" != 0 ] || [ ! -f "$synth/$unit.v" ]; then
     echo "synthesize -effort $effort -goal balanced -stages $synth/stages"
     echo "report_results"
     echo "report_cell_usage > $synth/cells.txt"
-    echo "write_netlist $synth/$unit.v"
+    echo "write_netlist $netlist"
   } >"$tcl"
-  echo "pnr_unit: synthesis of $unit${PARAMS:+ ($PARAMS)}, log in $synth/synth.log"
+  echo "pnr_unit: synthesis of $unit${PARAMS:+ ($top $PARAMS)}, log in $synth/synth.log"
   if ! gatesyn "$tcl" >"$synth/synth.log" 2>&1; then
     grep -E 'ERROR|error' "$synth/synth.log" | head -20 >&2
     echo "pnr_unit: synthesis of $unit failed" >&2
     exit 1
   fi
   grep -E '^(cells|registers|area|worst slack) ' "$synth/synth.log" | sed 's/^/pnr_unit:   /' || true
+
+  # Make the pins of the black boxes ports of the layout
+  # The box declarations come from the reference writer, which names each
+  # parameter set as synthesis does.
+  if [ -n "${BOXES:-}" ]; then
+    ref_args=(--top "$top" --boxes-by-parameters -o "$synth/boxes_ref.v" -f "$flist")
+    for box in ${BOXES}; do
+      ref_args+=(--blackbox "$box")
+    done
+    for param in ${PARAMS:-}; do
+      ref_args+=(-G "$param")
+    done
+    gatesyn ref "${ref_args[@]}" >"$synth/boxes_ref.log" 2>&1 || {
+      tail -n 5 "$synth/boxes_ref.log" >&2
+      echo "pnr_unit: the box declarations of $unit could not be written" >&2
+      exit 1
+    }
+    gatesyn json --top "$top" -o "$synth/$unit.boxed.json" "$netlist" >"$synth/json.log" 2>&1 || {
+      tail -n 5 "$synth/json.log" >&2
+      echo "pnr_unit: the netlist of $unit could not be read" >&2
+      exit 1
+    }
+    python3 "$repo/syn/layout/box_ports.py" open --json "$synth/$unit.boxed.json" \
+      --boxes "$synth/boxes_ref.v.boxes" --top "$top" \
+      --map "$synth/boxes.json" -o "$synth/$unit.v" | sed 's/^/pnr_unit:   /'
+    [ "${PIPESTATUS[0]}" = 0 ] || exit 1
+  fi
   echo "pnr_unit: synthesis done in $(($(date +%s) - start)) s"
 fi
 
@@ -108,6 +149,7 @@ set +e
 make -f "$flow_home/Makefile" \
   DESIGN_CONFIG="$repo/syn/layout/config.mk" \
   UNIT="$unit" \
+  TOP="$top" \
   WORK_HOME="$work" \
   OPENROAD_EXE="$(command -v laypnr)" \
   NUM_CORES="$cores" \
