@@ -50,25 +50,33 @@ synth-units:
 
 # Unit layouts and their report, outside CI
 # The engine and the peak search are laid out at reduced sizes, set by module
-# parameters, and the tracker by its modules at full size. UNIT=<name> lays
-# out one unit, PNR_BUILD moves the products.
+# parameters, and the tracker by its modules at full size. A unit can name
+# another top module (PNR_TOP_<unit>), such as the pass lane, and keep child
+# modules as black boxes (PNR_BOXES_<unit>), as the tracker's own logic does.
+# UNIT=<name> lays out one unit, PNR_BUILD moves the products.
 TRK_UNITS = xt_trk_fifo xt_trk_ctx xt_trk_loop xt_trk_live xt_trk_handoff xt_trk_lane \
-	xt_trk_prop xt_trk_strobe
+	xt_trk_lane_pass xt_trk_prop xt_trk_strobe xt_trk_top_logic
 PNR_UNITS = xt_frame_mux xt_specwr xt_codegen_gen xt_ingress xt_wipe xt_codegen_jump \
 	xt_xmul xt_fold xt_csr xt_mem xt_seq xt_verify xt_peak $(TRK_UNITS) xt_fft
 PNR_PARAMS_xt_fft = LOG2_MAX=8 FLOP_LINE_BITS=512
 PNR_PARAMS_xt_peak = LOG2N_MAX=10 LOG2_BLOCKS=6
+PNR_TOP_xt_trk_lane_pass = xt_trk_lane
+PNR_PARAMS_xt_trk_lane_pass = LANE=1
+PNR_TOP_xt_trk_top_logic = xt_trk
+PNR_BOXES_xt_trk_top_logic = xt_trk_fifo xt_trk_ctx xt_trk_loop xt_trk_live xt_trk_handoff \
+	xt_trk_lane xt_trk_prop xt_trk_strobe
 PNR_BUILD ?= build/pnr
 UNIT ?=
 
 pnr:
 ifneq ($(UNIT),)
-	PARAMS='$(PNR_PARAMS_$(UNIT))' PNR_BUILD=$(PNR_BUILD) $(PNR_CMD) $(UNIT)
+	PARAMS='$(PNR_PARAMS_$(UNIT))' TOP='$(PNR_TOP_$(UNIT))' BOXES='$(PNR_BOXES_$(UNIT))' \
+	  PNR_BUILD=$(PNR_BUILD) $(PNR_CMD) $(UNIT)
 	$(PYTHON) syn/layout/report.py --build $(PNR_BUILD) $(UNIT)
 else
 	@failed=; \
-	$(foreach unit,$(PNR_UNITS),PARAMS='$(PNR_PARAMS_$(unit))' PNR_BUILD=$(PNR_BUILD) \
-	  $(PNR_CMD) $(unit) || failed="$$failed $(unit)"; ) \
+	$(foreach unit,$(PNR_UNITS),PARAMS='$(PNR_PARAMS_$(unit))' TOP='$(PNR_TOP_$(unit))' \
+	  BOXES='$(PNR_BOXES_$(unit))' PNR_BUILD=$(PNR_BUILD) $(PNR_CMD) $(unit) || failed="$$failed $(unit)"; ) \
 	$(PYTHON) syn/layout/report.py --build $(PNR_BUILD) $(PNR_UNITS) && test -z "$$failed" || \
 	  { echo "pnr: layout failed:$$failed"; exit 1; }
 endif
@@ -80,9 +88,8 @@ EQ_UNITS ?= $(PNR_UNITS)
 
 equiv:
 	@failed=; \
-	for unit in $(or $(UNIT),$(EQ_UNITS)); do \
-	  PNR_BUILD=$(PNR_BUILD) $(EQUIV_CMD) $$unit || failed="$$failed $$unit"; \
-	done; \
+	$(foreach unit,$(or $(UNIT),$(EQ_UNITS)),TOP='$(PNR_TOP_$(unit))' PNR_BUILD=$(PNR_BUILD) \
+	  $(EQUIV_CMD) $(unit) || failed="$$failed $(unit)"; ) \
 	test -z "$$failed" || { echo "equiv: not proved:$$failed"; exit 1; }; \
 	echo "equiv: every unit proved equivalent"
 

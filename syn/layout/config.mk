@@ -1,14 +1,14 @@
 # Unit layout configuration
 # Every unit is laid out from this one file. The make variable UNIT names the
-# unit, and WORK_HOME is the unit's build folder, which holds the netlist of
-# synthesis in synth/.
+# unit, TOP its top module where the two differ, and WORK_HOME is the unit's
+# build folder, which holds the netlist of synthesis in synth/.
 
 LAYOUT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
 
 # Design and netlist
 export PLATFORM = asap7
-export DESIGN_NAME = $(UNIT)
+export DESIGN_NAME = $(or $(TOP),$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
 export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/$(UNIT).v
 export SDC_FILE = $(LAYOUT_DIR)/constraint.sdc
@@ -49,6 +49,15 @@ export CORE_UTILIZATION = 8
 endif
 ifeq ($(UNIT),xt_trk_strobe)
 export CORE_UTILIZATION = 25
+endif
+
+# The tracker's own logic has the pins of its child modules as ports, 7,982
+# port bits on 226 um2 of cells, so its die is set by the edge that these
+# pins need, about 6 pins per um.
+ifeq ($(UNIT),xt_trk_top_logic)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 330 330
+export CORE_AREA = 2 2 328 328
 endif
 
 # Timing repair
