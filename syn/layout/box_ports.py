@@ -79,6 +79,8 @@ def open_boxes(args):
     declared = []
     for port, info in ports.items():
         bits = info["bits"]
+        if info.get("offset", 0) or info.get("upto", 0):
+            raise BoxError(f"port {port} does not run down to bit 0")
         declared.append((port, info["direction"], len(bits)))
         if info["direction"] == "input":
             for index, bit in enumerate(bits):
