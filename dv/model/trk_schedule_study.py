@@ -12,17 +12,16 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_trk_float import phase_error  # noqa: E402
-from xt_trk_model import LOST, MASK32, PULL, TRACK, Settings, Tracker, handoff_context, signed  # noqa: E402
+from xt_trk_model import (LOST, MASK32, PULL, RESET_FREQ_THR, RESET_GAINS, RESET_PERIODS, TRACK, Settings,  # noqa: E402
+                          Tracker, handoff_context, signed)
 from xt_trk_signal import TrackSignal, generate  # noqa: E402
 
 FRAME = 36000
 SLOT = 4500
 REQUANT_SHIFT = 4
-RESET_GAINS = 0x02050202
-RESET_PERIODS = 0x00020A0A
 RESET_CN0_THR = 0xFFA0
-# Gains of the studies at -10 dB: kf 5 and kd 4 average the FLL and the DLL over more slots
-NOISE_GAINS = 0x05050204
+# Gains of the studies at -10 dB
+NOISE_GAINS = RESET_GAINS
 # Code Doppler per carrier cycle, a 20 Mchip/s code on a 2 GHz carrier
 AID_RATIO = 0.01
 CODES = ((3, 17), (7, 18), (3, 20), (5, 17), (1, 18), (3, 17), (7, 18), (3, 20))
@@ -47,8 +46,9 @@ class Link:
         self.slots = []
 
 
-def make_settings(periods=RESET_PERIODS, gains=RESET_GAINS, cn0_thr=RESET_CN0_THR, pll_thr=0x0800, lock_count=8):
-    return Settings(periods, gains, int(round(AID_RATIO * 2 ** 32)), pll_thr, cn0_thr, lock_count)
+def make_settings(periods=RESET_PERIODS, gains=RESET_GAINS, cn0_thr=RESET_CN0_THR, pll_thr=0x0800, lock_count=8,
+                  freq_thr=RESET_FREQ_THR):
+    return Settings(periods, gains, int(round(AID_RATIO * 2 ** 32)), pll_thr, cn0_thr, lock_count, freq_thr)
 
 
 def make_links(count, amplitude, log2k=0, snr_db=None, seed=1, settings=None):
@@ -118,7 +118,8 @@ def serve(tracker, link, count, t0, r, present=True):
         dump["error"] = code_error_256(link, dump)
     link.slots.append({"round": r, "t0": t0, "count": count, "state": tracker.state[link.number], "dumps": dumps,
                        "carrier_lock": ctx.carrier_lock, "code_lock": ctx.code_lock, "cn0": signed(ctx.cn0, 16),
-                       "ind": ctx.ind, "pll_int": ctx.pll_int, "skipped": ctx.skipped, "present": present})
+                       "ind": ctx.ind, "pll_int": ctx.pll_int, "freq": signed(ctx.freq, 32), "skipped": ctx.skipped,
+                       "present": present})
 
 
 def run_turns(tracker, links, rounds, start, slot=SLOT, frame=FRAME, lengths=None, present=None, report=None):
@@ -478,9 +479,10 @@ def link_figures(link, lost, frame):
     slots = link.slots
     first = next((n for n, s in enumerate(slots) if locked(s)), None)
     losses = sum(1 for t in lost if t[0] == link.number)
+    changes = sum(1 for before, after in zip(slots, slots[1:]) if before["state"] != after["state"])
     if first is None:
         return {"first": None, "out": 0, "not_track": 0, "lost": losses, "false": 0, "held": 0, "worst": float("nan"),
-                "rms": float("nan"), "freq": freq_error(link, slots[-1]["pll_int"])}
+                "rms": float("nan"), "freq": freq_error(link, slots[-1]["pll_int"]), "changes": changes}
     after = slots[first:]
     # A Costas loop across slot gaps also settles a multiple of 1/(2*frame) away from the carrier
     false = sum(1 for s in after if s["state"] == TRACK and abs(freq_error(link, s["pll_int"])) > 1.0 / (4 * frame))
@@ -490,7 +492,7 @@ def link_figures(link, lost, frame):
             "not_track": sum(1 for s in after if s["state"] != TRACK), "lost": losses, "false": false, "held": held,
             "worst": max((abs(e) for e in settled), default=float("nan")),
             "rms": float(np.sqrt(np.mean(np.square(settled)))) if settled else float("nan"),
-            "freq": freq_error(link, slots[-1]["pll_int"])}
+            "freq": freq_error(link, slots[-1]["pll_int"]), "changes": changes}
 
 
 def noise_seed(task):
@@ -515,7 +517,7 @@ def link_good(f, rounds):
 
 def study_settings(args):
     """One setting of every link: eight links at -10 dB over several seeds, then noise-free eight and two links."""
-    words = (args.periods, args.noise_gains, args.cn0_thr, args.pll_thr, args.lock_count)
+    words = (args.periods, args.noise_gains, args.cn0_thr, args.pll_thr, args.lock_count, args.freq_thr)
     settings = make_settings(*words)
     print("eight links at -10 dB per sample (32 LSB), seeds %s, %d rounds, %s" % (
         ",".join(str(seed) for seed in args.seeds), args.rounds, settings), flush=True)
@@ -528,10 +530,11 @@ def study_settings(args):
             print("  seed %d: %d of 8 links in track and held" % (seed, sum(good)), flush=True)
             for number, (f, g) in enumerate(zip(figures, good)):
                 print("    link %d: track from slot %s, held %d slots, %d slots without both locks (%d out of state 3), "
-                      "%d lock lost, %d slots in false lock, frequency error %+.1e, worst %.2f/256 chip, "
-                      "rms %.2f/256%s" % (number, "never" if f["first"] is None else f["first"], f["held"], f["out"],
-                                          f["not_track"], f["lost"], f["false"], f["freq"], f["worst"], f["rms"],
-                                          "" if g else "  MISS"), flush=True)
+                      "%d state changes, %d lock lost, %d slots in false lock, frequency error %+.1e, worst "
+                      "%.2f/256 chip, rms %.2f/256%s" % (
+                          number, "never" if f["first"] is None else f["first"], f["held"], f["out"], f["not_track"],
+                          f["changes"], f["lost"], f["false"], f["freq"], f["worst"], f["rms"],
+                          "" if g else "  MISS"), flush=True)
     results = {"eight links, -10 dB, seeds": ok}
     # Give a long lock count the slots it needs to set carrier lock, and the held slots after it
     rounds = 60 + args.lock_count // 2
@@ -555,6 +558,8 @@ def main():
     parser.add_argument("--periods", type=lambda v: int(v, 0), default=RESET_PERIODS, help="TRK_PERIODS of settings")
     parser.add_argument("--pll-thr", type=lambda v: int(v, 0), default=0x0800, help="TRK_PLL_THR of settings")
     parser.add_argument("--lock-count", type=int, default=8, help="TRK_LOCK_COUNT of settings")
+    parser.add_argument("--freq-thr", type=lambda v: int(v, 0), default=RESET_FREQ_THR,
+                        help="TRK_FREQ_THR of settings")
     parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=[1, 2, 3],
                         help="noise seeds of settings, comma separated")
     parser.add_argument("--rounds", type=int, default=300, help="rounds of settings at -10 dB")

@@ -12,6 +12,7 @@ from xt_code import CodeConfig, code_signs  # noqa: E402
 from xt_model import wipe_cos_sin  # noqa: E402
 
 MASK16 = (1 << 16) - 1
+MASK24 = (1 << 24) - 1
 MASK32 = (1 << 32) - 1
 MASK34 = (1 << 34) - 1
 MASK36 = (1 << 36) - 1
@@ -24,6 +25,11 @@ OFF, HANDOFF, PULL, TRACK, LOST = 0, 1, 2, 3, 4
 GEN_MASK = 15
 RECORD_TYPE = 0x54
 
+# Reset values of TRK_PERIODS, TRK_GAINS and TRK_FREQ_THR
+RESET_PERIODS = 0x00020A0A
+RESET_GAINS = 0x42750202
+RESET_FREQ_THR = 29826
+
 
 def signed(value, width):
     value &= (1 << width) - 1
@@ -35,7 +41,8 @@ def signed(value, width):
 class Settings:
     """Committed tracking settings of one link, decoded from the register words."""
 
-    def __init__(self, periods=0x00020A0A, gains=0x02050202, aid=0, pll_thr=0x0800, cn0_thr=0xFFA0, lock_count=8):
+    def __init__(self, periods=RESET_PERIODS, gains=RESET_GAINS, aid=0, pll_thr=0x0800, cn0_thr=0xFFA0, lock_count=8,
+                 freq_thr=RESET_FREQ_THR):
         self.periods = periods
         self.gains = gains
         self.t = max(10, periods & 15)
@@ -45,10 +52,15 @@ class Settings:
         self.kp = (gains >> 8) & 15
         self.ki = (gains >> 16) & 15
         self.kf = (gains >> 24) & 15
+        # A live gain of 0 gives the live lane the pass gain
+        self.kf_live = (gains >> 28) & 15 or self.kf
+        # A track gain of 0 stops the live FLL inside the first-dump gate and in track
+        self.kf_track = (gains >> 20) & 15
         self.aid = aid & MASK32
         self.pll_thr = pll_thr & MASK16
         self.cn0_thr = signed(cn0_thr, 16)
         self.lock_count = max(1, lock_count & 0xFF)
+        self.freq_thr = freq_thr & MASK24
 
     def period_log2(self, state, t_pass=None):
         if state == HANDOFF and t_pass is not None:
@@ -56,9 +68,11 @@ class Settings:
         return self.t if state == TRACK else self.t_pull
 
     def __repr__(self):
-        return ("Settings(t=%d, t_pull=%d, min_shift=%d, kd=%d, kp=%d, ki=%d, kf=%d, aid=%d, pll_thr=%d, "
-                "cn0_thr=%d, count=%d)" % (self.t, self.t_pull, self.min_shift, self.kd, self.kp, self.ki, self.kf,
-                                           self.aid, self.pll_thr, self.cn0_thr, self.lock_count))
+        return ("Settings(t=%d, t_pull=%d, min_shift=%d, kd=%d, kp=%d, ki=%d, kf=%d, kf_live=%d, kf_track=%d, aid=%d, "
+                "pll_thr=%d, cn0_thr=%d, count=%d, freq_thr=%d)" % (
+                    self.t, self.t_pull, self.min_shift, self.kd, self.kp, self.ki, self.kf, self.kf_live,
+                    self.kf_track, self.aid,
+                    self.pll_thr, self.cn0_thr, self.lock_count, self.freq_thr))
 
 
 # Context
@@ -66,9 +80,9 @@ class Settings:
 class Context:
     """Context of one link; every field is an integer as stored."""
 
-    FIELDS = ("chip", "frac", "rate", "rate0", "cphase", "fcw", "time", "pll_int", "angle", "angle_valid", "ind",
-              "sig", "dev", "sig_valid", "cn0", "carrier_lock", "carrier_count", "code_lock", "code_count", "coarse",
-              "state", "log2k", "gen", "skipped")
+    FIELDS = ("chip", "frac", "rate0", "cphase", "time", "pll_int", "freq", "angle", "angle_valid", "ind", "sig",
+              "dev", "sig_valid", "cn0", "carrier_lock", "carrier_count", "code_lock", "code_count", "coarse", "state",
+              "log2k", "gen", "skipped")
 
     def __init__(self, code, log2k=0, **fields):
         self.code = code
@@ -111,9 +125,8 @@ def handoff_context(code, log2k, chips, frac256, fcw, cap_time, settings):
     """Context of a handoff pass from the acquisition result."""
     fcw &= MASK32
     rate = steady_rate(fcw, log2k, settings.aid)
-    return Context(code, log2k, chip=chips % code.length, frac=(frac256 & 0xFF) << 24, rate=rate, rate0=rate,
-                   cphase=0,
-                   fcw=fcw, time=cap_time & MASK48, pll_int=fcw, angle=0, angle_valid=0, ind=0, sig=0, dev=0,
+    return Context(code, log2k, chip=chips % code.length, frac=(frac256 & 0xFF) << 24, rate0=rate, cphase=0,
+                   time=cap_time & MASK48, pll_int=fcw, freq=0, angle=0, angle_valid=0, ind=0, sig=0, dev=0,
                    sig_valid=0, cn0=0, carrier_lock=0, carrier_count=0, code_lock=1, code_count=0, coarse=1,
                    state=HANDOFF)
 
@@ -278,16 +291,36 @@ def discriminators(ctx, dump):
     """Angle, magnitude and error terms of a dump that the loops take."""
     a, mp = cordic(dump["means"][2], dump["means"][3])
     phi = fold(a)
-    fll = ctx.state in (HANDOFF, PULL) and ctx.angle_valid == 1 and not dump["first"]
+    # Pair two full dumps of one run, whatever the state
+    fll = ctx.angle_valid == 1 and not dump["first"] and dump["full"]
     dphi = fold(a - ctx.angle) if fll else 0
     q = code_error(dump["means"])
     return {"a": a, "mp": mp, "phi": phi, "dphi": dphi, "fll": fll, "q": q}
+
+
+def frequency_error(dphi, log2t, fcw_before, fcw_used, pll_int):
+    """Frequency error of the integrator from one pair of dumps, cycles per sample times 2^32.
+
+    The Costas angle moves by the true frequency minus the words the lane ran
+    on, from the middle of one period to the middle of the next; adding back
+    half of each word's excess over the integrator leaves the error of the
+    integrator itself.
+    """
+    words = signed(fcw_before, 32) + signed(fcw_used, 32) - 2 * signed(pll_int, 32)
+    return ((dphi << 16) >> log2t) + (words >> 1)
 
 
 # A slot's first dump feeds the PLL integrator only with a phase error below 1/8 cycle
 GATE_PHI = 8192
 # A live slot is settled from this dump on, later by the gap shift of its first dump
 SETTLE_ANSWERS = 2
+# Gain of the frequency indicator per pair of dumps, a right shift
+FREQ_SHIFT = 4
+
+
+def in_gate(freq, settings):
+    """The frequency indicator lies within half of TRK_FREQ_THR, about 1/(8G) at the reset settings."""
+    return abs(signed(freq, 32)) < (settings.freq_thr >> 1)
 
 
 def loop(ctx, dump, settings):
@@ -309,26 +342,41 @@ def loop(ctx, dump, settings):
     mp = d["mp"]
     handoff = dump["lane"] == "handoff"
     gap = max(0, nearest_log2(elapsed) - t) if dump["first"] else 0
+    gated = in_gate(ctx.freq, settings)
     if handoff:
         take = True
     else:
-        take = (dump["first"] and (gap == 0 or abs(phi) < GATE_PHI)) or dump["settled"]
+        take = (dump["first"] and (gap == 0 or (abs(phi) < GATE_PHI and gated))) or dump["settled"]
+
+    # Frequency measurement and indicator
+    pll_old = signed(ctx.pll_int, 32)
+    freq = signed(ctx.freq, 32)
+    meas = 0
+    if d["fll"]:
+        meas = frequency_error(dphi, t, dump["fcw_before"], dump["fcw_used"], pll_old)
+        freq = signed(freq + ((meas - freq) >> FREQ_SHIFT), 32)
+    if handoff:
+        kf = settings.kf
+    elif ctx.state == PULL and not gated:
+        kf = settings.kf_live
+    else:
+        kf = settings.kf_track or None
+    step = d["fll"] and kf is not None
 
     # Filters
     dll = (q << 17) >> (t + settings.kd + w)
-    pll_int = signed(ctx.pll_int, 32)
+    pll_int = pll_old
     if take:
         pll_int = signed(pll_int + ((phi << 16) >> (t + settings.ki + w + gap)), 32)
-    if d["fll"]:
-        pll_int = signed(pll_int + ((dphi << 16) >> (t + settings.kf + w)), 32)
+    if step:
+        pll_int = signed(pll_int + (meas >> kf), 32)
     fcw = signed(pll_int + ((phi << 16) >> (t + settings.kp + w)), 32)
     out.pll_int = pll_int & MASK32
-    out.fcw = fcw & MASK32
-    out.rate = (nominal_rate(ctx.log2k) + aid_term(fcw, settings.aid) + dll) & MASK34
+    out.freq = (freq - (pll_int - pll_old)) & MASK32
+    rate = (nominal_rate(ctx.log2k) + aid_term(fcw, settings.aid) + dll) & MASK34
     out.rate0 = steady_rate(pll_int, ctx.log2k, settings.aid)
     out.angle = d["a"]
-    # Keep the angle where the next dump ran on the same carrier word, or where the slot is settled
-    out.angle_valid = int(handoff or dump["first"] or dump["settled"])
+    out.angle_valid = 1
 
     # Lock detectors
     # Restart the indicator and the C/N0 filters on the first live dump after a handoff: its samples have
@@ -354,8 +402,9 @@ def loop(ctx, dump, settings):
         out.cn0 = signed(2 * lg(out.sig) - 2 * lg(out.dev) - 16 * t, 16)
         out.code_lock, out.code_count, _ = update_lock(ctx.code_lock, ctx.code_count,
                                                        out.cn0 >= settings.cn0_thr, settings.lock_count)
-    out.carrier_lock, out.carrier_count, _ = update_lock(ctx.carrier_lock, ctx.carrier_count,
-                                                         out.ind < settings.pll_thr, settings.lock_count)
+    carrier_agrees = out.ind < settings.pll_thr and abs(signed(out.freq, 32)) < settings.freq_thr
+    out.carrier_lock, out.carrier_count, _ = update_lock(ctx.carrier_lock, ctx.carrier_count, carrier_agrees,
+                                                         settings.lock_count)
     fell = ctx.code_lock == 1 and out.code_lock == 0
 
     # State
@@ -369,7 +418,7 @@ def loop(ctx, dump, settings):
         elif ctx.state == TRACK and not out.carrier_lock:
             out.state = PULL
     d.update({"dll": dll, "fell": fell, "restart": restart, "weight": w, "gap": gap, "take": take,
-              "elapsed": elapsed})
+              "elapsed": elapsed, "meas": meas, "step": step, "gated": gated, "fcw": fcw, "rate": rate})
     return out, lost, d
 
 
@@ -465,6 +514,7 @@ class Tracker:
         t_pass = None if live else pass_log2(self.log2n[link], log2k)
         log2t_start = settings.period_log2(ctx.state, t_pass)
         answers = {}
+        fcw_before = fcw
         settle_from = None
         dumps = []
         position = 0
@@ -487,7 +537,7 @@ class Tracker:
                     "gen": gen, "count": count, "log2t": log2t, "sums": sums,
                     "means": means(sums, log2t), "chip": (after >> 32) % length, "frac": after & MASK32,
                     "cphase": theta_after, "time": (t0 + position + count) & MASK48, "rate_used": rate,
-                    "fcw_used": fcw}
+                    "fcw_used": fcw, "fcw_before": fcw_before}
             if stop_at is not None and period == stop_at:
                 self.stop(link, dump["time"])
             current = self.ctx[link]
@@ -502,7 +552,7 @@ class Tracker:
             if full:
                 # A pass keeps its own period even after a stop
                 period_next = t_pass if not live else settings.period_log2(new.state)
-                answers[period] = (new.rate, new.fcw, period_next)
+                answers[period] = (terms["rate"], terms["fcw"], period_next)
             if live:
                 new.coarse = 0
             elif final:
@@ -522,6 +572,7 @@ class Tracker:
             dumps.append(dump)
             self.dumps.append(dump)
             p_prev, p_first, theta = last, after, theta_after
+            fcw_before = fcw
             position += count
             period += 1
         return dumps

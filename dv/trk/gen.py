@@ -33,7 +33,7 @@ IRQ_DETECTED, IRQ_REJECTED, IRQ_LOST = 0, 3, 4
 GAINS = 0x01050202
 # Reset values of the period and gain settings
 RESET_PERIODS = 0x00020A0A
-RESET_GAINS = 0x02050202
+RESET_GAINS = Settings().gains
 # Code lock threshold of the tests that commit their settings (the reset value is -96)
 CN0_THR = 0xFF80
 REQUANT_SHIFT = 4
@@ -992,7 +992,7 @@ def test_reset_mid_track(sc, args):
     sc.slot(0, 1300, last=False)
     sc.reset(6, TRK_TRACKED, 0, 0xFF, "TRK_TRACKED in the first cycle after reset")
     sc.read(trk_reg(0, TRK_STATUS), 0, MASK32, "TRK_STATUS after reset")
-    sc.read(trk_reg(0, TRK_GAINS), 0x02050202, MASK32, "TRK_GAINS reset value")
+    sc.read(trk_reg(0, TRK_GAINS), RESET_GAINS, MASK32, "TRK_GAINS reset value")
     sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS after reset")
     sc.read(IRQ_STATUS, 0, MASK32, "IRQ_STATUS after reset")
     # The sample counter restarts, so the signal gets a new time base
