@@ -198,6 +198,7 @@
 #define XT_TRK_CN0_THR(l)          (XT_TRK_BASE(l) + 0x10u)
 #define XT_TRK_LOCK_COUNT(l)       (XT_TRK_BASE(l) + 0x14u)
 #define XT_TRK_STATUS(l)           (XT_TRK_BASE(l) + 0x18u)
+#define XT_TRK_FREQ_THR(l)         (XT_TRK_BASE(l) + 0x1Cu)
 
 #define XT_TRK_PERIODS_T_SHIFT     0
 #define XT_TRK_PERIODS_T_MASK      0x0000000Fu
@@ -208,17 +209,21 @@
 #define XT_TRK_GAINS_KD_SHIFT      0
 #define XT_TRK_GAINS_KP_SHIFT      8
 #define XT_TRK_GAINS_KI_SHIFT      16
+#define XT_TRK_GAINS_KF_TRACK_SHIFT 20
 #define XT_TRK_GAINS_KF_SHIFT      24
-#define XT_TRK_GAINS_MASK          0x0F0F0F0Fu
+#define XT_TRK_GAINS_KF_LIVE_SHIFT 28
+#define XT_TRK_GAINS_MASK          0xFFFF0F0Fu
 #define XT_TRK_PLL_THR_MASK        0x0000FFFFu
 #define XT_TRK_CN0_THR_MASK        0x0000FFFFu
 #define XT_TRK_LOCK_COUNT_MASK     0x000000FFu
+#define XT_TRK_FREQ_THR_MASK       0x00FFFFFFu
 
 #define XT_TRK_PERIODS_RESET       0x00020A0Au
-#define XT_TRK_GAINS_RESET         0x02050202u
+#define XT_TRK_GAINS_RESET         0x32740202u
 #define XT_TRK_PLL_THR_RESET       0x00000800u
 #define XT_TRK_CN0_THR_RESET       0x0000FFA0u
 #define XT_TRK_LOCK_COUNT_RESET    8u
+#define XT_TRK_FREQ_THR_RESET      0x00007482u
 
 #define XT_TRK_STATUS_STATE_SHIFT  0
 #define XT_TRK_STATUS_STATE_MASK   0x00000007u

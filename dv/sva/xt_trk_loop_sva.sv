@@ -216,11 +216,9 @@ module xt_trk_loop_sva #(
       m_upd_valid |-> m_upd_lane == served_lane_reg &&
       m_upd[`XT_UPD_LINK] == served[`XT_DUMP_LINK]);
 
-  a_answer_fields :
+  a_answer_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_upd_valid |-> m_upd[`XT_UPD_RATE] == ctx_wr_data[`XT_CTX_RATE] &&
-      m_upd[`XT_UPD_FCW] == ctx_wr_data[`XT_CTX_FCW] &&
-      m_upd[`XT_UPD_LOG2T] >= `XT_TRK_LOG2TP_MIN);
+      m_upd_valid |-> m_upd[`XT_UPD_LOG2T] >= `XT_TRK_LOG2TP_MIN);
 
   // Leave out only short dumps
   a_full_taken :
@@ -246,45 +244,20 @@ module xt_trk_loop_sva #(
   wire read_tracked = read_state == `XT_TSTATE_HANDOFF || read_state == `XT_TSTATE_PULL ||
       read_state == `XT_TSTATE_TRACK;
 
-  // Settle a live slot from its dump 2 + g on, g being the gap shift of its first dump
-  function automatic [6:0] nearest_log2(input [`XT_TIME_W-1:0] value);
-    nearest_log2 = 7'd0;
-    for (int i = 1; i < `XT_TIME_W; i++) begin
-      if (value[i]) nearest_log2 = 7'(i) + {6'd0, value[i-1]};
-    end
-  endfunction
-
-  wire [`XT_TIME_W-1:0] served_elapsed = served[`XT_DUMP_TIME] - read_ctx_reg[`XT_CTX_TIME];
-  wire [6:0] served_exp = nearest_log2(served_elapsed);
-  wire [6:0] served_log2t = {3'd0, served[`XT_DUMP_LOG2T]};
-  wire [6:0] served_gap = (served_exp > served_log2t) ? served_exp - served_log2t : 7'd0;
-  wire live_write = ctx_wr_valid && busy_reg && served_lane_reg == LANE_LIVE;
-  reg [6:0] live_index_reg;
-  reg [6:0] live_settle_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      live_index_reg  <= 7'd0;
-      live_settle_reg <= 7'd0;
-    end else if (live_write) begin
-      if (served[`XT_DUMP_FIRST]) begin
-        live_index_reg  <= 7'd1;
-        live_settle_reg <= served_gap + 7'd2;
-      end else if (live_index_reg != '1) begin
-        live_index_reg <= live_index_reg + 7'd1;
-      end
-    end
-  end
-
-  wire served_settled = served_lane_reg == LANE_LIVE && !served[`XT_DUMP_FIRST] &&
-      live_index_reg >= live_settle_reg;
-
-  // Keep the angle for the FLL only after a pass dump, a slot's first dump or a settled one
+  // Keep the angle for the FLL after every dump the loops take
   a_angle_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_wr_valid |-> ctx_wr_data[`XT_CTX_ANGLE_VALID] ==
-      (!dump_left_out && (served_lane_reg == LANE_HANDOFF || served[`XT_DUMP_FIRST] ||
-      served_settled)));
+      ctx_wr_valid |-> ctx_wr_data[`XT_CTX_ANGLE_VALID] == !dump_left_out);
+
+  // Keep the frequency indicator plus the integrator where no pair was measured
+  // Every integrator step is taken from the indicator as well, so only a measurement moves the sum.
+  wire [31:0] read_sum = read_ctx_reg[`XT_CTX_FREQ] + read_ctx_reg[`XT_CTX_PLL_INT];
+  wire [31:0] write_sum = ctx_wr_data[`XT_CTX_FREQ] + ctx_wr_data[`XT_CTX_PLL_INT];
+  wire read_pair = read_ctx_reg[`XT_CTX_ANGLE_VALID] && !served[`XT_DUMP_FIRST] && served_full;
+
+  a_freq_follows_integrator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && !read_pair |-> write_sum == read_sum);
 
   // Report a loss exactly for a taken write that moves a tracked link to state 4
   reg wrote_loss_reg;

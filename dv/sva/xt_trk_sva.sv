@@ -227,7 +227,7 @@ module xt_trk_sva #(
       ho_prop_ctx[`XT_CTX_PLL_INT]
   ));
 
-  // Start each lane on the steady rates, equal to the aided ones in a pass
+  // Start each lane on the steady rates
   a_load_steady_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_load[0] |-> lane_load_rate[0+:RATE_W] == live_prop_ctx[`XT_CTX_RATE0] &&
@@ -236,9 +236,7 @@ module xt_trk_sva #(
   a_load_steady_handoff :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_load[HANDOFF] |-> lane_load_rate[HANDOFF*RATE_W+:RATE_W] == ho_prop_ctx[`XT_CTX_RATE0] &&
-      lane_load_fcw[HANDOFF*32+:32] == ho_prop_ctx[`XT_CTX_PLL_INT] &&
-      ho_prop_ctx[`XT_CTX_RATE0] == ho_prop_ctx[`XT_CTX_RATE] &&
-      ho_prop_ctx[`XT_CTX_PLL_INT] == ho_prop_ctx[`XT_CTX_FCW]);
+      lane_load_fcw[HANDOFF*32+:32] == ho_prop_ctx[`XT_CTX_PLL_INT]);
 
   // Count requests and answers of each owner
   reg [3:0] live_open_reg;

@@ -23,7 +23,6 @@ module xt_csr_trk (
 
   localparam LINKS = `XT_LINKS;
   localparam DATA_W = 32;
-  localparam SETTINGS = 6;
   localparam SLOTS = 8;
 
   // Word addresses
@@ -41,19 +40,20 @@ module xt_csr_trk (
   localparam PLL_THR = 3;
   localparam CN0_THR = 4;
   localparam LOCK_COUNT = 5;
+  localparam FREQ_THR = 7;
 
   reg [DATA_W-1:0] staged_reg[0:LINKS*SLOTS-1];
   reg [DATA_W-1:0] committed_reg[0:LINKS*SLOTS-1];
   reg [DATA_W-1:0] drops_reg;
   reg [DATA_W-1:0] overlaps_reg;
 
-  wire page_wr = (wr_addr[9:6] == TRK_PAGE) && (wr_addr[2:0] <= REG_STATUS);
-  wire page_rd = (rd_addr[9:6] == TRK_PAGE) && (rd_addr[2:0] <= REG_STATUS);
+  wire page_wr = (wr_addr[9:6] == TRK_PAGE);
+  wire page_rd = (rd_addr[9:6] == TRK_PAGE);
   wire [2:0] wr_link = wr_addr[5:3];
   wire [2:0] wr_index = wr_addr[2:0];
   wire [2:0] rd_link = rd_addr[5:3];
   wire [2:0] rd_index = rd_addr[2:0];
-  wire wr_setting = wr && page_wr && (wr_index < SETTINGS);
+  wire wr_setting = wr && page_wr && (wr_index != REG_STATUS);
   wire wr_cmd = wr && (wr_addr == ADDR_CMD);
   wire commit = wr_cmd && wr_data[0];
   wire [2:0] cmd_link = wr_data[6:4];
@@ -82,8 +82,8 @@ module xt_csr_trk (
         for (s = 0; s < SLOTS; s = s + 1) committed_reg[n*SLOTS+s] <= reset_value(s[2:0]);
       end
     end else if (commit) begin
-      for (s = 0; s < SETTINGS; s = s + 1) begin
-        committed_reg[cmd_link*SLOTS+s] <= staged_reg[cmd_link*SLOTS+s];
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (s[2:0] != REG_STATUS) committed_reg[cmd_link*SLOTS+s] <= staged_reg[cmd_link*SLOTS+s];
       end
     end
   end
@@ -110,8 +110,7 @@ module xt_csr_trk (
       wire [DATA_W-1:0] periods = committed_reg[link*SLOTS+PERIODS];
       wire [DATA_W-1:0] gains = committed_reg[link*SLOTS+GAINS];
       wire [7:0] count = committed_reg[link*SLOTS+LOCK_COUNT][7:0];
-      wire unused_bits = ^{periods[31:20], periods[15:12], periods[7:4], gains[31:28],
-                           gains[23:20], gains[15:12], gains[7:4]};
+      wire unused_bits = ^{periods[31:20], periods[15:12], periods[7:4], gains[15:12], gains[7:4]};
       wire [`XT_TSTATE_W-1:0] state = link_state[link*`XT_TSTATE_W+:`XT_TSTATE_W];
       wire [`XT_TRK_CFG_W-1:0] cfg;
 
@@ -125,10 +124,13 @@ module xt_csr_trk (
       assign cfg[`XT_TCFG_KP] = gains[11:8];
       assign cfg[`XT_TCFG_KI] = gains[19:16];
       assign cfg[`XT_TCFG_KF] = gains[27:24];
+      assign cfg[`XT_TCFG_KF_LIVE] = gains[31:28];
+      assign cfg[`XT_TCFG_KF_TRACK] = gains[23:20];
       assign cfg[`XT_TCFG_AID] = committed_reg[link*SLOTS+AID];
       assign cfg[`XT_TCFG_PLL_THR] = committed_reg[link*SLOTS+PLL_THR][15:0];
       assign cfg[`XT_TCFG_CN0_THR] = committed_reg[link*SLOTS+CN0_THR][15:0];
       assign cfg[`XT_TCFG_LOCK_COUNT] = (count == 8'd0) ? 8'd1 : count;
+      assign cfg[`XT_TCFG_FREQ_THR] = committed_reg[link*SLOTS+FREQ_THR][23:0];
 
       assign trk_cfg[link*`XT_TRK_CFG_W+:`XT_TRK_CFG_W] = cfg;
 
@@ -169,10 +171,11 @@ module xt_csr_trk (
     begin
       case (index)
         PERIODS: reset_value = 32'h0002_0A0A;
-        GAINS: reset_value = 32'h0205_0202;
+        GAINS: reset_value = 32'h3274_0202;
         PLL_THR: reset_value = 32'h0000_0800;
         CN0_THR: reset_value = 32'h0000_FFA0;
         LOCK_COUNT: reset_value = 32'h0000_0008;
+        FREQ_THR: reset_value = 32'h0000_7482;
         default: reset_value = {DATA_W{1'b0}};
       endcase
     end
@@ -183,9 +186,10 @@ module xt_csr_trk (
     begin
       case (index)
         PERIODS: write_mask = 32'h000F_0F0F;
-        GAINS: write_mask = 32'h0F0F_0F0F;
+        GAINS: write_mask = 32'hFFFF_0F0F;
         PLL_THR, CN0_THR: write_mask = 32'h0000_FFFF;
         LOCK_COUNT: write_mask = 32'h0000_00FF;
+        FREQ_THR: write_mask = 32'h00FF_FFFF;
         default: write_mask = {DATA_W{1'b1}};
       endcase
     end

@@ -229,32 +229,31 @@
 `define XT_TSTATE_LOST    3'd4
 
 // Link context
-`define XT_CTX_W          507
+`define XT_CTX_W          473
 `define XT_CTX_CHIP         24:0
 `define XT_CTX_FRAC         56:25
-`define XT_CTX_RATE         90:57
-`define XT_CTX_CPHASE       122:91
-`define XT_CTX_FCW          154:123
-`define XT_CTX_TIME         202:155
-`define XT_CTX_PLL_INT      234:203
-`define XT_CTX_ANGLE        250:235
-`define XT_CTX_ANGLE_VALID  251
-`define XT_CTX_IND          267:252
-`define XT_CTX_SIG          303:268
-`define XT_CTX_DEV          339:304
-`define XT_CTX_SIG_VALID    340
-`define XT_CTX_CN0          356:341
-`define XT_CTX_CLOCK        357
-`define XT_CTX_CCOUNT       365:358
-`define XT_CTX_KLOCK        366
-`define XT_CTX_KCOUNT       374:367
-`define XT_CTX_COARSE       375
-`define XT_CTX_STATE        378:376
-`define XT_CTX_CFG          458:379
-`define XT_CTX_LOG2K        460:459
-`define XT_CTX_RATE0        494:461
-`define XT_CTX_GEN          498:495
-`define XT_CTX_SKIPPED      506:499
+`define XT_CTX_CPHASE       88:57
+`define XT_CTX_TIME         136:89
+`define XT_CTX_PLL_INT      168:137
+`define XT_CTX_FREQ         200:169
+`define XT_CTX_ANGLE        216:201
+`define XT_CTX_ANGLE_VALID  217
+`define XT_CTX_IND          233:218
+`define XT_CTX_SIG          269:234
+`define XT_CTX_DEV          305:270
+`define XT_CTX_SIG_VALID    306
+`define XT_CTX_CN0          322:307
+`define XT_CTX_CLOCK        323
+`define XT_CTX_CCOUNT       331:324
+`define XT_CTX_KLOCK        332
+`define XT_CTX_KCOUNT       340:333
+`define XT_CTX_COARSE       341
+`define XT_CTX_STATE        344:342
+`define XT_CTX_CFG          424:345
+`define XT_CTX_LOG2K        426:425
+`define XT_CTX_RATE0        460:427
+`define XT_CTX_GEN          464:461
+`define XT_CTX_SKIPPED      472:465
 
 // Handoff command
 `define XT_HO_W           202
@@ -268,7 +267,7 @@
 `define XT_HO_CFG          201:122
 
 // Committed tracking settings of one link
-`define XT_TRK_CFG_W      100
+`define XT_TRK_CFG_W      132
 `define XT_TCFG_LOG2T        3:0
 `define XT_TCFG_LOG2TP       7:4
 `define XT_TCFG_KD           11:8
@@ -280,6 +279,9 @@
 `define XT_TCFG_CN0_THR      87:72
 `define XT_TCFG_LOCK_COUNT   95:88
 `define XT_TCFG_MIN_SHIFT    99:96
+`define XT_TCFG_KF_LIVE      103:100
+`define XT_TCFG_KF_TRACK     107:104
+`define XT_TCFG_FREQ_THR     131:108
 
 // Tracking status of one link
 `define XT_TRK_STATUS_W   27
@@ -290,7 +292,7 @@
 `define XT_TST_SKIPPED      26:19
 
 // Lane dump
-`define XT_DUMP_W         361
+`define XT_DUMP_W         425
 `define XT_DUMP_LINK         2:0
 `define XT_DUMP_LANE         3
 `define XT_DUMP_FULL         4
@@ -309,6 +311,8 @@
 `define XT_DUMP_TIME         355:308
 `define XT_DUMP_GEN          359:356
 `define XT_DUMP_FIRST        360
+`define XT_DUMP_FCW_USED     392:361
+`define XT_DUMP_FCW_BEFORE   424:393
 
 // Loop answer to a lane
 `define XT_UPD_W          73

@@ -205,9 +205,7 @@ module xt_trk_handoff #(
     pass_ctx = {`XT_CTX_W{1'b0}};
     pass_ctx[`XT_CTX_CHIP] = ctx_cmd[`XT_HO_CHIPS];
     pass_ctx[`XT_CTX_FRAC] = {ctx_cmd[`XT_HO_FRAC], 24'd0};
-    pass_ctx[`XT_CTX_RATE] = ctx_rate;
     pass_ctx[`XT_CTX_RATE0] = ctx_rate;
-    pass_ctx[`XT_CTX_FCW] = ctx_cmd[`XT_HO_FCW];
     pass_ctx[`XT_CTX_TIME] = ctx_cmd[`XT_HO_TIME];
     pass_ctx[`XT_CTX_PLL_INT] = ctx_cmd[`XT_HO_FCW];
     pass_ctx[`XT_CTX_KLOCK] = 1'b1;

@@ -88,6 +88,7 @@ module xt_trk_lane #(
   reg [RATE_W-1:0] rate_reg;
   reg [PHASE_W-1:0] theta_reg;
   reg [PHASE_W-1:0] fcw_reg;
+  reg [PHASE_W-1:0] fcw_before_reg;
   reg [TIME_W-1:0] time_reg;
 
   // Period
@@ -144,6 +145,8 @@ module xt_trk_lane #(
   reg tok_first_dump_reg;
   reg [COUNT_W-1:0] tok_count_reg;
   reg [LOG2T_W-1:0] tok_log2t_reg;
+  reg [PHASE_W-1:0] tok_fcw_reg;
+  reg [PHASE_W-1:0] tok_fcw_before_reg;
 
   // Dump fields of the one dump in flight
   reg [LINK_W-1:0] meta_link_reg;
@@ -157,6 +160,8 @@ module xt_trk_lane #(
   reg [PHASE_W-1:0] meta_frac_reg;
   reg [PHASE_W-1:0] meta_cphase_reg;
   reg [TIME_W-1:0] meta_time_reg;
+  reg [PHASE_W-1:0] meta_fcw_reg;
+  reg [PHASE_W-1:0] meta_fcw_before_reg;
 
   // Dump output
   reg dump_valid_reg;
@@ -171,6 +176,8 @@ module xt_trk_lane #(
   reg [PHASE_W-1:0] dump_frac_reg;
   reg [PHASE_W-1:0] dump_cphase_reg;
   reg [TIME_W-1:0] dump_time_reg;
+  reg [PHASE_W-1:0] dump_fcw_reg;
+  reg [PHASE_W-1:0] dump_fcw_before_reg;
 
   wire [1:0] gen_pair;
   wire [CHIP_W-1:0] gen_phase;
@@ -234,11 +241,12 @@ module xt_trk_lane #(
 
   always @(posedge clk) begin
     if (start_load) begin
-      frac_reg  <= load_frac;
-      rate_reg  <= load_rate;
+      frac_reg <= load_frac;
+      rate_reg <= load_rate;
       theta_reg <= load_cphase;
-      fcw_reg   <= load_fcw;
-      time_reg  <= load_time;
+      fcw_reg <= load_fcw;
+      fcw_before_reg <= load_fcw;
+      time_reg <= load_time;
     end else begin
       if (gen_load) ahead_reg <= {{(RATE_W - PHASE_W) {1'b0}}, frac_reg} + rate_reg;
       if (step) begin
@@ -247,6 +255,7 @@ module xt_trk_lane #(
         theta_reg <= theta_reg + fcw_reg;
       end
       if (accept) time_reg <= time_reg + 1'b1;
+      if (period_end) fcw_before_reg <= fcw_reg;
       if (apply) begin
         rate_reg <= next_rate_reg;
         fcw_reg  <= next_fcw_reg;
@@ -543,6 +552,8 @@ module xt_trk_lane #(
     tok_first_dump_reg <= first_dump_reg;
     tok_count_reg <= count_after;
     tok_log2t_reg <= log2t_reg;
+    tok_fcw_reg <= fcw_reg;
+    tok_fcw_before_reg <= fcw_before_reg;
   end
 
   // Mark the first dump of the slot or pass
@@ -567,6 +578,8 @@ module xt_trk_lane #(
       meta_frac_reg       <= frac_reg;
       meta_cphase_reg     <= theta_reg;
       meta_time_reg       <= time_reg;
+      meta_fcw_reg        <= tok_fcw_reg;
+      meta_fcw_before_reg <= tok_fcw_before_reg;
     end
   end
 
@@ -591,6 +604,8 @@ module xt_trk_lane #(
       dump_frac_reg   <= meta_frac_reg;
       dump_cphase_reg <= meta_cphase_reg;
       dump_time_reg   <= meta_time_reg;
+      dump_fcw_reg    <= meta_fcw_reg;
+      dump_fcw_before_reg <= meta_fcw_before_reg;
     end
   end
 
@@ -606,6 +621,8 @@ module xt_trk_lane #(
   end
 
   assign m_dump = {
+    dump_fcw_before_reg,
+    dump_fcw_reg,
     dump_first_reg,
     dump_gen_reg,
     dump_time_reg,

@@ -54,38 +54,51 @@ module xt_trk_loop #(
   localparam [PHASE_ERR_W:0] GATE_PHI = 16'd8192;
   localparam [SKIP_W-1:0] SKIP_MAX = {SKIP_W{1'b1}};
   localparam [EXP_W-1:0] SETTLE_FIRST = 6'd1;
+  localparam [SHIFT_W-1:0] FREQ_SHIFT = 7'd4;
+  localparam FREQ_MAG_W = 33;
+  localparam THR_W = 24;
 
   // Processing steps
-  localparam STEP_W = 5;
-  localparam [STEP_W-1:0] ST_IDLE = 5'd0;
-  localparam [STEP_W-1:0] ST_READ = 5'd1;
-  localparam [STEP_W-1:0] ST_LATCH = 5'd2;
-  localparam [STEP_W-1:0] ST_GAP_LOW = 5'd3;
-  localparam [STEP_W-1:0] ST_GAP_HIGH = 5'd4;
-  localparam [STEP_W-1:0] ST_LOG_GAP = 5'd5;
-  localparam [STEP_W-1:0] ST_WEIGHT = 5'd6;
-  localparam [STEP_W-1:0] ST_CORDIC = 5'd7;
-  localparam [STEP_W-1:0] ST_DPHI = 5'd8;
-  localparam [STEP_W-1:0] ST_PLL_P = 5'd9;
-  localparam [STEP_W-1:0] ST_PLL_F = 5'd10;
-  localparam [STEP_W-1:0] ST_FCW = 5'd11;
-  localparam [STEP_W-1:0] ST_MULTIPLY = 5'd12;
-  localparam [STEP_W-1:0] ST_IND_DIFF = 5'd13;
-  localparam [STEP_W-1:0] ST_IND = 5'd14;
-  localparam [STEP_W-1:0] ST_SIG_DIFF = 5'd15;
-  localparam [STEP_W-1:0] ST_SIG = 5'd16;
-  localparam [STEP_W-1:0] ST_SIG_ABS = 5'd17;
-  localparam [STEP_W-1:0] ST_DEV_DIFF = 5'd18;
-  localparam [STEP_W-1:0] ST_DEV = 5'd19;
-  localparam [STEP_W-1:0] ST_LOG = 5'd20;
-  localparam [STEP_W-1:0] ST_CN0_LOG = 5'd21;
-  localparam [STEP_W-1:0] ST_CN0 = 5'd22;
-  localparam [STEP_W-1:0] ST_LOCK = 5'd23;
-  localparam [STEP_W-1:0] ST_RATE0 = 5'd24;
-  localparam [STEP_W-1:0] ST_RATE_AID = 5'd25;
-  localparam [STEP_W-1:0] ST_RATE_DLL = 5'd26;
-  localparam [STEP_W-1:0] ST_STATE = 5'd27;
-  localparam [STEP_W-1:0] ST_WRITE = 5'd28;
+  localparam STEP_W = 6;
+  localparam [STEP_W-1:0] ST_IDLE = 6'd0;
+  localparam [STEP_W-1:0] ST_READ = 6'd1;
+  localparam [STEP_W-1:0] ST_LATCH = 6'd2;
+  localparam [STEP_W-1:0] ST_GAP_LOW = 6'd3;
+  localparam [STEP_W-1:0] ST_GAP_HIGH = 6'd4;
+  localparam [STEP_W-1:0] ST_LOG_GAP = 6'd5;
+  localparam [STEP_W-1:0] ST_WEIGHT = 6'd6;
+  localparam [STEP_W-1:0] ST_GATE = 6'd7;
+  localparam [STEP_W-1:0] ST_CORDIC = 6'd8;
+  localparam [STEP_W-1:0] ST_DPHI = 6'd9;
+  localparam [STEP_W-1:0] ST_WORDS = 6'd10;
+  localparam [STEP_W-1:0] ST_WORDS_PLL = 6'd11;
+  localparam [STEP_W-1:0] ST_HALF = 6'd12;
+  localparam [STEP_W-1:0] ST_MEAS = 6'd13;
+  localparam [STEP_W-1:0] ST_FREQ_DIFF = 6'd14;
+  localparam [STEP_W-1:0] ST_FREQ = 6'd15;
+  localparam [STEP_W-1:0] ST_PLL_P = 6'd16;
+  localparam [STEP_W-1:0] ST_PLL_F = 6'd17;
+  localparam [STEP_W-1:0] ST_FREQ_ADD = 6'd18;
+  localparam [STEP_W-1:0] ST_FREQ_SUB = 6'd19;
+  localparam [STEP_W-1:0] ST_FREQ_ABS = 6'd20;
+  localparam [STEP_W-1:0] ST_FCW = 6'd21;
+  localparam [STEP_W-1:0] ST_MULTIPLY = 6'd22;
+  localparam [STEP_W-1:0] ST_IND_DIFF = 6'd23;
+  localparam [STEP_W-1:0] ST_IND = 6'd24;
+  localparam [STEP_W-1:0] ST_SIG_DIFF = 6'd25;
+  localparam [STEP_W-1:0] ST_SIG = 6'd26;
+  localparam [STEP_W-1:0] ST_SIG_ABS = 6'd27;
+  localparam [STEP_W-1:0] ST_DEV_DIFF = 6'd28;
+  localparam [STEP_W-1:0] ST_DEV = 6'd29;
+  localparam [STEP_W-1:0] ST_LOG = 6'd30;
+  localparam [STEP_W-1:0] ST_CN0_LOG = 6'd31;
+  localparam [STEP_W-1:0] ST_CN0 = 6'd32;
+  localparam [STEP_W-1:0] ST_LOCK = 6'd33;
+  localparam [STEP_W-1:0] ST_RATE0 = 6'd34;
+  localparam [STEP_W-1:0] ST_RATE_AID = 6'd35;
+  localparam [STEP_W-1:0] ST_RATE_DLL = 6'd36;
+  localparam [STEP_W-1:0] ST_STATE = 6'd37;
+  localparam [STEP_W-1:0] ST_WRITE = 6'd38;
 
   // Processor
   reg [STEP_W-1:0] step_reg;
@@ -117,6 +130,14 @@ module xt_trk_loop #(
   reg lost_reg;
   reg lost_check_reg;
   reg [3:0] log2t_reg;
+
+  // Frequency measurement and the answer of a full dump
+  reg [31:0] pll_old_reg;
+  reg signed [ALU_W-1:0] meas_reg;
+  reg [FREQ_MAG_W-1:0] freq_mag_reg;
+  reg gated_reg;
+  reg [31:0] fcw_reg;
+  reg [RATE_W-1:0] rate_reg;
 
   // Shared adder
   reg signed [ALU_W-1:0] operand_a_reg;
@@ -162,6 +183,9 @@ module xt_trk_loop #(
   wire [3:0] cfg_kp = cfg_reg[`XT_TCFG_KP];
   wire [3:0] cfg_ki = cfg_reg[`XT_TCFG_KI];
   wire [3:0] cfg_kf = cfg_reg[`XT_TCFG_KF];
+  wire [3:0] cfg_kf_live = cfg_reg[`XT_TCFG_KF_LIVE];
+  wire [3:0] cfg_kf_track = cfg_reg[`XT_TCFG_KF_TRACK];
+  wire [THR_W-1:0] cfg_freq_thr = cfg_reg[`XT_TCFG_FREQ_THR];
   wire [31:0] cfg_aid = cfg_reg[`XT_TCFG_AID];
   wire [15:0] cfg_pll_thr = cfg_reg[`XT_TCFG_PLL_THR];
   wire [15:0] cfg_cn0_thr = cfg_reg[`XT_TCFG_CN0_THR];
@@ -173,6 +197,9 @@ module xt_trk_loop #(
   wire coarse = ctx_reg[`XT_CTX_COARSE];
   wire [1:0] log2k = ctx_reg[`XT_CTX_LOG2K];
   wire [31:0] pll_int = ctx_reg[`XT_CTX_PLL_INT];
+  wire [31:0] freq = ctx_reg[`XT_CTX_FREQ];
+  wire [31:0] fcw_used = head[`XT_DUMP_FCW_USED];
+  wire [31:0] fcw_before = head[`XT_DUMP_FCW_BEFORE];
   wire [TIME_W-1:0] ctx_time = ctx_reg[`XT_CTX_TIME];
   wire [SKIP_W-1:0] skipped = ctx_reg[`XT_CTX_SKIPPED];
   wire [RATE_W-1:0] nominal_rate = {2'b01, 32'd0} >> log2k;
@@ -204,15 +231,21 @@ module xt_trk_loop #(
   wire live_dump = (head_lane != LANE_HANDOFF);
   wire head_settled = live_dump && !head_first && (settle_wait_reg == {EXP_W{1'b0}});
 
-  // Take the FLL between the first two dumps of a slot, between two settled ones and between any
-  // two of a pass
-  wire pull_in = (old_state == `XT_TSTATE_HANDOFF) || (old_state == `XT_TSTATE_PULL);
-  wire use_fll = pull_in && angle_valid && !head_first;
+  // Measure the frequency between two full dumps of one run, in every state
+  wire use_fll = angle_valid && !head_first && head_full;
 
-  // Feed the integrator from the pass, from a live slot's first dump within 1/8 cycle and from
-  // every settled live dump
+  // Step the integrator at the pass gain, at the live pull-in gain outside the gate, else at the
+  // track gain, where a gain of 0 stops the FLL
+  wire live_pull = (old_state == `XT_TSTATE_PULL) && !gated_reg;
+  wire [3:0] kf_live = (cfg_kf_live != 4'd0) ? cfg_kf_live : cfg_kf;
+  wire [3:0] kf_select = (head_lane == LANE_HANDOFF) ? cfg_kf : live_pull ? kf_live : cfg_kf_track;
+  wire fll_step = use_fll && ((head_lane == LANE_HANDOFF) || live_pull || (cfg_kf_track != 4'd0));
+
+  // Feed the integrator from the pass, from a live slot's first dump within 1/8 cycle and inside
+  // the frequency gate, and from every settled live dump
   wire use_integrator = (head_lane == LANE_HANDOFF) ||
-      (head_first && (gap_reg == {EXP_W{1'b0}} || phi_magnitude < GATE_PHI)) || head_settled;
+      (head_first && (gap_reg == {EXP_W{1'b0}} || (phi_magnitude < GATE_PHI && gated_reg))) ||
+      head_settled;
 
   // Start the indicator and the C/N0 filters again at the first live dump after a pass
   // The pass correlates 4-bit samples without gaps, so neither its level nor its phase error
@@ -292,7 +325,7 @@ module xt_trk_loop #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (multiply_start),
-      .s_signed  (ctx_reg[`XT_CTX_FCW]),
+      .s_signed  (fcw_reg),
       .s_unsigned(cfg_aid),
       .done      (multiply_done),
       .m_high    (aid)
@@ -374,6 +407,51 @@ module xt_trk_loop #(
         alu_sub   = 1'b1;
         alu_carry = 1'b1;
       end
+      ST_GATE, ST_FREQ_ABS: begin
+        alu_b     = {{(ALU_W - 32) {freq[31]}}, freq};
+        alu_sub   = freq[31];
+        alu_carry = freq[31];
+      end
+      ST_WORDS: begin
+        alu_a = {{(ALU_W - 32) {fcw_before[31]}}, fcw_before};
+        alu_b = {{(ALU_W - 32) {fcw_used[31]}}, fcw_used};
+      end
+      ST_WORDS_PLL: begin
+        alu_a     = scratch_reg;
+        alu_b     = {{(ALU_W - 33) {pll_int[31]}}, pll_int, 1'b0};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
+      end
+      ST_HALF: begin
+        alu_b     = scratch_reg;
+        alu_shift = 7'd1;
+      end
+      ST_MEAS: begin
+        alu_a     = scratch_reg;
+        alu_b     = dphi_scaled;
+        alu_shift = {3'd0, log2t};
+      end
+      ST_FREQ_DIFF: begin
+        alu_a     = meas_reg;
+        alu_b     = {{(ALU_W - 32) {freq[31]}}, freq};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
+      end
+      ST_FREQ: begin
+        alu_a     = {{(ALU_W - 32) {freq[31]}}, freq};
+        alu_b     = use_fll ? scratch_reg : {ALU_W{1'b0}};
+        alu_shift = FREQ_SHIFT;
+      end
+      ST_FREQ_ADD: begin
+        alu_a = {{(ALU_W - 32) {freq[31]}}, freq};
+        alu_b = {{(ALU_W - 32) {pll_old_reg[31]}}, pll_old_reg};
+      end
+      ST_FREQ_SUB: begin
+        alu_a     = scratch_reg;
+        alu_b     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
+      end
       ST_PLL_P: begin
         alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
         alu_b     = use_integrator ? phi_scaled : {ALU_W{1'b0}};
@@ -381,8 +459,8 @@ module xt_trk_loop #(
       end
       ST_PLL_F: begin
         alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
-        alu_b     = use_fll ? dphi_scaled : {ALU_W{1'b0}};
-        alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kf};
+        alu_b     = fll_step ? meas_reg : {ALU_W{1'b0}};
+        alu_shift = {3'd0, kf_select};
       end
       ST_FCW: begin
         alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
@@ -398,7 +476,7 @@ module xt_trk_loop #(
         alu_b = {{(ALU_W - 33) {aid[32]}}, aid};
       end
       ST_RATE_DLL: begin
-        alu_a     = {{(ALU_W - RATE_W) {1'b0}}, ctx_reg[`XT_CTX_RATE]};
+        alu_a     = {{(ALU_W - RATE_W) {1'b0}}, rate_reg};
         alu_b     = q_scaled;
         alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kd};
       end
@@ -474,7 +552,8 @@ module xt_trk_loop #(
   wire alu_write = alu_step && phase_reg;
 
   // Update the lock detectors
-  wire carrier_in_lock = ctx_reg[`XT_CTX_IND] < cfg_pll_thr;
+  wire carrier_in_lock = (ctx_reg[`XT_CTX_IND] < cfg_pll_thr) &&
+      (freq_mag_reg < {{(FREQ_MAG_W - THR_W) {1'b0}}, cfg_freq_thr});
   wire code_in_lock = $signed(ctx_reg[`XT_CTX_CN0]) >= $signed(cfg_cn0_thr);
   wire carrier_lock_next;
   wire [7:0] carrier_count_next;
@@ -555,7 +634,7 @@ module xt_trk_loop #(
           count_reg <= count_reg + 1'b1;
           if (count_reg == 2'd3) step_reg <= step_reg + 1'b1;
         end
-        ST_WEIGHT: step_reg <= ST_CORDIC;
+        ST_WEIGHT: step_reg <= ST_GATE;
         ST_CORDIC: begin
           if (cordic_ready_reg) step_reg <= ST_DPHI;
         end
@@ -617,6 +696,9 @@ module xt_trk_loop #(
     if (alu_write) begin
       case (step_reg)
         ST_DPHI: dphi_reg <= alu_result[PHASE_ERR_W-1:0];
+        ST_WORDS, ST_WORDS_PLL, ST_HALF, ST_FREQ_DIFF, ST_FREQ_ADD: scratch_reg <= alu_result;
+        ST_MEAS: meas_reg <= alu_result;
+        ST_GATE, ST_FREQ_ABS: freq_mag_reg <= alu_result[FREQ_MAG_W-1:0];
         ST_SIG_DIFF: sig_diff_reg <= alu_result;
         ST_IND_DIFF, ST_SIG_ABS, ST_DEV_DIFF, ST_CN0_LOG: scratch_reg <= alu_result;
         default: ;
@@ -631,9 +713,8 @@ module xt_trk_loop #(
     if (alu_write) begin
       case (step_reg)
         ST_PLL_P, ST_PLL_F: ctx_reg[`XT_CTX_PLL_INT] <= alu_result[31:0];
-        ST_FCW: ctx_reg[`XT_CTX_FCW] <= alu_result[31:0];
+        ST_FREQ, ST_FREQ_SUB: ctx_reg[`XT_CTX_FREQ] <= alu_result[31:0];
         ST_RATE0: ctx_reg[`XT_CTX_RATE0] <= alu_result[RATE_W-1:0];
-        ST_RATE_AID, ST_RATE_DLL: ctx_reg[`XT_CTX_RATE] <= alu_result[RATE_W-1:0];
         ST_IND: ctx_reg[`XT_CTX_IND] <= alu_result[15:0];
         ST_SIG: ctx_reg[`XT_CTX_SIG] <= alu_result[35:0];
         ST_DEV: ctx_reg[`XT_CTX_DEV] <= alu_result[35:0];
@@ -656,8 +737,7 @@ module xt_trk_loop #(
       ctx_reg[`XT_CTX_TIME] <= head_time;
       ctx_reg[`XT_CTX_STATE] <= state_next;
       ctx_reg[`XT_CTX_GEN] <= head[`XT_DUMP_GEN];
-      ctx_reg[`XT_CTX_ANGLE_VALID] <= dump_taken &&
-          (head_lane == LANE_HANDOFF || head_first || head_settled);
+      ctx_reg[`XT_CTX_ANGLE_VALID] <= dump_taken;
       if (dump_taken) ctx_reg[`XT_CTX_ANGLE] <= angle_reg;
       if (head_full) ctx_reg[`XT_CTX_SIG_VALID] <= 1'b1;
       if (dump_left_out && skipped != SKIP_MAX) begin
@@ -671,6 +751,17 @@ module xt_trk_loop #(
         ctx_reg[`XT_CTX_CCOUNT] <= 8'd0;
       end
     end
+  end
+
+  // Keep the integrator as read, the gate and the answer of a full dump
+  // The gate compares the magnitude that the adder formed in the step before the CORDIC wait.
+  always @(posedge clk) begin
+    if (step_reg == ST_LATCH) pll_old_reg <= ctx_rd_data[`XT_CTX_PLL_INT];
+    if (step_reg == ST_CORDIC)
+      gated_reg <= freq_mag_reg < {{(FREQ_MAG_W - THR_W + 1) {1'b0}}, cfg_freq_thr[THR_W-1:1]};
+    if (alu_write && step_reg == ST_FCW) fcw_reg <= alu_result[31:0];
+    if (alu_write && (step_reg == ST_RATE_AID || step_reg == ST_RATE_DLL))
+      rate_reg <= alu_result[RATE_W-1:0];
   end
 
   // Hold the outcome for the write
@@ -703,7 +794,7 @@ module xt_trk_loop #(
     upd_link[LINK_W-1:0] = link_reg;
   end
 
-  assign m_upd = {log2t_reg, ctx_reg[`XT_CTX_FCW], ctx_reg[`XT_CTX_RATE], upd_link};
+  assign m_upd = {log2t_reg, fcw_reg, rate_reg, upd_link};
   assign ho_written = write_now && (head_lane == LANE_HANDOFF);
 
   // Report a loss in the cycle after a write that the store took

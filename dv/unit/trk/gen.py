@@ -45,7 +45,8 @@ def code_of(degree, init=1):
 def cfg_word(s):
     """Committed settings of one link as the 100-bit trk_cfg field."""
     return (s.t | (s.t_pull << 4) | (s.kd << 8) | (s.kp << 12) | (s.ki << 16) | (s.kf << 20) | (s.aid << 24)
-            | (s.pll_thr << 56) | ((s.cn0_thr & 0xFFFF) << 72) | (s.lock_count << 88) | (s.min_shift << 96))
+            | (s.pll_thr << 56) | ((s.cn0_thr & 0xFFFF) << 72) | (s.lock_count << 88) | (s.min_shift << 96)
+            | (((s.gains >> 28) & 15) << 100) | (s.kf_track << 104) | (s.freq_thr << 108))
 
 
 def status_word(ctx):
@@ -440,6 +441,7 @@ class Case:
                         fields[6] ^= 1
                     values = [dump["time"], dump["chip"], dump["frac"], dump["cphase"]]
                     values += [m & MASK32 for m in dump["means"]]
+                    values += [dump["fcw_used"] & MASK32, dump["fcw_before"] & MASK32]
                     handle.write("u %s %s\n" % (" ".join("%d" % f for f in fields), " ".join("%x" % v for v in values)))
             dumps = [count if counted else -1 for count, counted in zip(self.expect_dumps, self.count_dumps)]
             counts = {"overlaps": overlaps, "lost": lost, "passes": self.passes, "drops": self.expect_drops,

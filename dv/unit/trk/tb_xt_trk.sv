@@ -393,11 +393,11 @@ module tb_xt_trk #(
       end else if (kind == "u") begin
         int lane, link, full, last, first, gen, count, log2t;
         longint t;
-        bit [31:0] chip, frac, cphase, m[6];
+        bit [31:0] chip, frac, cphase, m[6], fcw_used, fcw_before;
         bit [`XT_DUMP_W-1:0] d;
         void'($fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h",
+            "%d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h",
             lane,
             link,
             full,
@@ -415,9 +415,13 @@ module tb_xt_trk #(
             m[2],
             m[3],
             m[4],
-            m[5]
+            m[5],
+            fcw_used,
+            fcw_before
         ));
         d = '0;
+        d[`XT_DUMP_FCW_USED] = fcw_used;
+        d[`XT_DUMP_FCW_BEFORE] = fcw_before;
         d[`XT_DUMP_LINK] = link[2:0];
         d[`XT_DUMP_LANE] = lane[0];
         d[`XT_DUMP_FULL] = full[0];
