@@ -13,7 +13,7 @@ from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_trk_float import phase_error  # noqa: E402
 from xt_trk_model import (LOST, MASK32, PULL, RESET_FREQ_THR, RESET_GAINS, RESET_PERIODS, TRACK, Settings,  # noqa: E402
-                          Tracker, handoff_context, signed)
+                          Tracker, handoff_context, signed, steady_rate)
 from xt_trk_signal import TrackSignal, generate  # noqa: E402
 
 FRAME = 36000
@@ -398,7 +398,7 @@ def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
             tracker.ctx[0] = noise_context(code, 0, settings, PULL if t < 10 else TRACK)
             tracker.state[0] = tracker.ctx[0].state
             rng = np.random.default_rng(args.seed + t)
-            values, inds = [], []
+            values, inds, freqs = [], [], []
             time = 0
             for _ in range(400):
                 count = 8 << t
@@ -408,12 +408,15 @@ def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
                 ctx = tracker.ctx[0]
                 values.append(signed(ctx.cn0, 16))
                 inds.append(ctx.ind)
+                freqs.append(abs(signed(ctx.freq, 32)))
             values = values[20:]
             worst = max(worst, max(values))
             above = np.mean(np.array(values) >= signed(RESET_CN0_THR, 16)) * 100
+            below = np.mean(np.array(freqs[20:]) < RESET_FREQ_THR) * 100
             print("  t %2d, sigma %5.1f LSB: cn0 mean %.1f, highest %d, %.1f %% at or above %d; ind mean %.0f, lowest "
-                  "%d (TRK_PLL_THR %d)" % (t, sigma, np.mean(values), max(values), above, signed(RESET_CN0_THR, 16),
-                                          np.mean(inds[20:]), min(inds[20:]), 0x800), flush=True)
+                  "%d (TRK_PLL_THR %d); |freq| median %.0f, %.1f %% below TRK_FREQ_THR" % (
+                      t, sigma, np.mean(values), max(values), above, signed(RESET_CN0_THR, 16), np.mean(inds[20:]),
+                      min(inds[20:]), 0x800, np.median(freqs[20:]), below), flush=True)
     print("noise alone: highest C/N0 estimate %d" % worst)
     return worst
 
@@ -470,6 +473,60 @@ def study_disappear(args, cn0_thr, lock_count=8, gains=RESET_GAINS):
             was["state"], was["cn0"], count, state), flush=True)
     print("signal disappears: code lock lost within %d full dumps" % worst)
     return worst
+
+
+def study_false_lock(args, snr=None, spacings=(1, 2), settle=None, rounds=100, link_number=3):
+    """A tracked link moved a whole number of alias spacings 1/(2G) off, its phase lined up at every slot start."""
+    amplitude = 96.0 if snr is None else 32.0
+    settle = settle or (40 if snr is None else 80)
+    print("false lock: link %d of eight in turn moved 1/(2G) steps off after %d rounds, %s, %s" % (
+        link_number, settle, "noise-free" if snr is None else "%g dB per sample" % snr, make_settings()))
+    worst_clear = worst_back = 0
+    ok = True
+    for spacing in spacings:
+        for sign in (1, -1):
+            links = make_links(8, amplitude, snr_db=snr, seed=args.seed, settings=make_settings())
+            tracker = Tracker()
+            start = 1_000_000
+            start_links_quiet(tracker, links, start, FRAME, 1e-4, args.seed)
+            run_turns(tracker, links, settle, start)
+            link = links[link_number]
+            before = link.slots[-1]
+            ctx = tracker.ctx[link_number]
+            alias = sign * spacing * (1 << 32) // (2 * FRAME)
+            ctx.pll_int = (ctx.pll_int + alias) & MASK32
+            ctx.rate0 = steady_rate(ctx.pll_int, ctx.log2k, link.settings.aid)
+            run_turns(tracker, links, rounds, start + settle * FRAME)
+            after = link.slots[settle:]
+            cleared = next((n for n, slot in enumerate(after) if not slot["carrier_lock"]), None)
+            back = None
+            if cleared is not None:
+                back = next((n for n in range(cleared, len(after))
+                             if all(locked(slot) and abs(freq_error(link, slot["pll_int"])) < 1.0 / (4 * FRAME)
+                                    for slot in after[n:n + 10])), None)
+            good = locked(before) and cleared is not None and back is not None
+            ok = ok and good
+            if cleared is not None:
+                worst_clear = max(worst_clear, cleared + 1)
+            if back is not None:
+                worst_back = max(worst_back, back + 1)
+            states = "".join(str(slot["state"]) for slot in after[:70])
+            print("  %+d spacings (%+.2e): before %s, carrier lock cleared in slot %s, back in track at the true "
+                  "frequency from slot %s, frequency error at the end %+.1e; states %s%s" % (
+                      sign * spacing, alias / 2 ** 32, "in track" if locked(before) else "NOT in track",
+                      "never" if cleared is None else cleared + 1, "never" if back is None else back + 1,
+                      freq_error(link, after[-1]["pll_int"]), states, "" if good else "  MISS"), flush=True)
+    print("false lock, %s: carrier lock cleared within %d slots, back in track within %d slots%s" % (
+        "noise-free" if snr is None else "%g dB" % snr, worst_clear, worst_back, "" if ok else ", MISSED"))
+    return ok
+
+
+def start_links_quiet(tracker, links, start, frame, residual, seed, log2n=10):
+    """Hand every link off one frame before the live slots, as start_links without the printout."""
+    rng = np.random.default_rng(seed + 100)
+    for index, link in enumerate(links):
+        cap_time = start - frame + index * (frame // len(links))
+        hand_off(tracker, link, cap_time, log2n=log2n, fcw_error=int(rng.uniform(-1, 1) * residual * 2 ** 32))
 
 
 # Settings under noise over several seeds
@@ -546,7 +603,8 @@ def study_settings(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("study", nargs="*", default=["all"],
-                        help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, settings or all")
+                        help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, false-lock, settings "
+                        "or all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--gains", type=lambda v: int(v, 0), default=RESET_GAINS)
     parser.add_argument("--noise-gains", type=lambda v: int(v, 0), default=NOISE_GAINS)
@@ -588,6 +646,9 @@ def main():
         study_noise(args)
     if every or "disappear" in studies:
         study_disappear(args, args.cn0_thr)
+    if every or "false-lock" in studies:
+        results["false lock, noise-free"] = study_false_lock(args)
+        results["false lock, -10 dB"] = study_false_lock(args, snr=-10.0)
     if "settings" in studies:
         results.update(study_settings(args))
     for name, ok in results.items():
