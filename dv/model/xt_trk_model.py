@@ -27,7 +27,7 @@ RECORD_TYPE = 0x54
 
 # Reset values of TRK_PERIODS, TRK_GAINS and TRK_FREQ_THR
 RESET_PERIODS = 0x00020A0A
-RESET_GAINS = 0x32740202
+RESET_GAINS = 0x32540202
 RESET_FREQ_THR = 29826
 
 
@@ -310,17 +310,18 @@ def frequency_error(dphi, log2t, fcw_before, fcw_used, pll_int):
     return ((dphi << 16) >> log2t) + (words >> 1)
 
 
-# A slot's first dump feeds the PLL integrator only with a phase error below 1/8 cycle
-GATE_PHI = 8192
+# A slot's first dump feeds the PLL integrator only with a phase error below 3/16 cycle
+GATE_PHI = 12288
 # A live slot is settled from this dump on, later by the gap shift of its first dump
 SETTLE_ANSWERS = 2
 # Gain of the frequency indicator per pair of dumps, a right shift
 FREQ_SHIFT = 4
 
 
-def in_gate(freq, settings):
-    """The frequency indicator lies within half of TRK_FREQ_THR, about 1/(8G) at the reset settings."""
-    return abs(signed(freq, 32)) < (settings.freq_thr >> 1)
+def in_gate(freq, settings, shift=1):
+    """The frequency indicator lies within TRK_FREQ_THR >> shift: the first-dump gate at a shift of 1, about
+    1/(8G) at the reset settings, and the FLL's track gate at 2."""
+    return abs(signed(freq, 32)) < (settings.freq_thr >> shift)
 
 
 def loop(ctx, dump, settings):
@@ -354,10 +355,13 @@ def loop(ctx, dump, settings):
     meas = 0
     if d["fll"]:
         meas = frequency_error(dphi, t, dump["fcw_before"], dump["fcw_used"], pll_old)
-        freq = signed(freq + ((meas - freq) >> FREQ_SHIFT), 32)
+        # A pass has no gap, so its indicator follows at the pass's own FLL gain
+        freq = signed(freq + ((meas - freq) >> (settings.kf if handoff else FREQ_SHIFT)), 32)
     if handoff:
         kf = settings.kf
-    elif ctx.state == PULL and not gated:
+    elif ctx.state != PULL:
+        kf = None
+    elif not in_gate(ctx.freq, settings, 2):
         kf = settings.kf_live
     else:
         kf = settings.kf_track or None

@@ -123,7 +123,7 @@ package xt_tb_pkg;
       for (int link = 0; link < 8; link++) begin
         bit [11:0] base = REG_TRK_BASE + 12'(link * 32);
         add(base + 0, $sformatf("TRK_PERIODS%0d", link), ACC_RW, 32'h000F_0F0F, 32'h0002_0A0A);
-        add(base + 4, $sformatf("TRK_GAINS%0d", link), ACC_RW, 32'hFFFF_0F0F, 32'h3274_0202);
+        add(base + 4, $sformatf("TRK_GAINS%0d", link), ACC_RW, 32'hFFFF_0F0F, 32'h3254_0202);
         add(base + 8, $sformatf("TRK_AID%0d", link), ACC_RW, 32'hFFFF_FFFF, 0);
         add(base + 12, $sformatf("TRK_PLL_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_0800);
         add(base + 16, $sformatf("TRK_CN0_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_FFA0);

@@ -171,7 +171,7 @@ module xt_csr_trk (
     begin
       case (index)
         PERIODS: reset_value = 32'h0002_0A0A;
-        GAINS: reset_value = 32'h3274_0202;
+        GAINS: reset_value = 32'h3254_0202;
         PLL_THR: reset_value = 32'h0000_0800;
         CN0_THR: reset_value = 32'h0000_FFA0;
         LOCK_COUNT: reset_value = 32'h0000_0008;

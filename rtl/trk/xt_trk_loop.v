@@ -51,7 +51,7 @@ module xt_trk_loop #(
   localparam EXP_W = 6;
   localparam HALF_TIME_W = TIME_W / 2;
   localparam [SHIFT_W-1:0] FILTER_SHIFT = 7'd3;
-  localparam [PHASE_ERR_W:0] GATE_PHI = 16'd8192;
+  localparam [PHASE_ERR_W:0] GATE_PHI = 16'd12288;
   localparam [SKIP_W-1:0] SKIP_MAX = {SKIP_W{1'b1}};
   localparam [EXP_W-1:0] SETTLE_FIRST = 6'd1;
   localparam [SHIFT_W-1:0] FREQ_SHIFT = 7'd4;
@@ -136,6 +136,7 @@ module xt_trk_loop #(
   reg signed [ALU_W-1:0] meas_reg;
   reg [FREQ_MAG_W-1:0] freq_mag_reg;
   reg gated_reg;
+  reg fll_gated_reg;
   reg [31:0] fcw_reg;
   reg [RATE_W-1:0] rate_reg;
 
@@ -234,14 +235,17 @@ module xt_trk_loop #(
   // Measure the frequency between two full dumps of one run, in every state
   wire use_fll = angle_valid && !head_first && head_full;
 
-  // Step the integrator at the pass gain, at the live pull-in gain outside the gate, else at the
-  // track gain, where a gain of 0 stops the FLL
-  wire live_pull = (old_state == `XT_TSTATE_PULL) && !gated_reg;
+  // Step the integrator at the pass gain, and in state 2 at the live pull-in gain outside the FLL's
+  // gate of a quarter threshold, else at the track gain, where a gain of 0 stops the FLL. A link in
+  // state 3 takes no FLL step.
+  wire pull_state = (old_state == `XT_TSTATE_PULL);
+  wire live_pull = pull_state && !fll_gated_reg;
   wire [3:0] kf_live = (cfg_kf_live != 4'd0) ? cfg_kf_live : cfg_kf;
   wire [3:0] kf_select = (head_lane == LANE_HANDOFF) ? cfg_kf : live_pull ? kf_live : cfg_kf_track;
-  wire fll_step = use_fll && ((head_lane == LANE_HANDOFF) || live_pull || (cfg_kf_track != 4'd0));
+  wire fll_step = use_fll &&
+      ((head_lane == LANE_HANDOFF) || live_pull || (pull_state && cfg_kf_track != 4'd0));
 
-  // Feed the integrator from the pass, from a live slot's first dump within 1/8 cycle and inside
+  // Feed the integrator from the pass, from a live slot's first dump within 3/16 cycle and inside
   // the frequency gate, and from every settled live dump
   wire use_integrator = (head_lane == LANE_HANDOFF) ||
       (head_first && (gap_reg == {EXP_W{1'b0}} || (phi_magnitude < GATE_PHI && gated_reg))) ||
@@ -440,7 +444,7 @@ module xt_trk_loop #(
       ST_FREQ: begin
         alu_a     = {{(ALU_W - 32) {freq[31]}}, freq};
         alu_b     = use_fll ? scratch_reg : {ALU_W{1'b0}};
-        alu_shift = FREQ_SHIFT;
+        alu_shift = (head_lane == LANE_HANDOFF) ? {3'd0, cfg_kf} : FREQ_SHIFT;
       end
       ST_FREQ_ADD: begin
         alu_a = {{(ALU_W - 32) {freq[31]}}, freq};
@@ -753,12 +757,14 @@ module xt_trk_loop #(
     end
   end
 
-  // Keep the integrator as read, the gate and the answer of a full dump
-  // The gate compares the magnitude that the adder formed in the step before the CORDIC wait.
+  // Keep the integrator as read, the gates and the answer of a full dump
+  // The gates compare the magnitude that the adder formed in the step before the CORDIC wait.
   always @(posedge clk) begin
     if (step_reg == ST_LATCH) pll_old_reg <= ctx_rd_data[`XT_CTX_PLL_INT];
-    if (step_reg == ST_CORDIC)
+    if (step_reg == ST_CORDIC) begin
       gated_reg <= freq_mag_reg < {{(FREQ_MAG_W - THR_W + 1) {1'b0}}, cfg_freq_thr[THR_W-1:1]};
+      fll_gated_reg <= freq_mag_reg < {{(FREQ_MAG_W - THR_W + 2) {1'b0}}, cfg_freq_thr[THR_W-1:2]};
+    end
     if (alu_write && step_reg == ST_FCW) fcw_reg <= alu_result[31:0];
     if (alu_write && (step_reg == ST_RATE_AID || step_reg == ST_RATE_DLL))
       rate_reg <= alu_result[RATE_W-1:0];
