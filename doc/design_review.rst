@@ -5,7 +5,8 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had no part in it and worked concrete cases through it step by step. A
 second review of the same plan added the cases from R12 on, and a review of
 the rewritten tracking plan added T1 to T5. A second review of the
-tracking plan, after the first tracker build, added T6 to T12. Each row
+tracking plan, after the first tracker build, added T6 to T12, and a review
+of the carrier loop for the slot schedule added T13 to T16. Each row
 gives the failing case, its severity, the fix now in the design, and the test or
 run that covers it. A row whose test does not exist yet says so.
 
@@ -310,3 +311,49 @@ performance only.
        dumps below ``2^(t - min_shift)`` (a quarter period by default) left
        out and counted in ``TRK_STATUS[15:8]``.
      - ``trk_uneven_slots_m10db`` and ``trk_short_left_out``.
+   * - T13
+     - The frequency indicator averaged the FLL's own steps. At ``T_pull``
+       of 256 and ``kf`` of 2 it read 5e-7 cycle per sample while the
+       integrator was 1.9e-5 off, so links entered track at the wrong
+       frequency and changed state up to about 100 times in 400 slots.
+     - high
+     - The FLL measures the integrator's error from every pair of full
+       dumps of a run, in every state, adding back the phase that the
+       lane's carrier words advanced beyond the integrator. The indicator
+       ``freq`` in the context moves by 1/16 of each measurement, and every
+       integrator step is taken from it in the same update.
+     - ``trk_eight_links_m10db`` and ``trk_two_links_m10db`` (reset
+       settings, records equal to the model, both still listed known
+       failures); the settings study prints the state changes of every
+       link.
+   * - T14
+     - One FLL gain served the handoff pass and the live slots. At ``kf``
+       of 2 and ``T_pull`` of 1,024 a slot's three pairs added 3.8e-6 rms
+       to the integrator, 0.12 cycle over the gap, and links took up to 338
+       slots to reach track.
+     - medium
+     - ``TRK_GAINS`` has a live pull-in gain ``kf_live`` and a track gain
+       ``kf_track``. The pass keeps ``kf``. Inside the first-dump gate,
+       half of ``TRK_FREQ_THR``, the live FLL drops to ``kf_track``.
+     - ``trk_eight_links_m10db``, ``trk_pullin_period_*`` (pull-in at each
+       legal ``T_pull`` in the slot schedule at -10 dB, not written yet)
+       and ``trk_pullin_steps_*``.
+   * - T15
+     - The context store had no room for the indicator: eight contexts of
+       507 bits took 4,056 of the 4,096 bits that stay out of the RAM
+       wrapper.
+     - medium
+     - The answer fields ``rate`` and ``fcw`` go to the lane and are no
+       longer stored, which leaves 473 bits a context with the 32-bit
+       indicator, 3,784 for eight. The specification lists every field.
+     - ``tools/synth_unit.sh xt_trk``: the store synthesizes to 3,784
+       flops and no macro, in 82,550 cells for the unit.
+   * - T16
+     - A false lock at a multiple of ``1/(2G)`` was not cleared within the
+       lock count, because the indicator takes several slots to grow.
+     - high
+     - Carrier lock needs ``|freq|`` below ``TRK_FREQ_THR``. The
+       specification states the measured bounds for one and two alias
+       spacings (section Thresholds and noise).
+     - ``trk_false_lock_*`` and ``trk_freq_step*`` (not written yet);
+       ``dv/model/trk_schedule_study.py false-lock`` measures the bounds.

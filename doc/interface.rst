@@ -637,9 +637,14 @@ result, including an error, updates them.
    * - +0x04
      - ``TRK_GAINS``
      - RW
-     - 0x02050202
-     - ``[3:0]`` ``kd``, ``[11:8]`` ``kp``, ``[19:16]`` ``ki``, ``[27:24]``
-       ``kf``, each a right shift (0 to 15)
+     - 0x32540202
+     - ``[3:0]`` ``kd``, ``[11:8]`` ``kp``, ``[19:16]`` ``ki``,
+       ``[23:20]`` ``kf_track``, the FLL gain of a live link in pull-in
+       with its frequency indicator within ``TRK_FREQ_THR/4`` (0 stops the
+       FLL there), ``[27:24]`` ``kf``,
+       the FLL gain of the handoff pass, ``[31:28]`` ``kf_live``, the FLL
+       pull-in gain of the live lane (0 takes ``kf``), each a right shift
+       (0 to 15)
    * - +0x08
      - ``TRK_AID``
      - RW
@@ -668,6 +673,13 @@ result, including an error, updates them.
      - ``[2:0]`` tracking state, ``[4]`` code lock, ``[5]`` carrier lock,
        ``[6]`` coarse, ``[15:8]`` dumps left out of the loops since the
        handoff (stops at 255), ``[31:16]`` C/N0 estimate
+   * - +0x1C
+     - ``TRK_FREQ_THR``
+     - RW
+     - 0x7482
+     - ``[23:0]`` carrier lock threshold of the magnitude of the frequency
+       indicator, cycles per sample times ``2^32`` (29,826 is
+       ``1/(4*36,000)``). Half of it is the gate of the first-dump term
 
 The settings registers are staged. ``TRK_CMD[0]`` copies the staged values
 of one link into its committed settings, which the tracker uses: a period

@@ -111,26 +111,24 @@ Context
    * - ``frac``
      - 32
      - Code phase fraction, chips times ``2^32``
-   * - ``rate``
-     - 34
-     - Code rate of the next periods, unsigned, chips per sample times
-       ``2^32``
    * - ``rate0``
      - 34
      - Steady code rate, the carrier-aided rate of ``pll_int`` without the
-       DLL term
+       DLL term, unsigned, chips per sample times ``2^32``
    * - ``cphase``
      - 32
      - Carrier phase, cycles times ``2^32``
-   * - ``fcw``
-     - 32
-     - Carrier frequency, signed, cycles per sample times ``2^32``
    * - ``time``
      - 48
      - Sample time at which the phases hold
    * - ``pll_int``
      - 32
-     - PLL integrator, signed, same unit as ``fcw``
+     - PLL integrator, signed, carrier frequency in cycles per sample times
+       ``2^32``
+   * - ``freq``
+     - 32
+     - Frequency indicator, the true frequency minus ``pll_int``, signed,
+       same unit
    * - ``angle``, ``angle_valid``
      - 16, 1
      - Prompt angle of the previous dump, and whether the FLL may use it
@@ -155,6 +153,9 @@ Context
    * - ``coarse``
      - 1
      - The state comes from a handoff pass alone
+   * - ``state``
+     - 3
+     - Link state (see above)
    * - ``cfg``
      - 80
      - Code configuration of the link (taps, degree, initial state,
@@ -170,18 +171,19 @@ Context
      - Dumps left out of the loops since the handoff, saturating at 255,
        shown in ``TRK_STATUS[15:8]``
 
-The nominal code rate is ``2^32 >> log2k``. The code rate always follows
-the carrier-aided rule::
+A context holds 473 bits, so the eight contexts take 3,784 of the 4,096
+bits that a flop array may hold outside the RAM wrapper. The nominal code
+rate is ``2^32 >> log2k``. The loop processor answers a full dump with a
+code rate and a carrier word for the lane (see Loop filters)::
 
     aid  = (fcw * AID) >>> 32          (fcw signed, AID unsigned, product [65])
     rate = (2^32 >> log2k) + aid + dll (mod 2^34)
 
-where ``dll`` is the DLL term of the last dump the loops took (zero at
-handoff).
-``rate`` and ``fcw`` hold the proportional corrections of the last dump,
-which are meant for the next periods of the running slot only. Applied
-across a slot gap of many periods they would move the phases many times
-too far, so every propagation and every slot start uses the steady values
+where ``dll`` is the DLL term of that dump. ``rate`` and ``fcw`` hold the
+proportional corrections of the dump, which are meant for the next periods
+of the running slot only. Applied across a slot gap of many periods they
+would move the phases many times too far, so they go to the lane and are
+not stored. Every propagation and every slot start uses the steady values
 instead::
 
     rate0 = (2^32 >> log2k) + ((pll_int * AID) >>> 32)   (mod 2^34)
@@ -292,8 +294,10 @@ is full or short::
 so the means of a short dump are smaller by about ``count / T``. Every dump
 also carries the link, the lane, the number of samples ``count``, ``t``,
 the sample time after its last sample, the phases ``P`` and ``theta`` of
-the sample after its last one, the generation ``gen`` of the context the
-run started from, and ``first``, set on the first dump of a slot or pass.
+the sample after its last one, the carrier word ``fcw_used`` of its period
+and ``fcw_before`` of the period before it (the start word in the first
+period), the generation ``gen`` of the context the run started from, and
+``first``, set on the first dump of a slot or pass.
 
 Updates
 ~~~~~~~
@@ -417,45 +421,92 @@ same link has ``g`` of 0.
 Loop filters
 ~~~~~~~~~~~~
 
-With the settings ``kd``, ``kp``, ``ki`` and ``kf`` of ``TRK_GAINS``, the
-dump's ``t``, ``w`` and ``g``, and ``mp`` the CORDIC magnitude::
+The settings are ``kd``, ``kp``, ``ki``, ``kf``, ``kf_live`` and
+``kf_track`` of ``TRK_GAINS`` and ``FT`` of ``TRK_FREQ_THR``. With the
+dump's ``t``, ``w`` and ``g``, the loop processor first measures the
+frequency and then runs the filters, in this order::
 
+    gate    = |freq| < (FT >> 1)                        on freq as read
+    near    = |freq| < (FT >> 2)                        on freq as read
+    words   = fcw_before + fcw_used - 2 * pll_int       (signed, [35])
+    meas    = ((dphi << 16) >>> t) + (words >>> 1)      when pair
+    freq    = freq + ((meas - freq) >>> f)              when pair
     dll     = (q << 17) >>> (t + kd + w)
     pll_int = pll_int + ((phi << 16) >>> (t + ki + w + g))   when int
-    pll_int = pll_int + ((dphi << 16) >>> (t + kf + w))      when fll
+    pll_int = pll_int + (meas >>> kf_used)              when fll
+    freq    = freq - (pll_int - pll_int as read)
     fcw     = pll_int + ((phi << 16) >>> (t + kp + w))
     rate    = (2^32 >> log2k) + ((fcw * AID) >>> 32) + dll
     rate0   = (2^32 >> log2k) + ((pll_int * AID) >>> 32)
-    angle   = a
-    angle_valid = 1 on a handoff dump, the first dump of a slot or a settled
-                  dump, else 0
+    angle   = a,  angle_valid = 1
 
-``pll_int`` and ``fcw`` wrap at 32 bits. A right shift by 31 or more gives
-0 or -1. The conditions are:
+``fcw_used`` and ``fcw_before`` are the carrier words of the dump's
+period and of the period before it. The indicator's shift ``f`` is 4 on
+the live lane and ``kf`` on the handoff lane. ``pll_int``, ``freq`` and
+``fcw`` wrap at 32 bits, and ``meas`` is kept whole. A right shift by 31 or
+more gives 0 or -1. The conditions are:
 
+* ``pair`` (frequency measurement): ``angle_valid`` set, ``first`` clear
+  and the dump full, in every state. ``dphi`` is 0 otherwise.
+* ``fll`` (FLL step): ``pair``, with ``kf_used`` as follows. A handoff
+  dump uses ``kf``. A live dump in state 2 without ``near`` uses
+  ``kf_live``, or ``kf`` when ``kf_live`` is 0, and with ``near`` it uses
+  ``kf_track``, where a ``kf_track`` of 0 takes no step. A live dump in
+  any other state takes no FLL step, so in state 3 the first dump alone
+  moves the integrator.
 * ``int`` (PLL integrator): every handoff dump, the first dump of a live
-  slot when ``g`` is 0 or ``|phi| < 8192`` (1/8 cycle), and every settled
-  dump. Other live dumps add no integrator term.
-* ``fll`` (FLL term): state 1 or 2, ``angle_valid`` set and ``first``
-  clear. ``dphi`` is 0 otherwise.
+  slot when ``g`` is 0 or when ``|phi| < 12288`` (3/16 cycle) inside the
+  gate, and every settled dump. Other live dumps add no integrator term.
 
-The rules follow from the slot schedule. After a gap of ``G`` samples the
-carrier phase of a slot starts off by the frequency error times ``G``, and
-the lane takes two periods to apply the first answer, so most of that phase
-error stays in every dump of a short slot. An integrator fed by those dumps
-at the gain meant for ``T`` would read it about ``G / T`` times too
-strongly and diverge. The first dump alone measures it, and its term is
-scaled by ``T / G`` (the shift ``g``), which makes it a frequency estimate
-over the gap. Its phase error is unambiguous only when the carried
-frequency is within about ``1 / (8 G)``, hence the 1/8-cycle condition.
+The Costas angle of a dump is the carrier phase of the signal against the
+lane's carrier over its period. Between two full dumps of one run it moves
+by the true frequency minus the lane's carrier words, over half of each
+period. Adding back half of each word's excess over the integrator leaves
+the frequency error of the integrator itself, ``meas``. The PLL's own
+corrections within a slot therefore cancel out of it, and every pair of
+dumps of a run can be used in every state. The lane never steps its
+carrier phase, so the words alone describe its carrier. A pair across a
+slot gap is never used, because its range would be only ``1 / (4 G)`` and
+its gain ``G / T`` times too high, so the first dump of every slot or pass
+restarts the reference.
 
-The FLL measures the phase change between two dumps that ran on the same
-carrier word. In a live slot these are the first two, so the FLL takes the
-second dump. The periods that follow carry the PLL's corrections of the
-phase error carried over the gap, which the FLL would read as a frequency
-error of the opposite sign, and a pair across a slot gap has a range of
-only ``1 / (4 G)``. A handoff pass runs without a gap, and every pair of
-its dumps is used.
+The frequency indicator ``freq`` estimates the true frequency minus the
+integrator as it stands. Each pair of a live slot moves it by 1/16 of the
+difference, and every integrator step, from the FLL, the first dump or a
+settled dump, is taken from it in the same update. Without that
+subtraction it would average the FLL's own steps and read near zero while
+the integrator is still one or two alias spacings off. A handoff pass has
+no gap and only 15 pairs, so it moves the indicator at its own FLL gain,
+and the indicator leaves the pass about as far from the integrator's error
+as the integrator is from the signal. Carrier lock needs ``|freq|`` below
+``TRK_FREQ_THR`` (see Lock detectors), which tells a carrier held at a
+multiple of ``1 / (2 G)`` off the true frequency from the true one.
+
+The FLL has three gains. A handoff pass has 15 pairs and no gap, and its
+``kf`` of 2 leaves about 1 % of the residual. In a live slot the noise of
+the integrator's steps is carried over the whole gap, so the live lane
+pulls in on ``kf_live`` and drops to the slower ``kf_track`` once the
+indicator is within half the first-dump gate (``near``, about
+``1 / (16 G)`` at the reset ``TRK_FREQ_THR``). The first dump then
+finishes the pull-in, and in state 3 it holds the frequency alone, while
+the pairs still move the indicator. The FLL drops inside the first-dump
+gate rather than at its edge because the phase carried over the gap at the
+edge, ``1/8`` cycle plus what the previous slot's end leaves, is close to
+the phase condition, and between the two the integrator would move on
+``kf_track`` alone. At -10 dB per sample a pair measures the integrator's
+error with about 1.9e-5 cycle per sample rms at the reset period, so a
+slot's three steps at the reset ``kf_track`` of 5 add about 1e-6 rms.
+
+The first dump of a live slot follows a gap of ``G`` samples, and the lane
+takes two periods to apply the first answer, so most of the carrier phase
+error carried over the gap stays in every dump of a short slot. An
+integrator fed by those dumps at the gain meant for ``T`` would read it
+about ``G / T`` times too strongly and diverge. The first dump alone
+measures it, and its term is scaled by ``T / G`` (the shift ``g``), which
+makes it a frequency estimate over the gap. Its phase error is unambiguous
+only when the carried frequency is within about ``1 / (8 G)``, hence the
+gate. The phase condition of 3/16 cycle leaves room for the phase that the
+previous slot's end carries as well.
 
 A live dump is settled when ``2 + g0`` or more dumps of its slot came
 before it, where ``g0`` is the gap shift ``g`` of the slot's first dump
@@ -464,24 +515,19 @@ link's previous write). The first answer of a slot takes effect in its third
 period, and at the reset ``kp`` of 2 the answers then remove the phase
 error carried over the gap at about a factor of two per period. By the
 settled dumps it is no larger than the frequency error builds up over a
-period or two, so a settled dump measures the slot's own frequency error.
-It feeds the integrator at its normal scale, and in state 2 the FLL takes
-every pair of settled dumps, as in a handoff pass. A slot of 4,500 samples
-in every 36,000 at the reset period (``g0`` of 5) ends before its first
-settled dump, so its rules are unchanged. A slot that follows its link's
-previous write closely, such as a long slot right after the handoff pass,
-is settled from its third dump and can pull in within the slot. Both terms
-are needed there: while the PLL slips cycles its Costas error averages out,
-and the FLL removes the residual of up to 1/16 cycle per period.
+period or two, so a settled dump measures the slot's own frequency error
+and feeds the integrator at its normal scale. A slot of 4,500 samples in
+every 36,000 at the reset period (``g0`` of 5) ends before its first
+settled dump. A slot that follows its link's previous write closely, such
+as a long slot right after the handoff pass, is settled from its third
+dump and can pull in within the slot.
 
 The FLL reads a phase change of more than 1/4 cycle per period as its
 alias, and the Costas error folds at the same point. After a handoff the
 frequency error can be half a Doppler step. The pass period keeps the step
 times the period at 1/8 cycle or less for every step the handoff job
 accepts (rejection reason 15), which leaves the FLL a residual of at most
-1/16 cycle per period. Because an answer takes effect two periods after
-its dump, an FLL gain of 1/2 (``kf`` of 1) rings and can grow, and the
-reset gains use ``kf`` of 2.
+1/16 cycle per period.
 
 Lock detectors
 ~~~~~~~~~~~~~~
@@ -520,8 +566,8 @@ of 1/16 of a factor of two, so ``3.0103 * cn0 / 16`` dB plus ``10 log10``
 of the sample rate gives C/N0 in dB-Hz within about 1 dB.
 
 A detector keeps a lock bit and a disagreement count. A dump agrees with
-carrier lock when ``ind < TRK_PLL_THR`` and a full dump agrees with code
-lock when ``cn0 >= TRK_CN0_THR``. A dump that agrees with the lock bit clears the
+carrier lock when ``ind < TRK_PLL_THR`` and ``|freq| < TRK_FREQ_THR``, and
+a full dump agrees with code lock when ``cn0 >= TRK_CN0_THR``. A dump that agrees with the lock bit clears the
 count. A dump that disagrees increments it, and when the count reaches
 ``TRK_LOCK_COUNT`` the lock bit flips and the count clears.
 
@@ -537,8 +583,8 @@ link to state 4 with interrupt 4 if code lock is clear, and otherwise to
 state 2 with carrier lock and its count cleared. A pass runs without gaps,
 so its carrier lock says nothing about holding the phase across the slot
 gaps, and the link earns carrier lock again in its live slots. The period
-of the next periods follows the new state. The lock comparisons use ``ind`` and
-``cn0`` after this dump's update.
+of the next periods follows the new state. The lock comparisons use
+``ind``, ``freq`` and ``cn0`` after this dump's update.
 
 Because ``ind`` takes the first dumps of the slots, whose phase error is
 the one carried over the gap, carrier lock in a slot schedule also means
@@ -558,7 +604,80 @@ at the reset period. With a pull-in period of 256 or 512 samples
 (``t_pull`` of 8 or 9), noise alone reads 32 or 16 higher, and you must
 raise ``TRK_CN0_THR`` by as much to keep it clear. On noise alone ``ind``
 settles near 8,000 (1/8 cycle) and does not fall below about 4,000, so the
-reset ``TRK_PLL_THR`` of 0x0800 is clear of it too.
+reset ``TRK_PLL_THR`` of 0x0800 is clear of it too. On noise alone the
+pairs measure anything within ``1 / (4 T)``, so ``|freq|`` stays far above
+``TRK_FREQ_THR`` and carrier lock cannot be reached on the indicator.
+
+The reset ``TRK_FREQ_THR`` of 29,826 is ``1 / (4 G)`` at ``G`` = 36,000, half
+the alias spacing ``1 / (2 G)`` of 1.39e-5 cycle per sample. At -10 dB per
+sample and the reset period a slot's three pairs measure the integrator's
+error with about 1.1e-5 rms, and the indicator filters that down to a few
+times 1e-6, so a false lock at one alias spacing lies several standard
+deviations from a true one.
+
+Slot schedule at the reset settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset ``TRK_GAINS`` of 0x32540202 (``kd`` 2, ``kp`` 2, ``ki`` 4,
+``kf_track`` 5, ``kf`` 2, ``kf_live`` 3) and ``TRK_FREQ_THR`` of 29,826 were
+picked with the settings study of the bit-exact model,
+``python3 dv/model/trk_schedule_study.py settings --seeds 1,2,3,4 --rounds
+150``, which prints for every link the slot of its first track, the slots
+held and the state changes. Eight links in turn, slots of 4,500 samples in
+every 36,000, 32 LSB at -10 dB per sample, each handed off at ``N`` of
+1,024 with a residual of up to 1e-4 cycle per sample:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (32 links over four noise seeds)
+     - Result
+   * - First slot in state 3 with both locks, median and worst
+     - 30, 70
+   * - Links in state 3 within 30 slots
+     - 17 of 32
+   * - Links that hold both locks from their first track to slot 150
+     - 23 of 32
+   * - Links that drop out again, within 5 slots of their first track
+     - 9 of 32, each back in track and held to slot 150 (one after 76
+       slots)
+   * - Frequency error at slot 150
+     - below 1.3e-7 cycle per sample for every link
+
+The target of track within about 30 slots, held for 20 more, is therefore
+met by about half of the links only. The links that fail it reach carrier
+lock once while the integrator is still a few times 1e-7 off, and lose it
+again as the phase carried over the gap grows. Noise-free, the same study
+(``eight``) has every link in track within 16 slots and holding it.
+
+A link moved a whole number of alias spacings off while in track, with its
+carrier phase lined up at every slot start, loses carrier lock and returns
+to track at the true frequency within these slots
+(``python3 dv/model/trk_schedule_study.py false-lock``, link 3 of eight in
+turn, both signs):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Carrier lock cleared
+     - Back in track at the true frequency
+   * - One spacing, noise-free
+     - 5 slots
+     - 25 slots
+   * - Two spacings, noise-free
+     - 3 slots
+     - 27 slots
+   * - One spacing, -10 dB
+     - 7 slots
+     - 37 slots
+   * - Two spacings, -10 dB
+     - 4 slots
+     - 27 slots
+
+The indicator passes ``TRK_FREQ_THR`` after a few pairs, and carrier lock
+then clears after ``TRK_LOCK_COUNT`` dumps. The first-dump gate stays shut
+until the FLL has brought the indicator back within it.
 
 Handoff
 -------
@@ -569,9 +688,9 @@ It moves the capture banks to the tracker port and passes the link, ``N``,
 fraction), the bin's carrier word and the capture timestamp. The pass
 context, with the committed ``AID`` of the link when the pass starts, is::
 
-    chip = chips, frac = fraction << 24, fcw = pll_int = bin word,
-    rate = rate0 = (2^32 >> log2k) + ((bin word * AID) >>> 32),
-    cphase = 0, dll = 0, time = capture timestamp,
+    chip = chips, frac = fraction << 24, pll_int = bin word, freq = 0,
+    rate0 = (2^32 >> log2k) + ((bin word * AID) >>> 32),
+    cphase = 0, time = capture timestamp,
     angle_valid = 0, ind = 0, sig_valid = 0, dev = 0, cn0 = 0,
     carrier_lock = 0, code_lock = 1, counts = 0, coarse = 1
 
@@ -803,9 +922,12 @@ handoff command, the dumps, the loop answers and the measurement records
 keep their 3-bit link fields, with the link zero-extended. Every link index
 that reaches the unit must be below ``LINKS``.
 
-A reduced tracker is built for layout only. At one link it synthesizes to
+A reduced tracker is built for layout only. At one link it synthesized to
 about 66,300 cells, against about 81,600 at eight, because the two lanes
-and the loop processor do not depend on the link count. The unit tests
+and the loop processor do not depend on the link count. With the frequency
+indicator, ``tools/synth_unit.sh xt_trk`` gives 82,550 cells at eight
+links, the context store in 3,784 flops and no macro. The one-link build
+was not synthesized again. The unit tests
 that track a single link also run at ``LINKS`` of 1 (``dv/unit/trk_small``).
 
 Reset
