@@ -12,17 +12,16 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_trk_float import phase_error  # noqa: E402
-from xt_trk_model import LOST, MASK32, PULL, TRACK, Settings, Tracker, handoff_context, signed  # noqa: E402
+from xt_trk_model import (LOST, MASK32, PULL, RESET_FREQ_THR, RESET_GAINS, RESET_PERIODS, TRACK, Settings,  # noqa: E402
+                          Tracker, handoff_context, signed, steady_rate)
 from xt_trk_signal import TrackSignal, generate  # noqa: E402
 
 FRAME = 36000
 SLOT = 4500
 REQUANT_SHIFT = 4
-RESET_GAINS = 0x02050202
-RESET_PERIODS = 0x00020A0A
 RESET_CN0_THR = 0xFFA0
-# Gains of the studies at -10 dB: kf 5 and kd 4 average the FLL and the DLL over more slots
-NOISE_GAINS = 0x05050204
+# Gains of the studies at -10 dB
+NOISE_GAINS = RESET_GAINS
 # Code Doppler per carrier cycle, a 20 Mchip/s code on a 2 GHz carrier
 AID_RATIO = 0.01
 CODES = ((3, 17), (7, 18), (3, 20), (5, 17), (1, 18), (3, 17), (7, 18), (3, 20))
@@ -47,8 +46,9 @@ class Link:
         self.slots = []
 
 
-def make_settings(periods=RESET_PERIODS, gains=RESET_GAINS, cn0_thr=RESET_CN0_THR, pll_thr=0x0800, lock_count=8):
-    return Settings(periods, gains, int(round(AID_RATIO * 2 ** 32)), pll_thr, cn0_thr, lock_count)
+def make_settings(periods=RESET_PERIODS, gains=RESET_GAINS, cn0_thr=RESET_CN0_THR, pll_thr=0x0800, lock_count=8,
+                  freq_thr=RESET_FREQ_THR):
+    return Settings(periods, gains, int(round(AID_RATIO * 2 ** 32)), pll_thr, cn0_thr, lock_count, freq_thr)
 
 
 def make_links(count, amplitude, log2k=0, snr_db=None, seed=1, settings=None):
@@ -118,7 +118,8 @@ def serve(tracker, link, count, t0, r, present=True):
         dump["error"] = code_error_256(link, dump)
     link.slots.append({"round": r, "t0": t0, "count": count, "state": tracker.state[link.number], "dumps": dumps,
                        "carrier_lock": ctx.carrier_lock, "code_lock": ctx.code_lock, "cn0": signed(ctx.cn0, 16),
-                       "ind": ctx.ind, "pll_int": ctx.pll_int, "skipped": ctx.skipped, "present": present})
+                       "ind": ctx.ind, "pll_int": ctx.pll_int, "freq": signed(ctx.freq, 32), "skipped": ctx.skipped,
+                       "present": present})
 
 
 def run_turns(tracker, links, rounds, start, slot=SLOT, frame=FRAME, lengths=None, present=None, report=None):
@@ -397,7 +398,7 @@ def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
             tracker.ctx[0] = noise_context(code, 0, settings, PULL if t < 10 else TRACK)
             tracker.state[0] = tracker.ctx[0].state
             rng = np.random.default_rng(args.seed + t)
-            values, inds = [], []
+            values, inds, freqs = [], [], []
             time = 0
             for _ in range(400):
                 count = 8 << t
@@ -407,12 +408,15 @@ def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
                 ctx = tracker.ctx[0]
                 values.append(signed(ctx.cn0, 16))
                 inds.append(ctx.ind)
+                freqs.append(abs(signed(ctx.freq, 32)))
             values = values[20:]
             worst = max(worst, max(values))
             above = np.mean(np.array(values) >= signed(RESET_CN0_THR, 16)) * 100
+            below = np.mean(np.array(freqs[20:]) < RESET_FREQ_THR) * 100
             print("  t %2d, sigma %5.1f LSB: cn0 mean %.1f, highest %d, %.1f %% at or above %d; ind mean %.0f, lowest "
-                  "%d (TRK_PLL_THR %d)" % (t, sigma, np.mean(values), max(values), above, signed(RESET_CN0_THR, 16),
-                                          np.mean(inds[20:]), min(inds[20:]), 0x800), flush=True)
+                  "%d (TRK_PLL_THR %d); |freq| median %.0f, %.1f %% below TRK_FREQ_THR" % (
+                      t, sigma, np.mean(values), max(values), above, signed(RESET_CN0_THR, 16), np.mean(inds[20:]),
+                      min(inds[20:]), 0x800, np.median(freqs[20:]), below), flush=True)
     print("noise alone: highest C/N0 estimate %d" % worst)
     return worst
 
@@ -471,6 +475,60 @@ def study_disappear(args, cn0_thr, lock_count=8, gains=RESET_GAINS):
     return worst
 
 
+def study_false_lock(args, snr=None, spacings=(1, 2), settle=None, rounds=100, link_number=3):
+    """A tracked link moved a whole number of alias spacings 1/(2G) off, its phase lined up at every slot start."""
+    amplitude = 96.0 if snr is None else 32.0
+    settle = settle or (40 if snr is None else 80)
+    print("false lock: link %d of eight in turn moved 1/(2G) steps off after %d rounds, %s, %s" % (
+        link_number, settle, "noise-free" if snr is None else "%g dB per sample" % snr, make_settings()))
+    worst_clear = worst_back = 0
+    ok = True
+    for spacing in spacings:
+        for sign in (1, -1):
+            links = make_links(8, amplitude, snr_db=snr, seed=args.seed, settings=make_settings())
+            tracker = Tracker()
+            start = 1_000_000
+            start_links_quiet(tracker, links, start, FRAME, 1e-4, args.seed)
+            run_turns(tracker, links, settle, start)
+            link = links[link_number]
+            before = link.slots[-1]
+            ctx = tracker.ctx[link_number]
+            alias = sign * spacing * (1 << 32) // (2 * FRAME)
+            ctx.pll_int = (ctx.pll_int + alias) & MASK32
+            ctx.rate0 = steady_rate(ctx.pll_int, ctx.log2k, link.settings.aid)
+            run_turns(tracker, links, rounds, start + settle * FRAME)
+            after = link.slots[settle:]
+            cleared = next((n for n, slot in enumerate(after) if not slot["carrier_lock"]), None)
+            back = None
+            if cleared is not None:
+                back = next((n for n in range(cleared, len(after))
+                             if all(locked(slot) and abs(freq_error(link, slot["pll_int"])) < 1.0 / (4 * FRAME)
+                                    for slot in after[n:n + 10])), None)
+            good = locked(before) and cleared is not None and back is not None
+            ok = ok and good
+            if cleared is not None:
+                worst_clear = max(worst_clear, cleared + 1)
+            if back is not None:
+                worst_back = max(worst_back, back + 1)
+            states = "".join(str(slot["state"]) for slot in after[:70])
+            print("  %+d spacings (%+.2e): before %s, carrier lock cleared in slot %s, back in track at the true "
+                  "frequency from slot %s, frequency error at the end %+.1e; states %s%s" % (
+                      sign * spacing, alias / 2 ** 32, "in track" if locked(before) else "NOT in track",
+                      "never" if cleared is None else cleared + 1, "never" if back is None else back + 1,
+                      freq_error(link, after[-1]["pll_int"]), states, "" if good else "  MISS"), flush=True)
+    print("false lock, %s: carrier lock cleared within %d slots, back in track within %d slots%s" % (
+        "noise-free" if snr is None else "%g dB" % snr, worst_clear, worst_back, "" if ok else ", MISSED"))
+    return ok
+
+
+def start_links_quiet(tracker, links, start, frame, residual, seed, log2n=10):
+    """Hand every link off one frame before the live slots, as start_links without the printout."""
+    rng = np.random.default_rng(seed + 100)
+    for index, link in enumerate(links):
+        cap_time = start - frame + index * (frame // len(links))
+        hand_off(tracker, link, cap_time, log2n=log2n, fcw_error=int(rng.uniform(-1, 1) * residual * 2 ** 32))
+
+
 # Settings under noise over several seeds
 
 def link_figures(link, lost, frame):
@@ -478,9 +536,10 @@ def link_figures(link, lost, frame):
     slots = link.slots
     first = next((n for n, s in enumerate(slots) if locked(s)), None)
     losses = sum(1 for t in lost if t[0] == link.number)
+    changes = sum(1 for before, after in zip(slots, slots[1:]) if before["state"] != after["state"])
     if first is None:
         return {"first": None, "out": 0, "not_track": 0, "lost": losses, "false": 0, "held": 0, "worst": float("nan"),
-                "rms": float("nan"), "freq": freq_error(link, slots[-1]["pll_int"])}
+                "rms": float("nan"), "freq": freq_error(link, slots[-1]["pll_int"]), "changes": changes}
     after = slots[first:]
     # A Costas loop across slot gaps also settles a multiple of 1/(2*frame) away from the carrier
     false = sum(1 for s in after if s["state"] == TRACK and abs(freq_error(link, s["pll_int"])) > 1.0 / (4 * frame))
@@ -490,7 +549,7 @@ def link_figures(link, lost, frame):
             "not_track": sum(1 for s in after if s["state"] != TRACK), "lost": losses, "false": false, "held": held,
             "worst": max((abs(e) for e in settled), default=float("nan")),
             "rms": float(np.sqrt(np.mean(np.square(settled)))) if settled else float("nan"),
-            "freq": freq_error(link, slots[-1]["pll_int"])}
+            "freq": freq_error(link, slots[-1]["pll_int"]), "changes": changes}
 
 
 def noise_seed(task):
@@ -515,7 +574,7 @@ def link_good(f, rounds):
 
 def study_settings(args):
     """One setting of every link: eight links at -10 dB over several seeds, then noise-free eight and two links."""
-    words = (args.periods, args.noise_gains, args.cn0_thr, args.pll_thr, args.lock_count)
+    words = (args.periods, args.noise_gains, args.cn0_thr, args.pll_thr, args.lock_count, args.freq_thr)
     settings = make_settings(*words)
     print("eight links at -10 dB per sample (32 LSB), seeds %s, %d rounds, %s" % (
         ",".join(str(seed) for seed in args.seeds), args.rounds, settings), flush=True)
@@ -528,10 +587,11 @@ def study_settings(args):
             print("  seed %d: %d of 8 links in track and held" % (seed, sum(good)), flush=True)
             for number, (f, g) in enumerate(zip(figures, good)):
                 print("    link %d: track from slot %s, held %d slots, %d slots without both locks (%d out of state 3), "
-                      "%d lock lost, %d slots in false lock, frequency error %+.1e, worst %.2f/256 chip, "
-                      "rms %.2f/256%s" % (number, "never" if f["first"] is None else f["first"], f["held"], f["out"],
-                                          f["not_track"], f["lost"], f["false"], f["freq"], f["worst"], f["rms"],
-                                          "" if g else "  MISS"), flush=True)
+                      "%d state changes, %d lock lost, %d slots in false lock, frequency error %+.1e, worst "
+                      "%.2f/256 chip, rms %.2f/256%s" % (
+                          number, "never" if f["first"] is None else f["first"], f["held"], f["out"], f["not_track"],
+                          f["changes"], f["lost"], f["false"], f["freq"], f["worst"], f["rms"],
+                          "" if g else "  MISS"), flush=True)
     results = {"eight links, -10 dB, seeds": ok}
     # Give a long lock count the slots it needs to set carrier lock, and the held slots after it
     rounds = 60 + args.lock_count // 2
@@ -543,7 +603,8 @@ def study_settings(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("study", nargs="*", default=["all"],
-                        help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, settings or all")
+                        help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, false-lock, settings "
+                        "or all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--gains", type=lambda v: int(v, 0), default=RESET_GAINS)
     parser.add_argument("--noise-gains", type=lambda v: int(v, 0), default=NOISE_GAINS)
@@ -555,6 +616,8 @@ def main():
     parser.add_argument("--periods", type=lambda v: int(v, 0), default=RESET_PERIODS, help="TRK_PERIODS of settings")
     parser.add_argument("--pll-thr", type=lambda v: int(v, 0), default=0x0800, help="TRK_PLL_THR of settings")
     parser.add_argument("--lock-count", type=int, default=8, help="TRK_LOCK_COUNT of settings")
+    parser.add_argument("--freq-thr", type=lambda v: int(v, 0), default=RESET_FREQ_THR,
+                        help="TRK_FREQ_THR of settings")
     parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=[1, 2, 3],
                         help="noise seeds of settings, comma separated")
     parser.add_argument("--rounds", type=int, default=300, help="rounds of settings at -10 dB")
@@ -583,6 +646,9 @@ def main():
         study_noise(args)
     if every or "disappear" in studies:
         study_disappear(args, args.cn0_thr)
+    if every or "false-lock" in studies:
+        results["false lock, noise-free"] = study_false_lock(args)
+        results["false lock, -10 dB"] = study_false_lock(args, snr=-10.0)
     if "settings" in studies:
         results.update(study_settings(args))
     for name, ok in results.items():
