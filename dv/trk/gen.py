@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write the stimulus, register script and expected records of a top-level tracking test"""
 import argparse
+import copy
 import os
 import sys
 
@@ -128,6 +129,8 @@ class Scenario:
         self.model_pos = 0
         self.settings = [Settings() for _ in range(8)]
         self.final = False
+        self.status_log = {}
+        self.status_versions = {}
 
     @property
     def tracker(self):
@@ -380,16 +383,21 @@ class Scenario:
         self.model_to(self.count)
         return self.tracker.state[link]
 
-    def expect_status(self, link, what, require=None):
-        """Read TRK_STATUS against the model after every streamed slot; require is a state the
-        specification asks for, checked with both lock bits."""
+    def status_expect(self, link):
+        """TRK_STATUS of a link in the model as it stands, with the mask of the bits it fixes."""
         self.model_to(self.count)
         state = self.tracker.state[link]
         ctx = self.tracker.ctx[link]
         if ctx is None or state == OFF:
-            value, mask = OFF, 7
-        else:
-            value, mask = status_word(ctx, state), MASK32
+            return OFF, 7
+        return status_word(ctx, state), MASK32
+
+    def expect_status(self, link, what, require=None):
+        """Read TRK_STATUS against the model after every streamed slot; require is a state the
+        specification asks for, checked with both lock bits."""
+        value, mask = self.status_expect(link)
+        state = self.tracker.state[link]
+        ctx = self.tracker.ctx[link]
         if self.perturb == "status":
             value ^= 1
         if self.perturb == "skipped" and mask == MASK32:
@@ -400,6 +408,83 @@ class Scenario:
             self.read(trk_reg(link, TRK_STATUS), require | 0x30, 0x37, "%s: link %d in state %d with code and "
                       "carrier lock" % (what, link, require))
         return state
+
+    # Status samples for the slot-count checks
+
+    def sample_status(self, links, what):
+        """Let the loops finish, then read TRK_STATUS of each link against the model and keep the
+        reading for the slot-count checks of the testbench."""
+        self.stream()
+        self.wait(3000)
+        self.model_to(self.count)
+        for link in links:
+            value, mask = self.status_expect(link)
+            self.commands.append("T %d %08x %08x %s" % (link, value, mask, what))
+            ctx = self.tracker.ctx[link]
+            state = self.tracker.state[link]
+            sample = (state, ctx.code_lock, ctx.carrier_lock) if ctx is not None else (OFF, 0, 0)
+            self.status_log.setdefault(link, []).append(sample)
+            self.status_versions.setdefault(link, []).append(len(self.tracker.versions[link]))
+
+    def samples(self, link):
+        return len(self.status_log.get(link, ()))
+
+    def first_track(self, link, start, after_clear=False):
+        """First sample from start in track with both locks; with after_clear, the first after one out of it."""
+        log = self.status_log.get(link, [])
+        cleared = not after_clear
+        for number in range(start, len(log)):
+            if log[number] != (TRACK, 1, 1):
+                cleared = True
+            elif cleared:
+                return number
+        return None
+
+    def track_decided(self, link, start, bound, hold, after_clear=False):
+        """The samples from start settle the track check: reached and held, or past its bound."""
+        log = self.status_log.get(link, [])
+        first = self.first_track(link, start, after_clear)
+        if first is None:
+            return len(log) - start >= bound
+        if first - start + 1 > bound:
+            return True
+        return len(log) > first + hold or any(sample != (TRACK, 1, 1) for sample in log[first:])
+
+    def state_changes(self, link, start):
+        """State changes of every context write of the link since status sample start."""
+        versions = self.tracker.versions[link][self.status_versions[link][start]:]
+        states = [version.ctx.state for version in versions]
+        return sum(1 for before, after in zip(states, states[1:]) if before != after)
+
+    def check_track(self, link, start, bound, hold, what, after_clear=False):
+        """Testbench check: track within bound slots from sample start, held with both locks for hold."""
+        first = self.first_track(link, start, after_clear)
+        log = self.status_log[link]
+        held = 0
+        if first is not None:
+            for sample in log[first + 1:first + 1 + hold]:
+                if sample != (TRACK, 1, 1):
+                    break
+                held += 1
+        self.say("model: %s, link %d in track after %s slots (limit %d), held %d of %d, %d state changes in %d "
+                 "slots" % (what, link, "no" if first is None else first - start + 1, bound, held, hold,
+                            self.state_changes(link, start), len(log) - start))
+        print("model: %s, link %d: slots to track %s, held %d of %d, state changes %d" % (
+            what, link, "none" if first is None else first - start + 1, held, hold,
+            self.state_changes(link, start)))
+        self.commands.append("V %d %d %d %d %d %s" % (link, start, bound, hold, int(after_clear), what))
+
+    def check_clear(self, link, start, bound, what):
+        """Testbench check: carrier lock clear and the link out of track within bound slots."""
+        log = self.status_log[link]
+        clear = next((number for number in range(start, len(log)) if log[number][0] != TRACK or not log[number][2]),
+                     None)
+        self.say("model: %s, link %d carrier lock clear after %s slots (limit %d)" % (
+            what, link, "no" if clear is None else clear - start + 1, bound))
+        print("model: %s, link %d: slots to clear carrier lock %s" % (
+            what, link, "none" if clear is None else clear - start + 1))
+        self.commands.append("F %d %d %d %s" % (link, start, bound, what))
+        return clear
 
     def stop(self, link, index=None):
         """Stop command for a link; with index, the stop is timed at that beat of the background stream."""
@@ -1047,9 +1132,9 @@ def hand_off_slotted(sc, links, log2n=10):
         sc.acquire(link, log2n=log2n, step_fcw=SLOTTED_STEP, center=int(round(sig.fcw * 2 ** 32)) + offset)
 
 
-def commit_slotted(sc, links, gains=RESET_GAINS):
+def commit_slotted(sc, links, gains=RESET_GAINS, periods=RESET_PERIODS, cn0_thr=CN0_THR):
     for link in links:
-        sc.commit(link, periods=RESET_PERIODS, gains=gains, aid=int(round(AID_RATIO * 2 ** 32)))
+        sc.commit(link, periods=periods, gains=gains, aid=int(round(AID_RATIO * 2 ** 32)), cn0_thr=cn0_thr)
 
 
 def check_states(sc, links, what, require=None):
@@ -1061,9 +1146,13 @@ def check_states(sc, links, what, require=None):
 
 
 def run_slotted(sc, links, max_rounds, hold=HOLD_ROUNDS, frame=FRAME, lengths=None, kinds=None,
-                check_every=5):
+                check_every=5, bounds=None):
     """Slots of the links in turn, one per link in every frame, with a strobe in each slot, until every
-    link has been in track for hold rounds. Returns the round in which each link first reached track."""
+    link has been in track for hold rounds. Returns the round in which each link first reached track.
+
+    With bounds (slots, hold), TRK_STATUS of every link is sampled after each round, and the run ends
+    once the testbench check of track within slots rounds, held for hold more, is settled for every link.
+    """
     per = frame // len(links)
     locked = {}
     rounds = 0
@@ -1083,9 +1172,13 @@ def run_slotted(sc, links, max_rounds, hold=HOLD_ROUNDS, frame=FRAME, lengths=No
             if link not in locked and sc.tracker.state[link] == TRACK:
                 locked[link] = rounds
                 sc.say("model: link %d in track after %d rounds" % (link, rounds))
-        if check_every and rounds % check_every == 0:
+        if bounds:
+            sc.sample_status(links, "round %d" % rounds)
+            if all(sc.track_decided(link, 0, *bounds) for link in links):
+                break
+        elif check_every and rounds % check_every == 0:
             check_states(sc, links, "round %d" % rounds)
-        if len(locked) == len(links) and rounds >= max(locked.values()) + hold:
+        if not bounds and len(locked) == len(links) and rounds >= max(locked.values()) + hold:
             break
         if rounds >= max_rounds:
             print("model: links %s not in track for %d rounds after %d rounds" % (
@@ -1101,24 +1194,38 @@ def run_slotted(sc, links, max_rounds, hold=HOLD_ROUNDS, frame=FRAME, lengths=No
     lost = [event for event in sc.tracker.lost if event[0] in links]
     if lost:
         print("model: lock lost %s" % lost)
+    if bounds:
+        for link in links:
+            sc.check_track(link, 0, bounds[0], bounds[1], "pull-in in the slot schedule")
     return locked, rounds
 
 
 def test_slotted(sc, args):
     count = int(args.get("links", "8"))
     links = list(range(count)) if count == 8 else [1, 6][:count]
+    if "link_list" in args:
+        links = [int(word) for word in args["link_list"].split(",")]
+        count = len(links)
+    periods = int(args.get("periods", "0x%x" % RESET_PERIODS), 0)
+    cn0_thr = int(args.get("cn0_thr", "0x%x" % CN0_THR), 0)
+    bounds = None
+    if "track_slots" in args:
+        bounds = (int(args["track_slots"]), int(args.get("hold_slots", "20")))
     snr = args.get("snr")
     snr_db = float(snr) if snr is not None else None
     amplitude = float(args.get("amplitude", "96" if snr_db is None else "32"))
     gains = int(args.get("gains", "0x%x" % RESET_GAINS), 0)
     uneven = args.get("uneven", "0") == "1"
     max_rounds = int(args.get("rounds", "40"))
-    sc.say("%d links in turn, slots of %d samples in every %d, %s, %d LSB, gains 0x%08x%s" % (
-        count, SLOT_LENGTH, FRAME, "noise-free" if snr_db is None else "%g dB per sample" % snr_db, amplitude, gains,
-        ", uneven slots that end just after a period starts" if uneven else ""))
+    sc.say("%d links in turn, slots of %d samples in every %d, %s, %d LSB, periods 0x%08x, gains 0x%08x%s" % (
+        count, SLOT_LENGTH, FRAME, "noise-free" if snr_db is None else "%g dB per sample" % snr_db, amplitude,
+        periods, gains, ", uneven slots that end just after a period starts" if uneven else ""))
+    if bounds:
+        sc.say("every link must reach track within %d of its slots and hold it with both locks for %d more" %
+               bounds)
     sc.write(IRQ_ENABLE, 0x1FF)
     slotted_signals(sc, links, amplitude, snr_db)
-    commit_slotted(sc, links, gains)
+    commit_slotted(sc, links, gains, periods, cn0_thr)
     # Noise needs the longer coherent capture of N = 2,048 for a detection
     hand_off_slotted(sc, links, 10 if snr_db is None else 11)
     sc.settle_state = TRACK
@@ -1134,7 +1241,7 @@ def test_slotted(sc, args):
 
         def lengths(link, number):
             return 1024 * (3 + (number + link) % 2) + tails[(number * 3 + link) % len(tails)]
-    run_slotted(sc, links, max_rounds, lengths=lengths)
+    run_slotted(sc, links, max_rounds, lengths=lengths, bounds=bounds)
     sc.say("every link in track")
     check_states(sc, links, "end", require=TRACK)
     sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
@@ -1182,6 +1289,125 @@ def test_slotted_loss(sc, args):
             sc.read(TRK_TRACKED, 0, 1 << 2, "link 2 no longer tracked")
             break
     sc.expect_status(5, "link 5 unaffected", require=TRACK)
+
+
+# False lock and carrier steps in the slot schedule
+
+# Alias spacing of the carrier across a link's slot gap G: a carrier that many cycles per sample off
+# turns by half a cycle from one slot start to the next, which the Costas loop cannot see
+ALIAS_SPACING = 1.0 / (2 * FRAME)
+
+
+def move_carrier(sc, link, spacings, at, count=SLOT_LENGTH):
+    """A slot of the link whose carrier moves by spacings alias spacings at beat at of the slot.
+
+    The new carrier takes the old one's phase at the beat where it moves, so a move at the slot start
+    lines the phase up at every later slot start with what the tracker carries over the gaps.
+    """
+    old = sc.signals[link]
+    new = copy.copy(old)
+    new.fcw = old.fcw + spacings * ALIAS_SPACING
+    moved = sc.time + at
+    new.carrier_phase = 2 * np.pi * (old.carrier_at(moved) - new.fcw * moved)
+    parts = []
+    if at > 0:
+        parts.append(generate(old, at, sc.time)[1:])
+    parts.append(generate(new, count - at, moved)[1:])
+    sc.signals[link] = new
+    i8 = np.concatenate([part[0] for part in parts])
+    q8 = np.concatenate([part[1] for part in parts])
+    return sc.append(link, count, True, True, i8, q8)
+
+
+def schedule_round(sc, links, settle=(), moves=None):
+    """One slot of every link in its turn in the frame, each with a strobe inside it."""
+    per = FRAME // len(links)
+    for link in links:
+        if moves and link in moves:
+            start = move_carrier(sc, link, *moves[link])
+        else:
+            start = sc.slot(link, SLOT_LENGTH, sigma=NOISE_SIGMA)
+        sc.idle(per - SLOT_LENGTH)
+        offset = int(sc.rng.integers(64, SLOT_LENGTH - 64))
+        sc.strobe_at(start + offset, settle=[link] if link in settle else (), tag="schedule")
+
+
+def test_false_lock(sc, args):
+    spacings = int(args.get("spacings", "1"))
+    at = int(args.get("move_at", "0"))
+    snr = args.get("snr")
+    snr_db = float(snr) if snr is not None else None
+    amplitude = 96.0 if snr_db is None else 32.0
+    gains = int(args.get("gains", "0x%x" % RESET_GAINS), 0)
+    pull_slots = int(args.get("pull_slots", "30"))
+    clear_slots = int(args.get("clear_slots", "16"))
+    track_slots = int(args.get("track_slots", "60"))
+    hold = int(args.get("hold_slots", "5"))
+    links = [2, 5]
+    signs = {2: 1, 5: -1}
+    word = ALIAS_SPACING * 2 ** 32
+    sc.say("two links in turn, slots of %d samples in every %d, %s, %d LSB; after track, each carrier moves by "
+           "%d alias spacings of %.0f carrier word units (link 2 up, link 5 down) %s" % (
+               SLOT_LENGTH, FRAME, "noise-free" if snr_db is None else "%g dB per sample" % snr_db, amplitude,
+               spacings, word, "at its slot start, phase lined up" if at == 0 else "at beat %d of a slot" % at))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    for n, link in enumerate(links):
+        sc.signals[link] = TrackSignal(code_of((17, 18)[n], init=3 + 5 * n), 1,
+                                       code_phase=7000 + 12345 * n + (61 * n + 17) / 256.0,
+                                       fcw=0.0004 - 0.0009 * n, amplitude=amplitude, carrier_phase=1.3 + n,
+                                       noise=snr_db is not None, snr_db=snr_db or 0.0, seed=300 + link)
+        sc.commit(link, periods=RESET_PERIODS, gains=gains)
+    for n, link in enumerate(links):
+        sig = sc.signals[link]
+        offset = int((0.3 - 0.6 * n) * SLOTTED_STEP)
+        sc.acquire(link, log2n=10 if snr_db is None else 11, step_fcw=SLOTTED_STEP,
+                   center=int(round(sig.fcw * 2 ** 32)) + offset)
+    if snr_db is not None:
+        sc.phase_tolerance = 64 << 24
+    else:
+        sc.phase_tolerance = 4 << 24
+    # A frequency word a quarter of the spacing off is closer to the true carrier than to any alias
+    sc.fcw_tolerance = int(word / 4)
+    sc.settle_state = TRACK
+
+    sc.say("pull-in before the carriers move")
+    rounds = 0
+    while rounds < pull_slots + 2:
+        schedule_round(sc, links)
+        rounds += 1
+        sc.sample_status(links, "pull-in round %d" % rounds)
+        if all(sc.track_decided(link, 0, pull_slots, 2) for link in links):
+            break
+    for link in links:
+        sc.check_track(link, 0, pull_slots, 2, "pull-in before the carrier moves")
+
+    sc.say("carriers move by %d alias spacings" % spacings)
+    start = {link: sc.samples(link) for link in links}
+    moves = {link: (signs[link] * spacings, at) for link in links}
+    back = {}
+    rounds = 0
+    while True:
+        settle = [link for link in links if link in back and rounds > back[link]]
+        schedule_round(sc, links, settle=settle, moves=moves)
+        moves = None
+        rounds += 1
+        sc.sample_status(links, "round %d after the move" % rounds)
+        for link in links:
+            if link not in back and sc.first_track(link, start[link], after_clear=True) is not None:
+                back[link] = rounds
+        if all(sc.track_decided(link, start[link], track_slots, hold, after_clear=True) for link in links):
+            break
+    for link in links:
+        sc.check_clear(link, start[link], clear_slots, "carrier moved by %d spacings" % spacings)
+        sc.check_track(link, start[link], track_slots, hold, "carrier moved by %d spacings" % spacings,
+                       after_clear=True)
+        fcw = signed32(sc.tracker.ctx[link].pll_int)
+        truth = sc.signals[link].fcw * 2 ** 32
+        sc.say("model: link %d ends with pll_int %d against the true carrier %.0f (%.2f spacings off)" % (
+            link, fcw, truth, (fcw - truth) / word))
+    check_states(sc, links, "end")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(TRK_TRACKED, sum(1 << link for link in links), 0xFF, "both links tracked")
 
 
 # Pull-in at the acquisition's Doppler steps
@@ -1459,6 +1685,7 @@ TESTS = {
     "pass_beside_live": test_pass_beside_live,
     "generations": test_generations,
     "noise_loss": test_noise_loss,
+    "false_lock": test_false_lock,
 }
 
 

@@ -27,6 +27,9 @@ xt_scoreboard sb;
   longint mark_cycle[string];
   longint poll_beat;
 
+  // TRK_STATUS of each link, sampled once per slot round
+  bit [31:0] status_samples[8][$];
+
   // Stop a test that runs too long
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
@@ -156,6 +159,51 @@ xt_scoreboard sb;
     axil.ready_delay_max = ready_delay;
   endtask
 
+  function automatic bit in_track(bit [31:0] word);
+    return word[2:0] == 3'd3 && word[4] && word[5];
+  endfunction
+
+  // Check that a link reaches track within bound samples from sample from and holds it with
+  // both locks for hold more samples; with after_clear, only a track after a sample out of it counts
+  task automatic check_track(int link, int from, int bound, int hold, bit after_clear,
+                             string what);
+    int count = status_samples[link].size();
+    int first = -1;
+    int changes = 0;
+    int held = 0;
+    bit cleared = !after_clear;
+    for (int i = from; i < count; i++) begin
+      if (i > from && status_samples[link][i][2:0] != status_samples[link][i-1][2:0]) changes++;
+      if (!in_track(status_samples[link][i])) cleared = 1;
+      else if (first < 0 && cleared) first = i;
+    end
+    if (first >= 0)
+      for (int i = first + 1; i < count && i <= first + hold && in_track(status_samples[link][i]); i++)
+        held++;
+    $display("[%0d] %s: link %0d in track after %0d slots (limit %0d), held %0d of %0d slots, %0d state changes over %0d slots",
+             vif.cycle, what, link, first < 0 ? -1 : first - from + 1, bound, held, hold, changes,
+             count - from);
+    sb.check(first >= 0 && first - from + 1 <= bound, $sformatf(
+             "%s: link %0d in track within %0d slots (first after %0d)", what, link, bound,
+             first < 0 ? -1 : first - from + 1));
+    sb.check(held == hold, $sformatf(
+             "%s: link %0d holds state 3 with both locks for %0d slots after reaching it (%0d)",
+             what, link, hold, held));
+  endtask
+
+  // Check that carrier lock of a link clears within bound samples from sample from
+  task automatic check_clear(int link, int from, int bound, string what);
+    int count = status_samples[link].size();
+    int first = -1;
+    for (int i = from; i < count && first < 0; i++)
+      if (!status_samples[link][i][5] || status_samples[link][i][2:0] != 3'd3) first = i;
+    $display("[%0d] %s: link %0d carrier lock clear after %0d slots (limit %0d)", vif.cycle, what,
+             link, first < 0 ? -1 : first - from + 1, bound);
+    sb.check(first >= 0 && first - from + 1 <= bound, $sformatf(
+             "%s: link %0d carrier lock clear and out of track within %0d slots (after %0d)", what,
+             link, bound, first < 0 ? -1 : first - from + 1));
+  endtask
+
   // Run the register and stream commands of the case
   task automatic run_script(string path);
     int fd = $fopen(path, "r");
@@ -281,6 +329,32 @@ xt_scoreboard sb;
           void'($sscanf(line, "X %h %h %h %h", count, addr, value, mask));
           watch("reset", count + 20000);
           reset_and_read(int'(count), 12'(addr), value, mask, words_after(line, 5));
+        end
+        "T": begin
+          int link;
+          void'($sscanf(line, "T %d %h %h", link, value, mask));
+          reg_read(12'h600 + 12'(link) * 12'h20 + 12'h18, data);
+          sb.check((data & mask) == value, $sformatf(
+                   "%s: TRK_STATUS of link %0d reads 0x%08h, expected 0x%08h under 0x%08h",
+                   words_after(
+                       line, 4
+                   ),
+                   link,
+                   data,
+                   value,
+                   mask
+                   ));
+          status_samples[link].push_back(data);
+        end
+        "V": begin
+          int link, from, bound, hold, after_clear;
+          void'($sscanf(line, "V %d %d %d %d %d", link, from, bound, hold, after_clear));
+          check_track(link, from, bound, hold, after_clear[0], words_after(line, 6));
+        end
+        "F": begin
+          int link, from, bound;
+          void'($sscanf(line, "F %d %d %d", link, from, bound));
+          check_clear(link, from, bound, words_after(line, 4));
         end
         "I": begin
           void'($sscanf(line, "I %h", value));
