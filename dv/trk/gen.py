@@ -26,6 +26,7 @@ TRK_CMD = 0x034
 TRK_TRACKED = 0x038
 JOB_CTRL = 0x200
 TRK_PERIODS, TRK_GAINS, TRK_AID, TRK_PLL_THR, TRK_CN0_THR, TRK_LOCK_COUNT, TRK_STATUS = 0, 4, 8, 12, 16, 20, 24
+TRK_FREQ_THR = 28
 JOB_ACCEPTED = 0x101
 
 IRQ_DETECTED, IRQ_REJECTED, IRQ_LOST = 0, 3, 4
@@ -1351,6 +1352,8 @@ def test_false_lock(sc, args):
                SLOT_LENGTH, FRAME, "noise-free" if snr_db is None else "%g dB per sample" % snr_db, amplitude,
                spacings, word, "at its slot start, phase lined up" if at == 0 else "at beat %d of a slot" % at))
     sc.write(IRQ_ENABLE, 0x1FF)
+    for link in links:
+        sc.read(trk_reg(link, TRK_FREQ_THR), Settings().freq_thr, MASK32, "TRK_FREQ_THR of link %d at reset" % link)
     for n, link in enumerate(links):
         sc.signals[link] = TrackSignal(code_of((17, 18)[n], init=3 + 5 * n), 1,
                                        code_phase=7000 + 12345 * n + (61 * n + 17) / 256.0,
