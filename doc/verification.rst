@@ -458,13 +458,40 @@ model, with the real jump engine and a capture memory.
    * - ``trk_eight_links_96lsb``, ``trk_eight_links_m10db``
      - Eight links in turn, slots of 4,500 samples in every 36,000: state 3
        with both locks held for 20 further slots, no lock-lost interrupt,
-       settled records within 1/256 chip noise-free (``trk_eight_links_m10db``
-       is a listed known failure)
+       settled records within 1/256 chip noise-free. At -10 dB per sample
+       and the reset gains, ``TRK_STATUS`` is read after every round, and
+       every link must reach track within 30 of its slots and then hold it
+       with both locks for 20 more. The slots to track and the state
+       changes of every link are printed
    * - ``trk_two_links_96lsb``, ``trk_two_links_m10db``,
        ``trk_uneven_slots_m10db``
      - Two links in turn, and slots of uneven length that end just after a
-       period starts, with the skipped count read against the model
-       (``trk_two_links_m10db`` is a listed known failure)
+       period starts, with the skipped count read against the model.
+       ``trk_two_links_m10db`` checks the same bounds as
+       ``trk_eight_links_m10db``
+   * - ``trk_pullin_period_256``, ``trk_pullin_period_512``,
+       ``trk_pullin_period_1024``, ``trk_pullin_period_2048``,
+       ``trk_pullin_period_4096``
+     - Two links in turn at -10 dB per sample and the reset gains, at each
+       pull-in period that fits a 4,500-sample slot (``TRK_CN0_THR`` raised
+       by 32 and 16 at 256 and 512 samples): track within 30 slots, held
+       with both locks for 20 more
+   * - ``trk_false_lock_one_spacing``, ``trk_false_lock_two_spacings``,
+       ``trk_false_lock_one_spacing_m10db``,
+       ``trk_false_lock_two_spacings_m10db``
+     - Two links in turn, noise-free at 96 LSB and at -10 dB per sample.
+       Once both are in track, each carrier moves at a slot start by one or
+       two alias spacings ``1/(2*G)`` (``G`` of 36,000 samples), one link up
+       and one down, with its phase at that slot start kept. The phase then
+       lines up at every later slot start with what the tracker carries,
+       which is the false lock that the handoff cannot produce, because the
+       pass's FLL removes a bin error of that size. Carrier lock must clear
+       within 16 slots, and the link must be back in track within 60 slots
+       of the move, held for 5, with frequency words within ``1/(8*G)`` of
+       the new carrier
+   * - ``trk_freq_step_three_spacings``
+     - As above at -10 dB per sample, with a carrier step of three spacings
+       at sample 2,000 of a slot
    * - ``trk_slotted_loss_fallback``
      - One link's signal removed for one slot (fallback to pull-in and
        back to track) and for three (lock lost, interrupt 4)
