@@ -1340,7 +1340,9 @@ def test_false_lock(sc, args):
     snr_db = float(snr) if snr is not None else None
     amplitude = 96.0 if snr_db is None else 32.0
     gains = int(args.get("gains", "0x%x" % RESET_GAINS), 0)
-    pull_slots = int(args.get("pull_slots", "30"))
+    # The links only have to be in track before their carriers move; the pull-in bound is checked by the
+    # slot-schedule tests
+    pull_slots = int(args.get("pull_slots", "60"))
     clear_slots = int(args.get("clear_slots", "16"))
     track_slots = int(args.get("track_slots", "60"))
     hold = int(args.get("hold_slots", "5"))
@@ -1382,7 +1384,7 @@ def test_false_lock(sc, args):
         if all(sc.track_decided(link, 0, pull_slots, 2) for link in links):
             break
     for link in links:
-        sc.check_track(link, 0, pull_slots, 2, "pull-in before the carrier moves")
+        sc.check_track(link, 0, pull_slots, 2, "in track before the carrier moves")
 
     sc.say("carriers move by %d alias spacings" % spacings)
     start = {link: sc.samples(link) for link in links}
