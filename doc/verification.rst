@@ -480,7 +480,8 @@ model, with the real jump engine and a capture memory.
        ``trk_false_lock_one_spacing_m10db``,
        ``trk_false_lock_two_spacings_m10db``
      - Two links in turn, noise-free at 96 LSB and at -10 dB per sample.
-       Once both are in track, each carrier moves at a slot start by one or
+       Once both are in track (within 60 slots, a set-up step whose bound
+       is the pull-in tests' check), each carrier moves at a slot start by one or
        two alias spacings ``1/(2*G)`` (``G`` of 36,000 samples), one link up
        and one down, with its phase at that slot start kept. The phase then
        lines up at every later slot start with what the tracker carries,
