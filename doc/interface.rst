@@ -143,13 +143,15 @@ Capture layout
 A capture holds ``4*N*K`` consecutive samples of one slot, starting with the
 first sample of the slot. Sample ``s`` of the capture (``s = 0`` at the
 capture start) belongs to channel ``c = s / (2*N*K)``, phase ``i = s mod K``
-and block position ``m = (s mod 2*N*K) / K``. Block ``b = c*K + i`` holds the
+and block position ``m = (s mod 2*N*K) / K``. Block ``(c, i)`` holds the
 ``2*N`` samples of one channel and phase. The first ``N`` positions of a
 block are in lane 0 and the last ``N`` in lane 1, so the two samples of every
-engine beat lie in different banks. Four samples share a word::
+engine beat lie in different banks. Channel 1 is in bank 0 of each lane and
+channel 2 in bank 1, at every N and K, so the banks of channel 1 can change
+owner while channel 2 is still being captured. Four samples share a word::
 
     lane    = m >= N
-    address = CAPTURE_BASE + b*(N/4) + (m mod N)/4
+    address = CAPTURE_BASE + c*0x1000 + i*(N/4) + (m mod N)/4
     byte    = m mod 4          (bits 8*byte+7 .. 8*byte)
     byte    = {Q[3:0], I[3:0]}
 
@@ -565,8 +567,13 @@ later write affects only later jobs.
      - WO: ``[0]`` submit, ``[1]`` abort the job of link ``[6:4]``
    * - 0x238
      - ``JOB_RESULT``
-     - RO: ``[0]`` accepted, ``[1]`` rejected, ``[7:4]`` reason, ``[8]`` a
-       submission has been answered
+     - RO: ``[0]`` accepted, ``[1]`` rejected, ``[7:4]`` reason bits 3..0,
+       ``[8]`` a submission has been answered, ``[9]`` reason bit 4
+   * - 0x23C
+     - ``JOB_EXCISE``
+     - ``[0]`` clean the capture by excision, ``[15:8]`` threshold factor
+       ``thr``, unsigned with 4 fraction bits, at least 0x40 (4.0) when
+       ``[0]`` is set
 
 The shadow registers are RW with reset value 0, and they are copied into the
 job when ``JOB_CMD[0]`` is written. The answer appears in ``JOB_RESULT``
@@ -607,6 +614,21 @@ already being aborted, such as a repeated abort, is ignored.
    * - +0x1C
      - ``RES_CYCLES``
      - Cycles from activation to the result
+
+.. list-table:: Excision result, link ``L`` at ``0x500 + 0x4*L`` (RO)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - +0x0
+     - ``RES_EXCISE``
+     - ``[0]`` the capture of the last result was cleaned, ``[12:8]``
+       requantization shift of the cleaned capture, ``[30:16]`` largest
+       number of bins zeroed in one frame
+
+``RES_EXCISE`` is updated with the other result fields and reads 0 for a
+result whose job did not ask for excision.
 
 Job states are 0 idle, 1 queued, 2 active, 3 detected, 4 not found,
 5 aborted, 6 error and 7 rejected at activation. A queued job whose link has become tracked by the time it would activate
@@ -725,6 +747,8 @@ Rejection reasons
      - a handoff job whose Doppler step is too large for the handoff pass:
        ``JOB_STEP_FCW`` above ``2^(31 - log2 N - log2 K)`` (the step turns
        one pass period of ``N*K/4`` samples by more than 1/8 cycle)
+   * - 16
+     - excision asked for with ``thr`` below 0x40 (4.0)
 
 Interrupts
 ~~~~~~~~~~
@@ -801,6 +825,15 @@ record, in the order of the results.
    * - 1
      - ``[15:8]``
      - signed segment ``j``
+   * - 2
+     - ``[63]``
+     - the capture was cleaned by excision
+   * - 2
+     - ``[62:48]``
+     - largest number of bins zeroed in one frame
+   * - 2
+     - ``[44:40]``
+     - requantization shift of the cleaned capture
    * - 2
      - ``[32:8]``
      - code phase, whole chips

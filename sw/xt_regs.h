@@ -88,6 +88,7 @@
 #define XT_JOB_BUDGET              0x230u
 #define XT_JOB_CMD                 0x234u
 #define XT_JOB_RESULT              0x238u
+#define XT_JOB_EXCISE              0x23Cu
 
 #define XT_JOB_CTRL_LINK_SHIFT     0
 #define XT_JOB_CTRL_LINK_MASK      0x00000007u
@@ -125,6 +126,18 @@
 #define XT_JOB_RESULT_REASON_MASK    0x000000F0u
 #define XT_JOB_RESULT_ANSWERED_SHIFT 8
 #define XT_JOB_RESULT_ANSWERED_MASK  0x00000100u
+#define XT_JOB_RESULT_REASON4_SHIFT  9
+#define XT_JOB_RESULT_REASON4_MASK   0x00000200u
+
+/* Full rejection reason of a JOB_RESULT value */
+#define XT_JOB_RESULT_REASON(v) ((((v) & XT_JOB_RESULT_REASON_MASK) >> XT_JOB_RESULT_REASON_SHIFT) | \
+                                 (((v) & XT_JOB_RESULT_REASON4_MASK) >> (XT_JOB_RESULT_REASON4_SHIFT - 4)))
+
+#define XT_JOB_EXCISE_ON_SHIFT     0
+#define XT_JOB_EXCISE_ON_MASK      0x00000001u
+#define XT_JOB_EXCISE_THR_SHIFT    8
+#define XT_JOB_EXCISE_THR_MASK     0x0000FF00u
+#define XT_EXCISE_THR_MIN          0x40u
 
 /* Rejection reasons */
 #define XT_REASON_NONE             0u
@@ -143,6 +156,7 @@
 #define XT_REASON_EXCL             13u
 #define XT_REASON_TRACKED          14u
 #define XT_REASON_PULL_IN          15u
+#define XT_REASON_EXC_THR          16u
 
 /* Largest JOB_STEP_FCW of a handoff job, 2^(31 - log2 N - log2 K) */
 #define XT_HANDOFF_STEP_MAX(log2n, log2k) (0x80000000u >> ((unsigned)(log2n) + (unsigned)(log2k)))
@@ -170,6 +184,15 @@
 #define XT_RES_FRAC_MASK           0x000000FFu
 #define XT_RES_BIN_MASK            0x000000FFu
 #define XT_RES_TIME_HI_MASK        0x0000FFFFu
+
+/* Excision result of link l */
+#define XT_RES_EXCISE(l)           (0x500u + 0x4u * (unsigned)(l))
+#define XT_RES_EXCISE_ON_SHIFT     0
+#define XT_RES_EXCISE_ON_MASK      0x00000001u
+#define XT_RES_EXCISE_SHIFT_SHIFT  8
+#define XT_RES_EXCISE_SHIFT_MASK   0x00001F00u
+#define XT_RES_EXCISE_ZEROED_SHIFT 16
+#define XT_RES_EXCISE_ZEROED_MASK  0x7FFF0000u
 
 /* Job states */
 #define XT_JSTATE_IDLE             0u

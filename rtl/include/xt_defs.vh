@@ -63,6 +63,7 @@
 `define XT_KIND_X         2'd0
 `define XT_KIND_H         2'd1
 `define XT_KIND_Y         2'd2
+`define XT_KIND_E         2'd3
 
 // Frame descriptor fields
 `define XT_DESC_W         128
@@ -137,26 +138,29 @@
 `define XT_JOB_PEAK_THR   243:228
 `define XT_JOB_CONF_THR   275:244
 `define XT_JOB_BUDGET     307:276
-`define XT_JOB_RSVD       351:308
+`define XT_JOB_EXCISE     308
+`define XT_JOB_EXC_THR    316:309
+`define XT_JOB_RSVD       351:317
 
 // Job rejection reasons
-`define XT_REASON_W           4
-`define XT_REASON_NONE        4'd0
-`define XT_REASON_LOG2N       4'd1
-`define XT_REASON_F           4'd2
-`define XT_REASON_K           4'd3
-`define XT_REASON_NTH         4'd4
-`define XT_REASON_COVERAGE    4'd5
-`define XT_REASON_STEP_ZERO   4'd6
-`define XT_REASON_STEP_LARGE  4'd7
-`define XT_REASON_THRESHOLD   4'd8
-`define XT_REASON_LINK_BUSY   4'd9
-`define XT_REASON_BINS        4'd10
-`define XT_REASON_SPAN        4'd11
-`define XT_REASON_CODE        4'd12
-`define XT_REASON_EXCL        4'd13
-`define XT_REASON_TRACKED     4'd14
-`define XT_REASON_PULL_IN     4'd15
+`define XT_REASON_W           5
+`define XT_REASON_NONE        5'd0
+`define XT_REASON_LOG2N       5'd1
+`define XT_REASON_F           5'd2
+`define XT_REASON_K           5'd3
+`define XT_REASON_NTH         5'd4
+`define XT_REASON_COVERAGE    5'd5
+`define XT_REASON_STEP_ZERO   5'd6
+`define XT_REASON_STEP_LARGE  5'd7
+`define XT_REASON_THRESHOLD   5'd8
+`define XT_REASON_LINK_BUSY   5'd9
+`define XT_REASON_BINS        5'd10
+`define XT_REASON_SPAN        5'd11
+`define XT_REASON_CODE        5'd12
+`define XT_REASON_EXCL        5'd13
+`define XT_REASON_TRACKED     5'd14
+`define XT_REASON_PULL_IN     5'd15
+`define XT_REASON_EXC_THR     5'd16
 
 // Job states
 `define XT_JSTATE_W           3
@@ -170,7 +174,7 @@
 `define XT_JSTATE_REJECTED    3'd7
 
 // Acquisition result bus
-`define XT_RES_W          224
+`define XT_RES_W          256
 `define XT_RES_LINK       2:0
 `define XT_RES_STATE      5:3
 `define XT_RES_NS         8:6
@@ -183,7 +187,10 @@
 `define XT_RES_CYCLES     169:138
 `define XT_RES_METRIC     201:170
 `define XT_RES_REASON     205:202
-`define XT_RES_RSVD       223:206
+`define XT_RES_EXC_ON     206
+`define XT_RES_EXC_SHIFT  211:207
+`define XT_RES_EXC_ZEROED 226:212
+`define XT_RES_RSVD       255:227
 
 // Interrupt sources
 `define XT_IRQ_W              9
@@ -201,6 +208,12 @@
 `define XT_REC_W          64
 `define XT_REC_ACQ        8'h41
 `define XT_REC_BEATS      4
+
+// Excision
+`define XT_EXC_THR_W      8
+`define XT_EXC_THR_MIN    8'h40
+`define XT_EXC_SHIFT_W    5
+`define XT_EXC_COUNT_W    15
 
 // Tracking
 `define XT_TRK_FIFO_DEPTH 58
