@@ -2,6 +2,7 @@
 import numpy as np
 
 CAPTURE_BASE = 0x0000
+CHANNEL_WORDS = 0x1000
 
 
 def requantize(x, shift):
@@ -45,24 +46,30 @@ def saturation_count(i8, q8, active, shifts):
     return min(count, (1 << 32) - 1)
 
 
+def capture_address(s, n, k):
+    """Lane, word address from CAPTURE_BASE and byte of capture samples s."""
+    s = np.asarray(s, dtype=np.int64)
+    c = s // (2 * n * k)
+    i = s % k
+    m = (s % (2 * n * k)) // k
+    lane = (m >= n).astype(np.int64)
+    address = c * CHANNEL_WORDS + i * (n // 4) + (m % n) // 4
+    return lane, address, m % 4
+
+
 def capture_words(qi, qq, n, k):
     """Pack 4*N*K requantized samples into the capture layout.
 
-    Returns an array of shape (2, N*K/2) holding the lane words from CAPTURE_BASE.
+    Returns an array of shape (2, 2*CHANNEL_WORDS) holding the lane words from
+    CAPTURE_BASE. Channel c starts at word c*CHANNEL_WORDS of each lane, so the
+    two channels are in different banks; words past a channel's N*K/4 stay 0.
     """
     total = 4 * n * k
     qi = np.asarray(qi[:total], dtype=np.int32)
     qq = np.asarray(qq[:total], dtype=np.int32)
-    s = np.arange(total)
-    c = s // (2 * n * k)
-    i = s % k
-    m = (s % (2 * n * k)) // k
-    b = c * k + i
-    lane = (m >= n).astype(np.int64)
-    address = b * (n // 4) + (m % n) // 4
-    byte = m % 4
+    lane, address, byte = capture_address(np.arange(total), n, k)
     value = ((qq & 0xF) << 4) | (qi & 0xF)
-    words = np.zeros((2, n * k // 2), dtype=np.int64)
+    words = np.zeros((2, 2 * CHANNEL_WORDS), dtype=np.int64)
     np.add.at(words, (lane, address), value.astype(np.int64) << (8 * byte))
     return words
 
@@ -70,14 +77,7 @@ def capture_words(qi, qq, n, k):
 def unpack_capture(words, n, k):
     """Inverse of capture_words: return qi, qq arrays of 4*N*K samples."""
     total = 4 * n * k
-    s = np.arange(total)
-    c = s // (2 * n * k)
-    i = s % k
-    m = (s % (2 * n * k)) // k
-    b = c * k + i
-    lane = (m >= n).astype(np.int64)
-    address = b * (n // 4) + (m % n) // 4
-    byte = m % 4
+    lane, address, byte = capture_address(np.arange(total), n, k)
     value = (words[lane, address] >> (8 * byte)) & 0xFF
     qi = ((value & 0xF) ^ 8) - 8
     qq = (((value >> 4) & 0xF) ^ 8) - 8
