@@ -40,13 +40,19 @@ module xt_ingress_formal_sva #(
   logic [KW-1:0] log2k_reg;
   logic [NW-1:0] log2n_now;
   logic [KW-1:0] log2k_now;
-  logic [LW-1:0] region_words;
+  logic [LW-1:0] channel_words;
   logic in_capture;
 
   assign log2n_now = cap_start ? log2n_pipe_reg[3] : log2n_reg;
   assign log2k_now = cap_start ? log2k_pipe_reg[3] : log2k_reg;
-  assign region_words = LW'(1) << (log2n_now + NW'(log2k_now) - NW'(1));
+  assign channel_words = LW'(1) << (log2n_now + NW'(log2k_now) - NW'(2));
   assign in_capture = open_reg || cap_start;
+
+  // Each channel takes the first words of its own bank in both lanes
+  function automatic logic in_region(input logic [AW-1:0] address);
+    return address[LW-1:`XT_BANK_AW+1] == '0 &&
+        LW'(address[`XT_BANK_AW-1:0]) < channel_words;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) open_reg <= 1'b0;
@@ -80,7 +86,7 @@ module xt_ingress_formal_sva #(
 
   assign hit = m_mem_req && (m_mem_addr == track_addr);
   assign hits_now = (cap_start ? 2'd0 : hits_reg) + 2'(hit);
-  assign tracked_in_region = track_addr[LW-1:0] < region_words;
+  assign tracked_in_region = in_region(track_addr);
 
   always_ff @(posedge clk) begin
     if (!rst_n) hits_reg <= 2'd0;
@@ -97,7 +103,7 @@ module xt_ingress_formal_sva #(
   a_write_inside :
   assert property (@(posedge clk) !rst_n || !m_mem_req || in_capture);
   a_write_region :
-  assert property (@(posedge clk) !rst_n || !m_mem_req || m_mem_addr[LW-1:0] < region_words);
+  assert property (@(posedge clk) !rst_n || !m_mem_req || in_region(m_mem_addr));
 
   // Exactly one end per capture, and no start before the end
   a_end_inside :

@@ -157,7 +157,7 @@ module xt_seq_banks_formal_sva (
     buffer_bank  = '0;
     bank_buffer  = '0;
     capture_bank[0] = 1'b1;
-    capture_bank[1] = (5'(log2n_reg) + 5'(log2k_reg) == 5'd14);
+    capture_bank[1] = 1'b1;
     for (int i = 0; i < NBUF; i++) begin
       if (in_use(i, 3'd1 << log2k_reg, kept_reg ? slots_reg : 3'd2)) begin
         for (int m = 0; m < LANE_BANKS; m++) begin

@@ -145,15 +145,14 @@ module xt_trk_sva #(
   // Address of capture sample s, straight from the capture layout
   function automatic [`XT_MEM_AW-1:0] capture_address(
       input [COUNT_W-1:0] s, input [`XT_LOG2N_W-1:0] log2n, input [`XT_LOG2K_W-1:0] log2k);
-    integer n, k, c, i, m, b;
+    integer n, k, c, i, m;
     begin
       n = 1 << log2n;
       k = 1 << log2k;
       c = s / (2 * n * k);
       i = s % k;
       m = (s % (2 * n * k)) / k;
-      b = c * k + i;
-      capture_address = {m >= n, 16'(`XT_CAPTURE_BASE + b * (n / 4) + (m % n) / 4)};
+      capture_address = {m >= n, 16'(`XT_CAPTURE_BASE + c * 'h1000 + i * (n / 4) + (m % n) / 4)};
     end
   endfunction
 

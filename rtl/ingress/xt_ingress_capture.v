@@ -149,10 +149,11 @@ module xt_ingress_capture (
   end
 
   // Form the word address
-  wire [2:0] block = ({2'b00, s2_chan_reg} << log2k_reg) | {1'b0, s2_phase_reg};
   wire [POS_W-3:0] row_mask = ~({(POS_W - 2) {1'b1}} << (log2n_reg - 4'd2));
   wire [POS_W-3:0] lane_row = s2_pos_reg[POS_W-1:2] & row_mask;
-  wire [OFFSET_W-1:0] block_base = {{(OFFSET_W - 3) {1'b0}}, block} << (log2n_reg - 4'd2);
+  wire [OFFSET_W-1:0] chan_base = {{(OFFSET_W - 1) {1'b0}}, s2_chan_reg} << `XT_BANK_AW;
+  wire [OFFSET_W-1:0] phase_base = {{(OFFSET_W - 2) {1'b0}}, s2_phase_reg} << (log2n_reg - 4'd2);
+  wire [OFFSET_W-1:0] block_base = chan_base | phase_base;
   wire [OFFSET_W-1:0] word_offset = block_base | {{(OFFSET_W - POS_W + 2) {1'b0}}, lane_row};
   // Pad the position to the reach of a 4-bit log2n
   wire [(1 << `XT_LOG2N_W)-1:0] lane_pos = {{((1 << `XT_LOG2N_W) - POS_W) {1'b0}}, s2_pos_reg};

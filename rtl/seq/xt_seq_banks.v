@@ -146,7 +146,7 @@ module xt_seq_banks (
       relative     = m[2:0] - 3'd2;
       from_top     = 4'd13 - m[3:0];
       slot_of      = wide ? from_top[3:1] : from_top[2:0];
-      if (m == 0 || (m == 1 && ({1'b0, log2n} + {3'd0, log2k} == 5'd14))) begin
+      if (m <= 1) begin
         map_kind[m] = MAP_CAPTURE;
       end else if (m >= 2 && m <= 9 && log2k == 2'd0 && (relative[1:0] == 2'd0 ||
                                                         (wide && relative[1:0] == 2'd1))) begin

@@ -276,8 +276,8 @@ module xt_trk_handoff #(
   wire [M_W-1:0] block_end = ({{(M_W - 1) {1'b0}}, 1'b1} << (log2n + 4'd1)) - {{(M_W - 1) {1'b0}}, 1'b1};
   wire [1:0] phase_end = (2'd1 << log2k) - 2'd1;
   wire [M_W-1:0] position_mask = ({{(M_W - 1) {1'b0}}, 1'b1} << log2n) - {{(M_W - 1) {1'b0}}, 1'b1};
-  wire [2:0] block = ({2'd0, channel_reg} << log2k) | {1'b0, phase_index_reg};
-  wire [LANE_AW-1:0] block_base = {{(LANE_AW - 3) {1'b0}}, block} << (log2n - 4'd2);
+  wire [LANE_AW-1:0] block_base = ({{(LANE_AW - 1) {1'b0}}, channel_reg} << `XT_BANK_AW) |
+      ({{(LANE_AW - 2) {1'b0}}, phase_index_reg} << (log2n - 4'd2));
   wire [LANE_AW-1:0] word = block_base | {2'd0, (position_reg & position_mask) >> 2};
   wire upper_lane = position_reg[log2n];
 

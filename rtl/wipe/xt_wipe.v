@@ -84,8 +84,8 @@ module xt_wipe (
   wire [1:0] hold_phase = hold_desc_reg[`XT_DESC_PHASE];
   wire hold_chan = hold_desc_reg[`XT_DESC_CHAN];
   wire [4:0] shift_half = {1'b0, hold_log2n} + {3'b0, hold_log2k};
-  wire [2:0] hold_block = ({2'b0, hold_chan} << hold_log2k) | {1'b0, hold_phase};
-  wire [LANE_AW-1:0] hold_base = {13'b0, hold_block} << (hold_log2n - 4'd2);
+  wire [LANE_AW-1:0] hold_base = ({{(LANE_AW - 1) {1'b0}}, hold_chan} << `XT_BANK_AW) |
+      ({{(LANE_AW - 2) {1'b0}}, hold_phase} << (hold_log2n - 4'd2));
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -255,8 +255,8 @@ module xt_wipe (
     end
   end
 
-  wire [2:0] vplan_block = ({2'b0, vplan_chan_reg} << vcfg_log2k_reg) | {1'b0, vplan_phase};
-  wire [LANE_AW-1:0] vplan_addr = ({13'b0, vplan_block} << (vcfg_log2n_reg - 4'd2)) | vplan_offset_reg;
+  wire [LANE_AW-1:0] vplan_addr = ({{(LANE_AW - 1) {1'b0}}, vplan_chan_reg} << `XT_BANK_AW) |
+      ({{(LANE_AW - 2) {1'b0}}, vplan_phase} << (vcfg_log2n_reg - 4'd2)) | vplan_offset_reg;
 
   // Release the select stage once the group's words are in
   always @(posedge clk) begin

@@ -250,7 +250,6 @@ module tb_xt_ingress;
     int c;
     int i;
     int m;
-    int b;
     int address;
     int lane;
     bit [7:0] got;
@@ -262,9 +261,8 @@ module tb_xt_ingress;
       c = s / (2 * n * k);
       i = s % k;
       m = (s % (2 * n * k)) / k;
-      b = c * k + i;
       lane = (m >= n);
-      address = (lane << 16) | (b * (n / 4) + (m % n) / 4);
+      address = (lane << 16) | (c * 'h1000 + i * (n / 4) + (m % n) / 4);
       checks++;
       if (!image.exists(address)) begin
         fail($sformatf("sample %0d: word %h never written", s, address));
@@ -305,7 +303,6 @@ module tb_xt_ingress;
     int c;
     int i;
     int m;
-    int b;
     int address;
     slot = (cycle + LATENCY) % RING;
 
@@ -376,9 +373,8 @@ module tb_xt_ingress;
       c = run_index / (2 * run_n * run_k);
       i = run_index % run_k;
       m = (run_index % (2 * run_n * run_k)) / run_k;
-      b = c * run_k + i;
       if (m % 4 == 3) begin
-        address = ((m >= run_n) << 16) | (b * (run_n / 4) + (m % run_n) / 4);
+        address = ((m >= run_n) << 16) | (c * 'h1000 + i * (run_n / 4) + (m % run_n) / 4);
         expected[slot].mem_req = 1;
         expected[slot].mem_addr = address;
         expected[slot].mem_wdata = {

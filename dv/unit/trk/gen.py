@@ -63,8 +63,7 @@ def capture_words(qi, qq, log2n, log2k):
         c = s // (2 * n * k)
         i = s % k
         m = (s % (2 * n * k)) // k
-        b = c * k + i
-        address = ((1 << 16) if m >= n else 0) | (b * (n // 4) + (m % n) // 4)
+        address = ((1 << 16) if m >= n else 0) | (c * 0x1000 + i * (n // 4) + (m % n) // 4)
         byte = ((int(qq[s]) & 15) << 4) | (int(qi[s]) & 15)
         words[address] = words.get(address, 0) | (byte << (8 * (m % 4)))
     return words

@@ -229,9 +229,9 @@ module tb_xt_trk #(
     int channel = s >> (log2n + log2k + 1);
     int phase = s & (k - 1);
     int position = (s & (2 * n * k - 1)) >> log2k;
-    int block = (channel << log2k) + phase;
     int lane = position >= n;
-    return (lane << 16) | (`XT_CAPTURE_BASE + block * (n >> 2) + ((position & (n - 1)) >> 2));
+    return (lane << 16) | (`XT_CAPTURE_BASE + channel * 'h1000 + phase * (n >> 2) +
+                           ((position & (n - 1)) >> 2));
   endfunction
 
   always @(posedge clk) begin

@@ -69,8 +69,7 @@ def main():
     mem = [[rng.getrandbits(32) for _ in range(LANE_WORDS)] for _ in range(2)]
     for s, (re, im) in enumerate(samples):
         c, i, m = s // (2 * n * k), s % k, (s % (2 * n * k)) // k
-        b = c * k + i
-        lane, addr, byte = int(m >= n), b * (n // 4) + (m % n) // 4, m % 4
+        lane, addr, byte = int(m >= n), c * 0x1000 + i * (n // 4) + (m % n) // 4, m % 4
         value = ((im & 15) << 4) | (re & 15)
         mem[lane][addr] = (mem[lane][addr] & ~(0xFF << (8 * byte))) | (value << (8 * byte))
     with open(out / "capture.hex", "w") as handle:
