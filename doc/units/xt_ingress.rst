@@ -212,11 +212,15 @@ The capture takes the ``4*N*K`` consecutive beats of the slot that begin
 with the start beat, and stores them in the layout of the interface
 specification (section "Capture layout"). Sample ``s`` has channel
 ``c = s / (2*N*K)``, phase ``i = s mod K`` and position
-``m = (s mod 2*N*K) / K``. Block ``b = c*K + i``. The sample goes to byte
-``m mod 4`` of the word at::
+``m = (s mod 2*N*K) / K``. The sample goes to byte ``m mod 4`` of the word
+at::
 
     m_mem_addr[16]   = (m >= N)
-    m_mem_addr[15:0] = b*(N/4) + (m mod N)/4
+    m_mem_addr[15:0] = c*0x1000 + i*(N/4) + (m mod N)/4
+
+Channel 1 is in bank 0 of each lane and channel 2 in bank 1, at every N and
+K, so the banks of channel 1 can pass to a reader while channel 2 is still
+being written.
 
 One packing register per phase collects four samples. The beat that fills
 byte 3 (``m mod 4 = 3``) issues the write of the whole word in cycle
