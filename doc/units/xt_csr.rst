@@ -84,7 +84,7 @@ Ports
      - With ``job_answer``, the job is queued
    * - ``job_reason``
      - in
-     - 4
+     - 5
      - With ``job_answer`` and ``!job_accept``, the rejection reason
    * - ``link_state``
      - in
@@ -200,7 +200,13 @@ From the cycle of ``job_submit`` until the cycle of ``job_answer`` (both
 included) every ready of the register port is low, and held requests wait.
 ``JOB_RESULT`` takes the answer at the end of the ``job_answer`` cycle, so
 the first register access after the submission already sees it. A rejection
-sets interrupt 3. A ``job_answer`` outside this wait is ignored.
+sets interrupt 3. A ``job_answer`` outside this wait is ignored. Bits 3..0
+of the reason go to ``JOB_RESULT[7:4]`` and bit 4 to ``JOB_RESULT[9]``, so
+software written for release 1.0 reads every older reason unchanged.
+
+``JOB_EXCISE`` (0x23C) is the fourteenth shadow register. Its bit 0 drives
+the job's excision field and bits ``[15:8]`` its threshold, and the other
+bits read 0.
 
 Bit 1 of the same write pulses ``job_abort`` with ``job_abort_link`` =
 ``wdata[6:4]``, in the cycle after the write takes effect. When bits 0 and 1
@@ -216,6 +222,10 @@ record FIFO in the same cycle. ``RES_STATE[2:0]`` shows the live
 it shows the state of the link's last result, 0 after reset.
 ``RES_STATE[10:8]``, ``[23:16]`` and the other result registers always show
 the last result. The metric is sent in the record only.
+``RES_EXCISE`` of link ``L`` (0x500 + 0x4*L) takes the excision fields of
+the result (on, shift and largest zeroed count), which also go to beat 2 of
+the acquisition record (bits 63, 44:40 and 62:48). Both read 0 for a job
+without excision.
 
 The record FIFO holds eight whole records of four beats (2,048 bits of
 flops). A record counts as held from the end of the cycle in which it is

@@ -217,11 +217,16 @@ state becomes queued.
      - the link is tracked (``trk_tracked``)
    * - 15
      - handoff asked and ``JOB_STEP_FCW`` above ``2^31 >> (log2N + log2K)``
+   * - 16
+     - excision asked (``JOB_EXCISE[0]``) with a threshold below 0x40
 
 Reason 15 matches the tracker's handoff pass, whose periods are ``N*K/4``
 samples long. A step at the limit turns one such period by 1/8 cycle, so the
 residual of half a step after refinement turns it by at most 1/16 cycle.
 The tracking settings take no part in the check.
+
+A job without excision is checked and answered exactly as in release 1.0,
+whatever ``JOB_EXCISE[15:8]`` holds.
 
 A queued job is checked once more when it would activate. If its link has
 become tracked, the job ends at once with state 7 and reason 14 in the
@@ -585,8 +590,8 @@ pulses are exactly ``N`` cycles apart.
 Buffers and ownership
 ---------------------
 
-The bank map follows the shared memory regions. The capture uses lane bank
-0, and bank 1 as well when ``N*K`` is 16,384. Spectrum ``X(c, i)`` and
+The bank map follows the shared memory regions. The capture uses lane
+banks 0 (channel 1) and 1 (channel 2) at every N and K. Spectrum ``X(c, i)`` and
 replica slot ``s`` use the banks of their base address, one bank each, two
 when N is 8,192. The replica is kept when its ``S`` slots end at or above
 the bank after ``X(1, K-1) + N``. Each lane-0 bank ``b`` and its lane-1 twin

@@ -183,6 +183,8 @@ module xt_top_cover (
   cover property (@(posedge clk) disable iff (!rst_n) refused && reason == 4'd14);
   c_reason_15 :
   cover property (@(posedge clk) disable iff (!rst_n) refused && reason == 4'd15);
+  c_reason_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && reason == 5'd16);
 
 endmodule
 

@@ -73,7 +73,7 @@ xt_env env;
 
   // Unmapped addresses answer SLVERR and change nothing
   task automatic test_reg_slverr(int count);
-    bit [11:0] holes[$] = '{12'h02C, 12'h0FC, 12'h180, 12'h1FC, 12'h23C, 12'h3FC, 12'h500, 12'hFFC};
+    bit [11:0] holes[$] = '{12'h02C, 12'h0FC, 12'h180, 12'h1FC, 12'h240, 12'h3FC, 12'h520, 12'hFFC};
     // Fill the RW registers with known values first
     for (int w = 0; w < 1024; w++) begin
       if (env.regs.mapped[w] && env.regs.access[w] == ACC_RW) env.write(12'(w << 2), $urandom);
@@ -496,6 +496,20 @@ xt_env env;
                       "handoff step limit accepted, N %0d K %0d", 1 << j.log2n, 1 << j.log2k));
       abort_link(j.link);
     end
+
+    // Reason 16, excision with a threshold below 4.0, reported in bit 9 of JOB_RESULT
+    for (int variant = 0; variant < 2; variant++) begin
+      j = legal_job(variant + 4);
+      write_job(j);
+      env.write(REG_JOB_EXCISE, 32'h1 | ((variant ? 32'h00 : 32'h3F) << 8));
+      env.write(REG_IRQ_STATUS, 32'hFF);
+      submit(result);
+      env.sb.check_eq(result, 32'h302, $sformatf("JOB_RESULT for reason 16 variant %0d", variant));
+      env.read(REG_IRQ_STATUS, irq_status);
+      env.sb.check(irq_status[3], "reason 16 sets interrupt 3");
+      $display("reason 16 variant %0d: JOB_RESULT 0x%0h", variant, result);
+    end
+    env.write(REG_JOB_EXCISE, 32'h0);
     env.write(REG_IRQ_STATUS, 32'hFF);
     env.read(REG_IRQ_STATUS, irq_status);
     env.sb.check_eq(irq_status & 32'h08, 0, "interrupt 3 cleared by W1C");

@@ -32,6 +32,8 @@ package xt_tb_pkg;
   localparam bit [11:0] REG_JOB_BUDGET = 12'h230;
   localparam bit [11:0] REG_JOB_CMD = 12'h234;
   localparam bit [11:0] REG_JOB_RESULT = 12'h238;
+  localparam bit [11:0] REG_JOB_EXCISE = 12'h23C;
+  localparam bit [11:0] REG_RES_EXCISE_BASE = 12'h500;
   localparam bit [11:0] REG_RES_BASE = 12'h400;
   localparam bit [11:0] REG_TRK_DROPS = 12'h02C;
   localparam bit [11:0] REG_TRK_OVERLAPS = 12'h030;
@@ -151,7 +153,8 @@ package xt_tb_pkg;
       add(REG_JOB_CONF_THR, "JOB_CONF_THR", ACC_RW, 32'hFFFF_FFFF, 0);
       add(REG_JOB_BUDGET, "JOB_BUDGET", ACC_RW, 32'hFFFF_FFFF, 0);
       add(REG_JOB_CMD, "JOB_CMD", ACC_WO, 32'h0000_0073, 0);
-      add(REG_JOB_RESULT, "JOB_RESULT", ACC_RO, 32'h0000_01F3, 0, 1);
+      add(REG_JOB_RESULT, "JOB_RESULT", ACC_RO, 32'h0000_03F3, 0, 1);
+      add(REG_JOB_EXCISE, "JOB_EXCISE", ACC_RW, 32'h0000_FF01, 0);
       for (int link = 0; link < 8; link++) begin
         bit [11:0] base = REG_RES_BASE + 12'(link * 32);
         add(base + 0, $sformatf("RES_STATE%0d", link), ACC_RO, 32'hF0FF_0707, 0, 1);
@@ -162,6 +165,8 @@ package xt_tb_pkg;
         add(base + 20, $sformatf("RES_TIME_LO%0d", link), ACC_RO, 32'hFFFF_FFFF, 0, 1);
         add(base + 24, $sformatf("RES_TIME_HI%0d", link), ACC_RO, 32'h0000_FFFF, 0, 1);
         add(base + 28, $sformatf("RES_CYCLES%0d", link), ACC_RO, 32'hFFFF_FFFF, 0, 1);
+        add(REG_RES_EXCISE_BASE + 12'(link * 4), $sformatf("RES_EXCISE%0d", link), ACC_RO,
+            32'h7FFF_1F01, 0, 1);
       end
       reset();
     endfunction

@@ -69,6 +69,9 @@ module xt_csr (
   localparam REQUANT_W = 3;
   localparam PORTS = 6;
   localparam SHADOWS = 13;
+  localparam RESULT_W = 10;
+  localparam RES_REASON_W = 4;
+  localparam EXCISE_W = 1 + `XT_EXC_SHIFT_W + `XT_EXC_COUNT_W;
   localparam SHADOW_SLOTS = 16;
   localparam REC_RECORDS = 8;
 
@@ -87,8 +90,10 @@ module xt_csr (
   localparam [WORD_W-1:0] ADDR_JOB_CTRL = 10'h080;
   localparam [WORD_W-1:0] ADDR_JOB_CMD = 10'h08D;
   localparam [WORD_W-1:0] ADDR_JOB_RESULT = 10'h08E;
+  localparam [WORD_W-1:0] ADDR_JOB_EXCISE = 10'h08F;
   localparam [4:0] CODE_PAGE = 5'h02;
   localparam [3:0] RES_PAGE = 4'h4;
+  localparam [6:0] EXCISE_PAGE = 7'h28;
 
   // Shadow register indices
   localparam JOB_CTRL = 0;
@@ -104,6 +109,7 @@ module xt_csr (
   localparam JOB_PEAK_THR = 10;
   localparam JOB_CONF_THR = 11;
   localparam JOB_BUDGET = 12;
+  localparam JOB_EXCISE = 15;
 
   // Register values
   localparam [DATA_W-1:0] ID_VALUE = 32'h5854_0100;
@@ -128,6 +134,7 @@ module xt_csr (
   reg     [         DATA_W-1:0] reg_rd_data;
   wire                          reg_rd_err;
   wire                          wr;
+  wire    [   `XT_REASON_W-1:0] job_result_reason;
 
   // Registers
   reg     [          IRQ_W-1:0] irq_status_reg;
@@ -163,8 +170,8 @@ module xt_csr (
   reg                           abort_next;
   reg     [     `XT_LINK_W-1:0] abort_link_reg;
   reg     [     `XT_LINK_W-1:0] abort_link_next;
-  reg     [                8:0] job_result_reg;
-  reg     [                8:0] job_result_next;
+  reg     [       RESULT_W-1:0] job_result_reg;
+  reg     [       RESULT_W-1:0] job_result_next;
 
   reg     [   `XT_JSTATE_W-1:0] res_state_reg   [       0:LINKS-1];
   reg     [                2:0] res_ns_reg      [       0:LINKS-1];
@@ -175,7 +182,8 @@ module xt_csr (
   reg     [                7:0] res_bin_reg     [       0:LINKS-1];
   reg     [     `XT_TIME_W-1:0] res_time_reg    [       0:LINKS-1];
   reg     [         DATA_W-1:0] res_cycles_reg  [       0:LINKS-1];
-  reg     [   `XT_REASON_W-1:0] res_reason_reg  [       0:LINKS-1];
+  reg     [   RES_REASON_W-1:0] res_reason_reg  [       0:LINKS-1];
+  reg     [       EXCISE_W-1:0] res_excise_reg  [       0:LINKS-1];
 
   // Decoded writes
   wire                          wr_irq_status;
@@ -207,6 +215,7 @@ module xt_csr (
   // Read decode
   wire    [     `XT_LINK_W-1:0] rd_code_link;
   wire    [     `XT_LINK_W-1:0] rd_res_link;
+  wire    [     `XT_LINK_W-1:0] rd_excise_link;
   wire    [   `XT_JSTATE_W-1:0] rd_live_state;
   reg     [   `XT_JSTATE_W-1:0] rd_res_state;
 
@@ -216,7 +225,7 @@ module xt_csr (
   // Protection bits are not used
   wire [5:0] unused_prot = {s_axil_awprot, s_axil_arprot};
   wire unused_port_none = mem_err_pulse[0];
-  wire [`XT_RES_W-1:`XT_RES_W-18] unused_res_rsvd = res[`XT_RES_W-1:`XT_RES_W-18];
+  wire unused_res_rsvd = ^res[`XT_RES_RSVD];
 
   xt_csr_axil #(
       .ADDR_W(12),
@@ -288,7 +297,7 @@ module xt_csr (
   assign wr_job_cmd = wr && (reg_wr_addr == ADDR_JOB_CMD);
   assign wr_code = wr && (reg_wr_addr[WORD_W-1:5] == CODE_PAGE);
   assign wr_shadow = wr && (reg_wr_addr[WORD_W-1:4] == ADDR_JOB_CTRL[WORD_W-1:4]) &&
-      (reg_wr_addr[3:0] < SHADOWS);
+      ((reg_wr_addr[3:0] < SHADOWS) || (reg_wr_addr[3:0] == JOB_EXCISE));
   assign wr_link = reg_wr_addr[4:2];
   assign wr_shadow_idx = reg_wr_addr[3:0];
 
@@ -402,6 +411,8 @@ module xt_csr (
   end
 
   // Job commands and the answer
+  assign job_result_reason = job_accept ? `XT_REASON_NONE : job_reason;
+
   always @(*) begin
     wait_next = wait_reg;
     submit_next = 1'b0;
@@ -412,7 +423,7 @@ module xt_csr (
     if (wr_job_cmd && reg_wr_data[0]) begin
       wait_next = 1'b1;
       submit_next = 1'b1;
-      job_result_next = 9'd0;
+      job_result_next = {RESULT_W{1'b0}};
     end
     if (wr_job_cmd && reg_wr_data[1]) begin
       abort_next = 1'b1;
@@ -422,7 +433,7 @@ module xt_csr (
     if (answer) begin
       wait_next = 1'b0;
       job_result_next = {
-        1'b1, job_accept ? `XT_REASON_NONE : job_reason, 2'b00, !job_accept, job_accept
+        job_result_reason[4], 1'b1, job_result_reason[3:0], 2'b00, !job_accept, job_accept
       };
     end
   end
@@ -433,7 +444,7 @@ module xt_csr (
       submit_reg <= 1'b0;
       abort_reg <= 1'b0;
       abort_link_reg <= {`XT_LINK_W{1'b0}};
-      job_result_reg <= 9'd0;
+      job_result_reg <= {RESULT_W{1'b0}};
     end else begin
       wait_reg <= wait_next;
       submit_reg <= submit_next;
@@ -461,7 +472,9 @@ module xt_csr (
   assign job[`XT_JOB_PEAK_THR] = shadow_reg[JOB_PEAK_THR][15:0];
   assign job[`XT_JOB_CONF_THR] = shadow_reg[JOB_CONF_THR];
   assign job[`XT_JOB_BUDGET] = shadow_reg[JOB_BUDGET];
-  assign job[`XT_JOB_RSVD] = {(`XT_JOB_W - 308) {1'b0}};
+  assign job[`XT_JOB_EXCISE] = shadow_reg[JOB_EXCISE][0];
+  assign job[`XT_JOB_EXC_THR] = shadow_reg[JOB_EXCISE][15:8];
+  assign job[`XT_JOB_RSVD] = {(`XT_JOB_W - 317) {1'b0}};
 
   // Results of finished jobs
   always @(posedge clk) begin
@@ -476,10 +489,14 @@ module xt_csr (
         res_bin_reg[n] <= 8'd0;
         res_time_reg[n] <= {`XT_TIME_W{1'b0}};
         res_cycles_reg[n] <= {DATA_W{1'b0}};
-        res_reason_reg[n] <= `XT_REASON_NONE;
+        res_reason_reg[n] <= {RES_REASON_W{1'b0}};
+        res_excise_reg[n] <= {EXCISE_W{1'b0}};
       end
     end else if (res_valid) begin
       res_reason_reg[res_link] <= res[`XT_RES_REASON];
+      res_excise_reg[res_link] <= {
+        res[`XT_RES_EXC_ZEROED], res[`XT_RES_EXC_SHIFT], res[`XT_RES_EXC_ON]
+      };
       res_state_reg[res_link] <= res_state;
       res_ns_reg[res_link] <= res[`XT_RES_NS];
       res_segment_reg[res_link] <= res[`XT_RES_SEGMENT];
@@ -496,7 +513,11 @@ module xt_csr (
   assign acq_rec_data = {
     res[`XT_RES_CYCLES],
     res[`XT_RES_METRIC],
-    31'd0,
+    res[`XT_RES_EXC_ON],
+    res[`XT_RES_EXC_ZEROED],
+    3'd0,
+    res[`XT_RES_EXC_SHIFT],
+    7'd0,
     res[`XT_RES_CHIPS],
     res[`XT_RES_FRAC],
     res[`XT_RES_FCW],
@@ -538,6 +559,7 @@ module xt_csr (
   // Read multiplexer
   assign rd_code_link  = reg_rd_addr[4:2];
   assign rd_res_link   = reg_rd_addr[5:3];
+  assign rd_excise_link = reg_rd_addr[2:0];
   assign rd_live_state = link_state[rd_res_link*`XT_JSTATE_W+:`XT_JSTATE_W];
 
   always @(*) begin
@@ -569,10 +591,14 @@ module xt_csr (
         3'd6: reg_rd_data[15:0] = res_time_reg[rd_res_link][`XT_TIME_W-1:32];
         default: reg_rd_data = res_cycles_reg[rd_res_link];
       endcase
+    end else if (reg_rd_addr[WORD_W-1:3] == EXCISE_PAGE) begin
+      reg_rd_data[0] = res_excise_reg[rd_excise_link][0];
+      reg_rd_data[12:8] = res_excise_reg[rd_excise_link][`XT_EXC_SHIFT_W:1];
+      reg_rd_data[30:16] = res_excise_reg[rd_excise_link][EXCISE_W-1:`XT_EXC_SHIFT_W+1];
     end else if (trk_rd_hit) begin
       reg_rd_data = trk_rd_data;
     end else if ((reg_rd_addr[WORD_W-1:4] == ADDR_JOB_CTRL[WORD_W-1:4]) &&
-                 (reg_rd_addr[3:0] < SHADOWS)) begin
+                 ((reg_rd_addr[3:0] < SHADOWS) || (reg_rd_addr[3:0] == JOB_EXCISE))) begin
       reg_rd_data = shadow_reg[reg_rd_addr[3:0]];
     end else begin
       case (reg_rd_addr)
@@ -587,7 +613,7 @@ module xt_csr (
         ADDR_BANK_ERROR: reg_rd_data[PORTS-1:1] = bank_err_reg;
         ADDR_RECORD_DROPS: reg_rd_data = rec_drops_reg;
         ADDR_CAPTURE_DROPS: reg_rd_data = cap_drops_reg;
-        ADDR_JOB_RESULT: reg_rd_data[8:0] = job_result_reg;
+        ADDR_JOB_RESULT: reg_rd_data[RESULT_W-1:0] = job_result_reg;
         default: reg_rd_data = {DATA_W{1'b0}};
       endcase
     end
@@ -607,8 +633,9 @@ module xt_csr (
     begin
       mapped = (addr <= ADDR_CAPTURE_DROPS) ||
           (addr[WORD_W-1:5] == CODE_PAGE) ||
-          ((addr >= ADDR_JOB_CTRL) && (addr <= ADDR_JOB_RESULT)) ||
-          (addr[WORD_W-1:6] == RES_PAGE);
+          ((addr >= ADDR_JOB_CTRL) && (addr <= ADDR_JOB_EXCISE)) ||
+          (addr[WORD_W-1:6] == RES_PAGE) ||
+          (addr[WORD_W-1:3] == EXCISE_PAGE);
     end
   endfunction
 
@@ -622,6 +649,7 @@ module xt_csr (
         JOB_REF_TIME_HI, JOB_PEAK_THR: shadow_mask = 32'h0000_FFFF;
         JOB_BINS: shadow_mask = 32'h0000_00FF;
         JOB_EXCL: shadow_mask = 32'h0000_3FFF;
+        JOB_EXCISE: shadow_mask = 32'h0000_FF01;
         default: shadow_mask = 32'hFFFF_FFFF;
       endcase
     end

@@ -71,6 +71,7 @@ module xt_seq (
 
   localparam CELL_W = 188;
   localparam CW = `XT_CODE_W;
+  localparam [`XT_REASON_W-1:0] REASON_TRACKED = `XT_REASON_TRACKED;
 
   localparam S_IDLE = 4'd0;
   localparam S_ARM = 4'd1;
@@ -478,7 +479,7 @@ module xt_seq (
             res <= {`XT_RES_W{1'b0}};
             res[`XT_RES_LINK] <= pick_link;
             res[`XT_RES_STATE] <= `XT_JSTATE_REJECTED;
-            res[`XT_RES_REASON] <= `XT_REASON_TRACKED;
+            res[`XT_RES_REASON] <= REASON_TRACKED[3:0];
           end else if (can_pick) begin
             job_reg <= rd_job;
             cfg_reg <= rd_cfg;

@@ -37,6 +37,7 @@ module xt_seq_queue #(
 
   localparam LINKS = `XT_LINKS;
   localparam FCW_W = 32;
+  localparam CHECKS = 16;
 
   // A handoff step may turn one period of the handoff pass (NK/4 samples) by
   // at most 1/8 cycle, so the largest step is this value shifted right by log2(NK)
@@ -55,7 +56,7 @@ module xt_seq_queue #(
   reg [`XT_JOB_W-1:0] sub_job_reg;
   reg [`XT_CODE_CFG_W-1:0] sub_cfg_reg;
   reg [19:0] coverage_reg;
-  reg [14:0] bad_reg;
+  reg [CHECKS-1:0] bad_reg;
 
   // Submitted fields
   wire [`XT_LINK_W-1:0] sub_link = sub_job_reg[`XT_JOB_LINK];
@@ -88,7 +89,7 @@ module xt_seq_queue #(
   // Check every field
   wire [4:0] nk_log2 = {1'b0, sub_log2n} + {3'd0, sub_log2k};
   wire [FCW_W-1:0] handoff_limit = HANDOFF_STEP_TOP >> nk_log2;
-  wire [14:0] bad_next;
+  wire [CHECKS-1:0] bad_next;
   assign bad_next[0] = (sub_log2n < `XT_LOG2N_MIN) || (sub_log2n > `XT_LOG2N_MAX);
   assign bad_next[1] = (sub_f < `XT_F_MIN) || (sub_f > `XT_F_MAX);
   assign bad_next[2] = (sub_log2k > `XT_LOG2K_MAX) || (nk_log2 > `XT_LOG2NK_MAX);
@@ -106,6 +107,8 @@ module xt_seq_queue #(
   assign bad_next[13] = trk_tracked[sub_link];
   assign bad_next[14] = sub_job_reg[`XT_JOB_HANDOFF] &&
       (sub_job_reg[`XT_JOB_STEP_FCW] > handoff_limit);
+  assign bad_next[15] = sub_job_reg[`XT_JOB_EXCISE] &&
+      (sub_job_reg[`XT_JOB_EXC_THR] < `XT_EXC_THR_MIN);
 
 
   // Report the lowest failing reason
@@ -113,8 +116,8 @@ module xt_seq_queue #(
   integer r;
   always @(*) begin
     reason = `XT_REASON_NONE;
-    for (r = 14; r >= 0; r = r - 1) begin
-      if (bad_reg[r]) reason = r[3:0] + 4'd1;
+    for (r = CHECKS - 1; r >= 0; r = r - 1) begin
+      if (bad_reg[r]) reason = r[`XT_REASON_W-1:0] + 1'b1;
     end
   end
 

@@ -33,7 +33,9 @@ module tb_xt_csr;
   localparam int W_JOB_CTRL = 'h080;
   localparam int W_JOB_CMD = 'h08D;
   localparam int W_JOB_RESULT = 'h08E;
+  localparam int W_JOB_EXCISE = 'h08F;
   localparam int W_RES = 'h100;
+  localparam int W_RES_EXCISE = 'h140;
   localparam int W_TRK_DROPS = 'h00B;
   localparam int W_TRK_OVERLAPS = 'h00C;
   localparam int W_TRK_CMD = 'h00D;
@@ -78,7 +80,7 @@ module tb_xt_csr;
   wire                    bank_err_clear;
   logic                   job_answer = 1'b0;
   logic                   job_accept = 1'b0;
-  logic   [          3:0] job_reason = '0;
+  logic   [`XT_REASON_W-1:0] job_reason = '0;
   logic   [         23:0] link_state = '0;
   logic                   engine_busy = 1'b0;
   logic                   res_valid = 1'b0;
@@ -145,7 +147,7 @@ module tb_xt_csr;
   bit     [         31:0] exp_trk_drops = '0;
   bit     [         31:0] exp_trk_overlaps = '0;
   int                     stops_seen = 0;
-  bit     [          8:0] exp_job_result = '0;
+  bit     [          9:0] exp_job_result = '0;
   bit     [`XT_RES_W-1:0] last_res                  [LINKS];
   bit                     has_res                   [LINKS];
   bit                     tb_wait = 1'b0;
@@ -168,7 +170,7 @@ module tb_xt_csr;
   bit                     ans_pending = 1'b0;
   int                     ans_cd = 0;
   bit                     ans_accept = 1'b0;
-  bit     [          3:0] ans_reason = '0;
+  bit     [`XT_REASON_W-1:0] ans_reason = '0;
 
   // Collision hook
   int                     collide_word = -1;
@@ -328,7 +330,10 @@ module tb_xt_csr;
     mask[W_JOB_CTRL+10] = 16'hFFFF;
     kind[W_JOB_CMD] = K_WO;
     kind[W_JOB_RESULT] = K_DYN;
+    kind[W_JOB_EXCISE] = K_RW;
+    mask[W_JOB_EXCISE] = 32'h0000_FF01;
     for (int w = W_RES; w < W_RES + 8 * LINKS; w++) kind[w] = K_DYN;
+    for (int w = W_RES_EXCISE; w < W_RES_EXCISE + LINKS; w++) kind[w] = K_DYN;
   endfunction
 
   // Committed tracking settings
@@ -374,6 +379,8 @@ module tb_xt_csr;
     j[`XT_JOB_PEAK_THR] = mval[W_JOB_CTRL+10][15:0];
     j[`XT_JOB_CONF_THR] = mval[W_JOB_CTRL+11];
     j[`XT_JOB_BUDGET] = mval[W_JOB_CTRL+12];
+    j[`XT_JOB_EXCISE] = mval[W_JOB_EXCISE][0];
+    j[`XT_JOB_EXC_THR] = mval[W_JOB_EXCISE][15:8];
     return j;
   endfunction
 
@@ -425,7 +432,11 @@ module tb_xt_csr;
     check_eq(b1[18:16], r[`XT_RES_NS], "record Ns");
     check_eq(b1[15:8], r[`XT_RES_SEGMENT], "record segment");
     check_eq(b1[7:0], 0, "record beat 1 reserved low");
-    check_eq(b2[63:33], 0, "record beat 2 reserved");
+    check_eq(b2[63], r[`XT_RES_EXC_ON], "record cleaned");
+    check_eq(b2[62:48], r[`XT_RES_EXC_ZEROED], "record zeroed count");
+    check_eq(b2[47:45], 0, "record beat 2 reserved high");
+    check_eq(b2[44:40], r[`XT_RES_EXC_SHIFT], "record shift");
+    check_eq(b2[39:33], 0, "record beat 2 reserved low");
     check_eq(b2[32:8], r[`XT_RES_CHIPS], "record chips");
     check_eq(b2[7:0], r[`XT_RES_FRAC], "record fraction");
     check_eq(b3[63:32], r[`XT_RES_CYCLES], "record cycles");
@@ -530,7 +541,14 @@ module tb_xt_csr;
       end
       if (job_answer && tb_wait) begin
         tb_wait = 1'b0;
-        exp_job_result = {1'b1, job_accept ? 4'd0 : job_reason, 2'b00, !job_accept, job_accept};
+        exp_job_result = {
+          job_accept ? 1'b0 : job_reason[4],
+          1'b1,
+          job_accept ? 4'd0 : job_reason[3:0],
+          2'b00,
+          !job_accept,
+          job_accept
+        };
         if (!job_accept) exp_irq[3] = 1'b1;
       end
 
@@ -687,7 +705,7 @@ module tb_xt_csr;
       if (job_submit) begin
         ans_cd = $urandom_range(0, ans_delay_max);
         ans_accept = (ans_force >= 0) ? ans_force[0] : 1'($urandom);
-        ans_reason = ans_accept ? 4'($urandom) : 4'($urandom_range(1, 13));
+        ans_reason = ans_accept ? 5'($urandom) : 5'($urandom_range(1, 16));
         ans_pending = 1'b1;
         if (ans_cd == 0) begin
           job_answer  = 1'b1;
@@ -1039,6 +1057,9 @@ module tb_xt_csr;
                   "RES_TIME_LO link %0d", l));
       read_expect(W_RES + 8 * l + 6, r[`XT_RES_TIME] >> 32, $sformatf("RES_TIME_HI link %0d", l));
       read_expect(W_RES + 8 * l + 7, r[`XT_RES_CYCLES], $sformatf("RES_CYCLES link %0d", l));
+      read_expect(W_RES_EXCISE + l, {
+                  1'b0, r[`XT_RES_EXC_ZEROED], 3'd0, r[`XT_RES_EXC_SHIFT], 7'd0, r[`XT_RES_EXC_ON]},
+                  $sformatf("RES_EXCISE link %0d", l));
     end
   endtask
 

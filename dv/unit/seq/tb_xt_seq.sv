@@ -37,7 +37,7 @@ module tb_xt_seq;
   logic [2:0] job_abort_link = 0;
   logic [LINKS*`XT_CODE_CFG_W-1:0] code_cfg_all = '0;
   wire job_answer, job_accept;
-  wire [3:0] job_reason;
+  wire [`XT_REASON_W-1:0] job_reason;
   wire [LINKS*3-1:0] link_state;
   wire engine_busy;
   wire res_valid;
@@ -832,7 +832,7 @@ module tb_xt_seq;
     if (waited > 3) fail("answer later than four cycles");
     if (expect_reason == 0 && !job_accept)
       fail($sformatf("job rejected with reason %0d", job_reason));
-    if (expect_reason != 0 && (job_accept || job_reason != expect_reason[3:0]))
+    if (expect_reason != 0 && (job_accept || job_reason != expect_reason[`XT_REASON_W-1:0]))
       fail($sformatf(
            "expected reason %0d, got accept %0d reason %0d", expect_reason, job_accept, job_reason
            ));
@@ -1150,6 +1150,16 @@ module tb_xt_seq;
     v[`XT_JOB_LINK] = 4;
     v[`XT_JOB_WIN_SPAN] = 1;
     submit(v, 12);
+    v = good;
+    v[`XT_JOB_EXCISE] = 1'b1;
+    v[`XT_JOB_EXC_THR] = 8'h3F;
+    submit(v, 16);
+    v = good;
+    v[`XT_JOB_EXCISE] = 1'b1;
+    v[`XT_JOB_EXC_THR] = 8'h00;
+    submit(v, 16);
+    v[`XT_JOB_F] = 0;
+    submit(v, 2);
     // Boundary pairs that are accepted, then the busy link
     v = good;
     v[`XT_JOB_F] = 2;
