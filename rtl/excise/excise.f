@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/excise/xt_excise.v
