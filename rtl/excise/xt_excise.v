@@ -14,18 +14,14 @@ module xt_excise (
     input  wire [            7:0] s_cmd_thr,
     input  wire [            1:0] s_cmd_frame,
     input  wire [            1:0] s_cmd_phase,
-    input  wire                   s_cmd_chan,
     input  wire [`XT_LANE_AW-1:0] s_cmd_base0,
     input  wire [`XT_LANE_AW-1:0] s_cmd_base1,
+    input  wire [`XT_LANE_AW-1:0] s_cmd_base2,
     input  wire [ `XT_DESC_W-1:0] s_cmd_desc,
     input  wire                   abort,
 
     // Pass completion
-    output wire       m_done_valid,
-    output wire [1:0] m_done_pass,
-    output wire [1:0] m_done_frame,
-    output wire [1:0] m_done_phase,
-    output wire       m_done_chan,
+    output wire [3:0] m_done,
 
     // Wiped excision frames from the capture
     input wire                     s_wipe_valid,
@@ -56,9 +52,9 @@ module xt_excise (
     input wire [  `XT_FR_EXP_W-1:0] s_eng_exp,
 
     // Spectrum and time-frame reads on the product port
-    output wire [             3:0] m_mem_req,
-    output wire [4*`XT_MEM_AW-1:0] m_mem_addr,
-    input  wire [4*`XT_WORD_W-1:0] s_mem_rdata,
+    output wire [             4:0] m_mem_req,
+    output wire [5*`XT_MEM_AW-1:0] m_mem_addr,
+    input  wire [5*`XT_WORD_W-1:0] s_mem_rdata,
 
     // Capture writes on the ingress write channel
     output wire                  m_cap_req,
@@ -73,11 +69,7 @@ module xt_excise (
 
   // Outputs held idle until the datapath is in
   assign s_cmd_ready = 1'b0;
-  assign m_done_valid = 1'b0;
-  assign m_done_pass = 2'd0;
-  assign m_done_frame = 2'd0;
-  assign m_done_phase = 2'd0;
-  assign m_done_chan = 1'b0;
+  assign m_done = 4'd0;
   assign m_fr_valid = 1'b0;
   assign m_fr_first = 1'b0;
   assign m_fr_last = 1'b0;
@@ -85,8 +77,8 @@ module xt_excise (
   assign m_fr_data1 = {`XT_FR_DATA_W{1'b0}};
   assign m_fr_desc = {`XT_DESC_W{1'b0}};
   assign m_fr_exp = {`XT_FR_EXP_W{1'b0}};
-  assign m_mem_req = 4'd0;
-  assign m_mem_addr = {4 * `XT_MEM_AW{1'b0}};
+  assign m_mem_req = 5'd0;
+  assign m_mem_addr = {5 * `XT_MEM_AW{1'b0}};
   assign m_cap_req = 1'b0;
   assign m_cap_we = 1'b0;
   assign m_cap_addr = {`XT_MEM_AW{1'b0}};
