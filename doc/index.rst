@@ -12,6 +12,7 @@ xt user guide
    units/xt_fold
    units/xt_fft
    units/xt_xmul
+   units/xt_excise
    units/xt_peak
    units/xt_verify
    units/xt_seq

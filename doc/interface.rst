@@ -157,6 +157,9 @@ owner while channel 2 is still being captured. Four samples share a word::
 
 The capture timestamp is the sample time of sample 0.
 
+A job with excision has its capture cleaned and written back in this layout
+before the search reads it (see the xt_excise page).
+
 Shared memory
 -------------
 
@@ -297,7 +300,8 @@ Frame descriptor
      - Description
    * - kind
      - 1:0
-     - 0 X (wiped capture), 1 H (folded replica), 2 Y (fused product)
+     - 0 X (wiped capture), 1 H (folded replica), 2 Y (fused product),
+       3 E (excision frame, see the xt_excise page)
    * - chan
      - 2
      - Channel, 0 or 1

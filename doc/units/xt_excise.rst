@@ -1,0 +1,398 @@
+xt_excise
+=========
+
+xt_excise removes narrowband interference from a capture before the search
+reads it. A job asks for it with ``JOB_EXCISE[0]``. The capture of every
+activation of that job is then cleaned in the frequency domain: each phase is
+cut into three overlapping windowed frames, the engine transforms them, the
+bins that stand out above the noise floor of their frame are set to zero,
+the engine transforms the frames back, and a pack pass adds the overlaps,
+requantizes the sum to the 4-bit capture format and writes it over the
+capture. Every later reader of the capture (the search, the verifier and its
+refinement, and the tracker's handoff pass) reads the cleaned samples.
+
+With ``JOB_EXCISE[0]`` clear nothing of this runs, and the capture and every
+result are bit for bit those of a job without excision.
+
+xt_excise sits beside xt_xmul and xt_specwr and adds no memory port. It
+reads the capture through xt_wipe, sees the engine output, reads stored
+frames through xt_xmul's product port, has its inverse frames written by
+xt_specwr, and writes the cleaned capture through the ingress write port.
+The sequencer issues its frames and moves the bank ownership.
+
+Frames
+------
+
+Phase ``i`` of a capture holds ``4N`` samples: the ``2N`` samples of block
+``(1, i)`` followed by the ``2N`` samples of block ``(2, i)``. Position
+``u`` (0 to ``4N - 1``) of the phase is capture sample
+``s = (c*2N + m)*K + i`` with ``c = u >= 2N`` and ``m = u mod 2N``, where
+``c`` is 0 for channel 1 and 1 for channel 2 as in the capture layout.
+
+Excision cuts each phase into three frames of ``2N`` points at a hop of
+``N``. Frame ``f`` (0, 1 or 2) holds positions ``f*N`` to ``f*N + 2N - 1``,
+so frame 0 is channel 1, frame 2 is channel 2, and frame 1 straddles them.
+Point ``n`` of frame ``f`` is position ``u = f*N + n``. Every position lies in
+one frame (the first ``N`` of frame 0 and the last ``N`` of frame 2) or in
+two.
+
+Each frame is weighted by a window that rises over its first half and falls
+over its second half. Frame 0 is flat over its first half and frame 2 flat
+over its second half. Where two frames overlap their weights add up to
+exactly 1.0, so an untouched frame set adds back to the input.
+
+Window
+~~~~~~
+
+The rising half is read from a table ``T`` of 1,024 weights with 15
+fraction bits::
+
+    T[j] = floor(32768 * sin^2(pi * (j + 0.5) / 2048) + 0.5)    j = 0 .. 511
+    T[j] = 32768 - T[1023 - j]                                  j = 512 .. 1023
+
+Only the first 512 entries are stored. ``T[j]`` for ``j < 512`` is below
+16,384. With ``h = log2(N) - 10`` (0 to 3) the weight of point ``n`` of
+frame ``f`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Frame 0
+     - Frame 1
+     - Frame 2
+   * - ``n < N``
+     - 32768
+     - ``T[n >> h]``
+     - ``T[n >> h]``
+   * - ``n >= N``
+     - ``32768 - T[(n - N) >> h]``
+     - ``32768 - T[(n - N) >> h]``
+     - 32768
+
+Above ``N = 1,024`` the window steps every ``2^h`` points. The overlap still
+sums to exactly 32768 at every position, and the steps leave leakage far
+below any legal threshold. The table is generated into ``rtl/`` by its
+committed generator.
+
+Arithmetic
+----------
+
+Every result of this section is exact. The bit-exact model
+``dv/model/xt_excise.py`` computes it, and the unit and top-level tests
+compare against the model.
+
+Forward pass
+~~~~~~~~~~~~
+
+The frame is read through xt_wipe with a frequency word of zero. Point ``n``
+is the wipe output ``(dI, dQ)`` of its capture sample (16 bits, exponent
+-11, the same values as an X frame of that sample with no Doppler). The
+window multiplies each component with ``w`` from the table above::
+
+    x = (d * w + 2^14) >>> 15
+
+which leaves a weight of 32768 exact. The frame enters the engine with
+exponent -11 as a forward transform. Its output is the spectrum mantissas
+``X[k]`` for ``k = 0 .. 2N-1``, the frame exponent ``ex`` and the largest
+component, as for any frame (see the xt_fft page).
+
+Power sum
+~~~~~~~~~
+
+With ``P[k] = Xr[k]^2 + Xi[k]^2`` (31 bits unsigned) the forward pass also
+sums::
+
+    S = sum of P[k] over the 2N bins          (45 bits unsigned)
+
+S is taken on the engine output as the frame streams, so it is ready with
+the frame's last beat.
+
+Scan
+~~~~
+
+The scan reads the stored spectrum once. With ``L = log2(2N)`` and the
+threshold factor ``thr`` (``JOB_EXCISE[15:8]``, the factor is ``thr/16``), a
+bin belongs to the floor when::
+
+    P[k] << (L + 4)  <=  thr * S
+
+The scan sums the floor bins and counts them::
+
+    F = sum of P[k] over the floor bins       (45 bits unsigned)
+    C = number of floor bins                  (15 bits, 1 to 2N)
+
+C is never zero: the smallest bin is at most the mean, and ``thr`` is at
+least 4.0. A frame of zeros has ``S = F = 0`` and ``C = 2N``.
+
+Zeroing and inverse pass
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inverse pass reads the spectrum again in natural order. A bin is set to
+zero, both components, when::
+
+    (C * P[k]) << 4  >  thr * F
+
+and is passed unchanged otherwise. The number ``Z`` of zeroed bins of the
+frame is counted (15 bits). The smallest bin is never zeroed, so ``Z`` is at
+most ``2N - 1``. The frame enters the engine as an inverse transform with
+input exponent ``ex``. Its output is the time frame ``y[n]`` for
+``n = 0 .. 2N-1`` (16-bit mantissas) with exponent ``ey``. The value
+``y[n] * 2^ey`` is about ``2N`` times the windowed, cleaned point ``n`` in
+units of one capture LSB (the wipe path has a gain of 32767/32768 and turns
+every sample by the same 0.18 degrees).
+
+Because the floor excludes only bins above the frame mean, every bin that
+the inverse pass keeps is a floor bin.
+
+Activation scale
+~~~~~~~~~~~~~~~~
+
+Every scan of the activation ends before its first inverse frame. One
+output exponent ``G`` is then set for the whole activation from the largest
+floor power of its ``3K`` frames. For frame ``t`` with forward exponent
+``ex_t`` and floor sum ``F_t``::
+
+    g_t = ex_t + ceil((bitlength(F_t) - 4) / 2)
+    G   = min(L + 1, max(L - 14, max over t of g_t))
+    shift = G - L + 14                        (0 to 15)
+
+``bitlength(0)`` is 0, and the ceiling rounds toward plus infinity (for
+example ``ceil(-3/2) = -1``). ``F_t * 4^ex_t`` is an upper bound of the mean
+of ``|y * 2^ey|^2`` over the frame's points, because every kept bin is a
+floor bin, so ``G`` is the smallest exponent (within its limits) for which
+the floor power per point of every frame is below ``16 * 4^G``. The cleaned samples are ``2^(14 - shift)`` times the
+capture's own scale. A capture of noise at 3 LSB rms per component gives
+shift 14 (unchanged scale). A capture whose noise sits below an interferer
+gives a smaller shift, so the cleaned samples fill the 4-bit range again.
+The limits are reached by a capture of zeros (0) and a capture of full-scale
+random samples (15).
+
+Pack pass
+~~~~~~~~~
+
+For each position ``u`` of phase ``i`` the pack pass takes the one or two
+time frames ``f`` that hold it, with mantissa ``y_f`` at point ``u - f*N``
+and exponent ``ey_f``, and aligns them to the larger exponent ``E``::
+
+    E = max(ey_f of the frames that hold u)
+    z = sum over those frames of rnd(y_f, min(E - ey_f, 16))
+
+where ``rnd(v, a) = (v + 2^(a-1)) >>> a`` for ``a > 0`` and ``v`` for
+``a = 0``, so ``z`` fits in 17 bits. It then requantizes ``z`` with
+``r = G - E`` (from -22 to 26)::
+
+    v = rnd(z, r)              r >= 0
+    v = z * 2^(-r)             r < 0
+    q = min(7, max(-7, v))
+
+which is the symmetric 4-bit range of xt_ingress. When ``r`` is -3 or less
+every nonzero ``z`` saturates, so the shift left can stop at 3. ``q`` of
+both components is written as capture sample ``s`` of position ``u``, four
+samples a word, in the capture layout of the interface specification.
+
+Order of frames and passes
+--------------------------
+
+Frame ``(i, f)`` is frame ``f`` of phase ``i``. The sequencer issues the
+forward frames in the order ``(0..K-1, 0)``, then ``(0..K-1, 1)``, then
+``(0..K-1, 2)``. Frame 0 of every phase needs channel 1 only, so the forward
+frames 0 can start as soon as the capture's first half (channel 1) is
+complete and its banks have passed to the wipe port. Frames 1 and 2 start
+after ``cap_done``. At the 40 MS/s input rate the frames 0 therefore run
+while channel 2 is still arriving.
+
+The scan of a frame starts after its spectrum has been written (the done
+pulse of xt_specwr) and may run while later forward frames stream. When all
+``3K`` scans have ended, ``G`` is set, and the inverse frames follow in
+the order ``(i, 0), (i, 1), (i, 2)`` for ``i = 0 .. K-1``. The pack pass of
+phase ``i`` starts after its three time frames have been written and may
+run while the inverse frames of the next phase stream. The search's first
+frame is issued after the last pack write.
+
+The results of this page do not depend on the timing. Only the order
+constraints above are required: a scan after its own forward frame, every
+scan before the first inverse frame, an inverse frame after its own scan,
+and a pack pass after its phase's three inverse frames.
+
+When the job keeps its replica, the H frames are not computed during the
+capture as without excision, because the excision frames use those banks.
+They are issued after the last pack write, ahead of the first bin.
+
+Frame descriptors
+~~~~~~~~~~~~~~~~~
+
+Excision frames use kind ``XT_KIND_E`` (3). ``inverse`` tells a forward
+frame from an inverse one, ``phase`` is ``i``, the low two bits of ``step``
+are ``f``, ``wbase`` is the lane word address of the frame buffer (below),
+and ``log2n`` and ``log2k`` are the job's. ``chan`` and ``bin`` are zero.
+
+Buffers
+-------
+
+The capture uses lane banks 0 (channel 1) and 1 (channel 2). The other 24
+banks hold the frame buffers. Frame ``(i, f)`` has the buffer starting at
+lane word address::
+
+    B(i, f) = 0x2000 + (3*i + f) * max(N, 4096)
+
+in both lanes. Its spectrum and later its time frame are written there like
+an X spectrum: point ``k`` in lane ``k >= N`` at offset ``k mod N``. The
+time frame overwrites the frame's own spectrum. That is safe because the
+inverse pass is the last read of the spectrum and the engine's first output
+beat of a frame comes after its last input beat (the latency of
+``N + 6L - 3`` cycles is longer than the ``N`` beats of the frame). Every
+buffer has banks of its own, so a scan, an inverse read and a pack read
+never share a bank with the engine output.
+
+.. list-table:: Banks per lane used by the frame buffers
+   :header-rows: 1
+
+   * - N
+     - K
+     - Buffer size (words per lane)
+     - Banks per lane
+     - Lane banks
+   * - 1,024
+     - 1, 2, 4
+     - 1,024
+     - 3, 6, 12
+     - 2 to ``1 + 3K``
+   * - 2,048
+     - 1, 2, 4
+     - 2,048
+     - 3, 6, 12
+     - 2 to ``1 + 3K``
+   * - 4,096
+     - 1, 2, 4
+     - 4,096
+     - 3, 6, 12
+     - 2 to ``1 + 3K``
+   * - 8,192
+     - 1, 2
+     - 8,192
+     - 6, 12
+     - 2 to ``1 + 6K``
+
+A buffer below 4,096 words leaves the rest of its bank unused, so at most
+``3K * max(N, 4096)`` words per lane are taken, which is 49,152 (12 banks)
+at ``N*K = 16,384`` and with ``K = 4`` at every N. Every legal N and K fits
+the 12 banks per lane above the capture.
+
+Ownership
+~~~~~~~~~
+
+Ownership moves at frame boundaries only, and each lane-0 bank and its
+lane-1 twin keep the same owner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Banks
+     - Owner
+   * - capture, channel 1
+     - ingress from arming to the end of the first half of the capture, then
+       wipe until the last forward frame has left the engine input, then
+       ingress until the last pack write, then wipe as without excision
+   * - capture, channel 2
+     - ingress from arming to ``cap_done``, then the same as channel 1
+   * - frame buffer ``(i, f)``
+     - engine output from the ``go`` of its forward frame to its done pulse,
+       product from then until the last input beat of its inverse frame,
+       engine output until the inverse frame's done pulse, product until the
+       last read of its pack pass, then as the search's bank map says
+
+The ingress port is idle once a capture is complete, so the pack pass uses
+its write channel. The product port serves the scan, the inverse read and
+the pack reads.
+
+Budget, abort and errors
+------------------------
+
+Excision is part of the activation's first cell. The budget is checked when
+a cell is visited, as without excision, so a budget stop never falls inside
+excision. An activation whose budget runs out during excision still
+completes excision and its first cell, and the job then goes back to the
+queue with its next unvisited cell.
+
+If the slot ends before the capture is complete, the capture is dropped as
+without excision. Forward frames already issued drain from the engine, the
+banks are released, nothing of the partial excision is kept, and the job
+stays queued with its cursor unchanged.
+
+An abort, or a ``mem_err_pulse`` of any port, during excision ends the
+activation like any other stage: the sequencer stops issuing frames and any
+pack write, waits until the engine has drained, and ends the job as aborted
+(state 5) or with the error state (6). A pack pass that was cut short
+leaves a partly cleaned capture, which nothing reads.
+
+A job that resumes after a budget stop takes a fresh capture in a later
+slot and cleans it again, with a new shift.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``RES_EXCISE[0]``, result bit ``XT_RES_EXC_ON``, record beat 2 ``[63]``
+     - The activation that ends the job completed its pack pass
+   * - ``RES_EXCISE[12:8]``, ``XT_RES_EXC_SHIFT``, record beat 2 ``[44:40]``
+     - ``shift`` of that activation (0 to 15)
+   * - ``RES_EXCISE[30:16]``, ``XT_RES_EXC_ZEROED``, record beat 2 ``[62:48]``
+     - Largest ``Z`` over the ``3K`` frames of that activation
+
+All three fields are zero when the job did not ask for excision, when it
+ends while queued or armed, and when its last activation ended before the
+last pack write (an abort or an error during excision). A detection, a
+search that ends not found, and an abort or error after excision report the
+fields of their activation. Note that ``JOB_CONF_THR`` applies to the
+cleaned samples, whose scale is ``2^(14 - shift)`` times the capture's.
+
+Registers
+---------
+
+``JOB_EXCISE`` (0x23C) is a shadow register like the other job registers:
+RW, reset value 0, copied into the job when ``JOB_CMD[0]`` is written, so a
+later write affects only later jobs. A job with ``JOB_EXCISE[0]`` set and
+``JOB_EXCISE[15:8]`` below 0x40 is rejected with reason 16. Reason 16 has
+the highest code, so it is reported only when no other check fails.
+``JOB_EXCISE[15:8]`` is ignored when ``[0]`` is clear. ``RES_EXCISE`` resets
+to 0 and changes only with the result of its link.
+
+Choosing the threshold
+~~~~~~~~~~~~~~~~~~~~~~
+
+A larger ``thr`` zeroes fewer bins of noise and signal but leaves more of a
+weak interferer. On noise alone the loss of zeroing is small at
+``thr = 0x60`` (6.0) and grows quickly below 4.0, which is why 0x40 is the
+minimum. The loss study (``make loss``) runs at 0x60.
+
+Limits
+------
+
+The live tracking lane reads the 8-bit sample stream directly and gets no
+excision. An interferer on a tracked link must be handled before the block.
+
+The interferer takes its share of the 4-bit capture's range before excision
+can remove it. With the capture's total level set by ``REQUANT`` as without
+interference (about 3 LSB rms per component), the noise under an interferer
+20 dB above it is only about 0.3 LSB rms, and the capture's own
+quantization, not the excision, then sets the loss. Excision is specified
+for a single interferer (a carrier or a band of about 1 % of the sample
+rate) up to 20 dB above the noise power of the capture. The loss figures
+at that level are those printed by ``make loss``.
+
+Verification
+------------
+
+The bit-exact model ``dv/model/xt_excise.py`` returns the cleaned capture
+words, the shift, the zeroed count of every frame, and every intermediate
+(windowed frames, spectra with exponents, S, F, C, the zeroed bins, and the
+time frames with exponents). The acquisition model runs it when the job asks
+for excision, so the top-level tests compare the search results, and the
+cleaned capture word for word, against it. The floating-point reference
+applies the same window, floor and zeroing rules in double precision, and
+the loss study compares the two with and without an interferer.
