@@ -18,7 +18,7 @@ module xt_excise (
     input  wire [`XT_LANE_AW-1:0] s_cmd_base1,
     input  wire [`XT_LANE_AW-1:0] s_cmd_base2,
     input  wire [ `XT_DESC_W-1:0] s_cmd_desc,
-    input  wire                   abort,
+    input  wire                   flush,
 
     // Pass completion
     output wire [3:0] m_done,
