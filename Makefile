@@ -94,6 +94,7 @@ gates:
 # Studies on the models, outside CI
 loss:
 	$(PYTHON) dv/model/loss_study.py loss --trials 1000 --low -19 --high -13 --step 0.5
+	$(PYTHON) dv/model/loss_study.py excision --trials 1000 --low -17 --high -9 --step 1
 
 sweep:
 	$(PYTHON) dv/model/loss_study.py sweep --cases 200

@@ -84,6 +84,133 @@ def loss_trial(arguments):
     return snr_db, exact, floating
 
 
+INTERFERERS = ("none", "carrier_bin", "carrier_half", "band")
+CURVES = ("exact_exc", "exact_off", "float_exc", "float_exc_capture", "float_off")
+
+
+def interferer(kind, count, n, k, power, rng):
+    """Complex interferer of the given power: a carrier on a frame bin, halfway between bins, or a band
+    of 1 % of the sample rate."""
+    t = np.arange(count)
+    if kind == "none" or power == 0.0:
+        return np.zeros(count, dtype=np.complex128)
+    if kind in ("carrier_bin", "carrier_half"):
+        # Bins of the 2N-point frames of one phase are 1 / (2*N*K) cycles per sample apart
+        position = int(rng.integers(8, 2 * n - 8)) + (0.5 if kind == "carrier_half" else 0.0)
+        cycles = position / (2.0 * n * k)
+        return np.sqrt(power) * np.exp(1j * (2 * np.pi * cycles * t + float(rng.uniform(0, 2 * np.pi))))
+    # Band: white noise limited to 1 % of the sample rate around a random centre
+    spectrum = np.fft.fft(rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    freq = np.fft.fftfreq(count)
+    centre = float(rng.uniform(-0.45, 0.45))
+    spectrum[np.abs(((freq - centre + 0.5) % 1.0) - 0.5) > 0.005] = 0.0
+    band = np.fft.ifft(spectrum)
+    return band * np.sqrt(power / np.mean(np.abs(band) ** 2))
+
+
+def exact_detect(acq, code, job, base, true_phase):
+    """Cell detection of the bit-exact model on the capture the acquisition holds (cleaned or not)."""
+    n, k = 1 << job["log2n"], 1 << job["log2k"]
+    peaks, exps = acq.cell(acq.spectra(0), base)
+    groups, _ = xm.cell_groups(peaks, exps, n, k, job["folds"], job["nth"])
+    if not groups:
+        return False
+    di, dq = xm.wipe_stream(acq.qi, acq.qq, 0, n, k)
+    group = groups[0]
+    candidates = []
+    for j in range(group["lo"], group["hi"] + 1):
+        phase = (base + j * n - group["d"]) % code.length
+        candidates.append((xm.correlate(di, dq, code, phase, 0, n, k), -j, phase))
+    _, _, phase = max(candidates)
+    return abs(((phase - true_phase + code.length // 2) % code.length) - code.length // 2) <= 1
+
+
+def excision_trial(arguments):
+    """One seeded trial of an interferer case: detection of every curve of CURVES."""
+    snr_db, seed, log2n, folds, log2k, kind, thr, requant, level_db = arguments
+    rng = np.random.default_rng(seed)
+    n, k = 1 << log2n, 1 << log2k
+    code = CodeConfig()
+    job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": 2, "excl": n // 64, "peak_thr": 0, "conf_thr": 0,
+           "step_fcw": 0, "step": (folds - 2) * n, "span": (folds - 2) * n, "ref_time": 0, "win_start": 0,
+           "center_fcw": 0, "bins": 1}
+    base = int(rng.integers(0, code.length))
+    true_phase = (base + int(rng.integers(0, folds - 2)) * n - int(rng.integers(0, n))) % code.length
+    sig = SignalConfig(code, k, snr_db, true_phase, 0.0, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed,
+                       integrate=False)
+    x, _, _ = generate(sig, 4 * n * k)
+    noise_power = 2.0 * SCALE ** 2 / (1.0 + 10.0 ** (snr_db / 10.0))
+    jam_power = noise_power * 10.0 ** (level_db / 10.0) if kind != "none" else 0.0
+    x = x + interferer(kind, 4 * n * k, n, k, jam_power, rng)
+    # The front end keeps the total level at SCALE rms per component
+    x = x * np.sqrt(2.0 * SCALE ** 2 / (2.0 * SCALE ** 2 + jam_power))
+    i8 = np.clip(np.round(x.real), -128, 127)
+    q8 = np.clip(np.round(x.imag), -128, 127)
+    qi, _ = requantize(i8, requant)
+    qq, _ = requantize(q8, requant)
+    out = {}
+    on = dict(job, excise=1, exc_thr=thr)
+    out["exact_exc"] = exact_detect(xm.Acquisition(on, code, qi, qq), code, on, base, true_phase)
+    out["exact_off"] = exact_detect(xm.Acquisition(job, code, qi, qq), code, job, base, true_phase)
+    cleaned, _ = xf.excise(x, n, k, thr)
+    out["float_exc"] = float_cell_detect(cleaned, code, base, n, folds, k, job["excl"], 2, true_phase)
+    cleaned, _ = xf.excise(qi.astype(np.float64) + 1j * qq.astype(np.float64), n, k, thr)
+    out["float_exc_capture"] = float_cell_detect(cleaned, code, base, n, folds, k, job["excl"], 2, true_phase)
+    out["float_off"] = float_cell_detect(x, code, base, n, folds, k, job["excl"], 2, true_phase)
+    return snr_db, kind, out
+
+
+def run_excision(options):
+    snrs = [float(s) for s in np.arange(options.low, options.high + 1e-9, options.step)]
+    kinds = INTERFERERS if options.interferer == "all" else (options.interferer,)
+    thr = int(options.thr, 0)
+    jobs = [(s, 100000 * (j + 1) + 1000 * i + t, options.log2n, options.folds, options.log2k, kind, thr,
+             options.requant, options.level)
+            for j, kind in enumerate(kinds) for i, s in enumerate(snrs) for t in range(options.trials)]
+    print("excision loss study: N %d K %d F %d Nth 2, thr 0x%02x, REQUANT %d, interferer %.1f dB above the noise, "
+          "%d trials at each of %d SNR points, cases %s, %d processes" % (
+              1 << options.log2n, 1 << options.log2k, options.folds, thr, options.requant, options.level,
+              options.trials, len(snrs), ", ".join(kinds), options.processes), flush=True)
+    start = time.time()
+    hits = {(kind, s): dict.fromkeys(CURVES, 0) for kind in kinds for s in snrs}
+    with multiprocessing.Pool(options.processes) as pool:
+        for count, (snr, kind, out) in enumerate(pool.imap_unordered(excision_trial, jobs, chunksize=2), 1):
+            for curve in CURVES:
+                hits[(kind, snr)][curve] += out[curve]
+            if count % max(1, len(jobs) // 40) == 0:
+                print("  %d of %d trials, %.0f s" % (count, len(jobs), time.time() - start), flush=True)
+    failed = False
+    summary = []
+    for kind in kinds:
+        pd = {curve: [hits[(kind, s)][curve] / options.trials for s in snrs] for curve in CURVES}
+        print("interferer %s: Pd per SNR" % kind)
+        print("SNR dB  " + "  ".join("%17s" % curve for curve in CURVES))
+        for index, s in enumerate(snrs):
+            print("%6.1f  " % s + "  ".join("%17.3f" % pd[curve][index] for curve in CURVES))
+        at = {curve: crossing(snrs, pd[curve]) for curve in CURVES}
+        text = {curve: "%.2f dB" % at[curve] if at[curve] is not None else "not reached" for curve in CURVES}
+        print("Pd 0.9: bit-exact with excision %s, without excision %s; float with excision %s, float with "
+              "excision on the 4-bit capture %s, float without excision %s" % tuple(text[c] for c in CURVES))
+        if at["exact_exc"] is None or at["float_exc_capture"] is None:
+            print("Pd 0.9 of the excision path not bracketed; widen the SNR range")
+            failed = True
+            continue
+        path_loss = at["exact_exc"] - at["float_exc_capture"]
+        verdict = "met" if path_loss <= 0.5 else "MISSED"
+        failed |= path_loss > 0.5
+        line = "%s: excision path loss %.2f dB (bit-exact against float on the same capture), target 0.5 dB: %s" % (
+            kind, path_loss, verdict)
+        if at["float_exc"] is not None:
+            line += "; against float excision of the unquantized input %.2f dB, of which the 4-bit capture " \
+                    "takes %.2f dB" % (at["exact_exc"] - at["float_exc"], at["float_exc_capture"] - at["float_exc"])
+        print(line, flush=True)
+        summary.append(line)
+    print("summary:")
+    for line in summary:
+        print("  " + line)
+    return 1 if failed else 0
+
+
 def crossing(snrs, pd, target=0.9):
     """SNR where Pd first reaches the target, interpolated linearly."""
     for i in range(1, len(snrs)):
@@ -204,7 +331,7 @@ def run_sweep(options):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("study", choices=["loss", "sweep"])
+    parser.add_argument("study", choices=["loss", "sweep", "excision"])
     parser.add_argument("--trials", type=int, default=1000)
     parser.add_argument("--low", type=float, default=-18.0)
     parser.add_argument("--high", type=float, default=-10.0)
@@ -216,9 +343,15 @@ def main():
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--fractional", action="store_true",
                         help="loss study with a random fractional chip delay and integrate-and-dump sampling")
+    parser.add_argument("--interferer", choices=INTERFERERS + ("all",), default="all",
+                        help="excision study: interferer case")
+    parser.add_argument("--thr", default="0x60", help="excision study: JOB_EXCISE threshold factor")
+    parser.add_argument("--requant", type=int, default=REQUANT, help="excision study: REQUANT shift")
+    parser.add_argument("--level", type=float, default=20.0, help="excision study: interferer dB above the noise")
     parser.add_argument("--processes", type=int, default=multiprocessing.cpu_count())
     options = parser.parse_args()
-    return run_loss(options) if options.study == "loss" else run_sweep(options)
+    studies = {"loss": run_loss, "sweep": run_sweep, "excision": run_excision}
+    return studies[options.study](options)
 
 
 if __name__ == "__main__":

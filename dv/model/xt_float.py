@@ -135,3 +135,37 @@ def search(x, code, job, bins_fcw):
                     return {"bin": bin_index, "fcw": fcw, "step": step_index, "phase": phase,
                             "metric": metric, "ns": result["ns"], "visited": visited}
     return None
+
+
+# Interference excision
+
+def excision_window(n, f):
+    """Exact sin^2 window of frame f (0, 1 or 2), 2N points."""
+    rise = np.sin(np.pi * (np.arange(n) + 0.5) / (2 * n)) ** 2
+    first = np.ones(n) if f == 0 else rise
+    second = np.ones(n) if f == 2 else 1.0 - rise
+    return np.concatenate([first, second])
+
+
+def excise(x, n, k, thr):
+    """Clean a complex capture of 4*N*K samples; thr in 1/16 units as in JOB_EXCISE.
+
+    Returns (cleaned capture, largest zeroed count of a frame).
+    """
+    x = np.asarray(x, dtype=np.complex128)[:4 * n * k]
+    factor = thr / 16.0
+    out = np.zeros_like(x)
+    largest = 0
+    for i in range(k):
+        phase = x[i::k]
+        cleaned = np.zeros(4 * n, dtype=np.complex128)
+        for f in range(3):
+            spectrum = np.fft.fft(phase[f * n:f * n + 2 * n] * excision_window(n, f))
+            power = np.abs(spectrum) ** 2
+            floor = power <= factor * power.mean()
+            zero = power > factor * power[floor].mean()
+            largest = max(largest, int(zero.sum()))
+            spectrum[zero] = 0.0
+            cleaned[f * n:f * n + 2 * n] += np.fft.ifft(spectrum)
+        out[i::k] = cleaned
+    return out, largest

@@ -377,6 +377,8 @@ def check_job(job, code, link_busy=False):
     # Reason 14 (a tracked link) depends on the tracker, not on the job
     if job["handoff"] and job["step_fcw"] > 1 << (31 - log2n - log2k):
         return 15
+    if job.get("excise") and job.get("exc_thr", 0) < 0x40:
+        return 16
     return 0
 
 
@@ -422,7 +424,8 @@ class Acquisition:
     """Bit-exact search of one capture.
 
     job holds log2n, folds, log2k, nth, step, win_start, span, ref_time,
-    center_fcw, step_fcw, bins, excl, peak_thr, conf_thr.
+    center_fcw, step_fcw, bins, excl, peak_thr, conf_thr, and optionally
+    excise and exc_thr. With excise set, the search reads the cleaned capture.
     """
 
     def __init__(self, job, code, qi, qq, cap_time=0):
@@ -433,6 +436,13 @@ class Acquisition:
         self.cap_time = cap_time
         self.n = 1 << job["log2n"]
         self.k = 1 << job["log2k"]
+        self.excision = None
+        if job.get("excise"):
+            # Imported here because the excision model uses this module's engine and wipe
+            from xt_excise import excise
+            self.excision = excise(self.qi, self.qq, self.n, self.k, job["exc_thr"])
+            self.qi = self.excision["qi"]
+            self.qq = self.excision["qq"]
         self.w = window_start(job, code, cap_time)
         self.bases = step_bases(job, code, self.w)
         self.replicas = {}
@@ -489,7 +499,15 @@ class Acquisition:
                     record["verify"] = result
                     if result["confirmed"]:
                         result.update({"state": 3, "visited": visited, "cell_bin": bin_value, "cell_step": step})
-                        return result
+                        return self.with_excision(result)
                 if max_cells is not None and visited >= max_cells:
-                    return {"state": None, "visited": visited}
-        return {"state": 4, "visited": visited}
+                    return self.with_excision({"state": None, "visited": visited})
+        return self.with_excision({"state": 4, "visited": visited})
+
+    def with_excision(self, result):
+        """Add the excision result fields (all zero without excision)."""
+        ex = self.excision
+        result["exc_on"] = int(ex is not None)
+        result["exc_shift"] = ex["shift"] if ex else 0
+        result["exc_zeroed"] = ex["max_zeroed"] if ex else 0
+        return result
