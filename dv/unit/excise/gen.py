@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+"""Captures and every expected stage of excision from the bit-exact model."""
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import xt_excise as xe  # noqa: E402
+import xt_model as xm  # noqa: E402
+
+
+def capture(rng, n, k, mode):
+    """4-bit capture of 4*N*K samples (qi, qq)."""
+    total = 4 * n * k
+    if mode == "zeros":
+        return np.zeros(total, dtype=np.int64), np.zeros(total, dtype=np.int64)
+    if mode == "fullscale":
+        return rng.choice([-7, 7], total), rng.choice([-7, 7], total)
+    t = np.arange(total)
+    noise = 3.0 if mode == "noise" else 1.0
+    x = rng.normal(0, noise, total) + 1j * rng.normal(0, noise, total)
+    if mode == "carrier":
+        # Carrier well above the noise, between bins, plus a weaker one
+        x = x + 5.0 * np.exp(2j * np.pi * (rng.uniform(0.05, 0.45) * t + rng.uniform()))
+        x = x + 2.0 * np.exp(2j * np.pi * (rng.uniform(-0.45, -0.05) * t + rng.uniform()))
+    qi = np.clip(np.floor(x.real + 0.5), -7, 7).astype(np.int64)
+    qq = np.clip(np.floor(x.imag + 0.5), -7, 7).astype(np.int64)
+    return qi, qq
+
+
+def word(re, im):
+    return ((int(re) & 0xFFFF) << 16) | (int(im) & 0xFFFF)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    args, plusargs = parser.parse_known_args()
+    opts = dict(a[1:].split("=", 1) for a in plusargs if a.startswith("+") and "=" in a)
+    log2n = int(opts.get("LOG2N", 10))
+    log2k = int(opts.get("LOG2K", 0))
+    thr = int(opts.get("THR", "0x60"), 0)
+    modes = opts.get("MODE", "carrier").split(",")
+    epochs = int(opts.get("EPOCHS", 1))
+    n, k = 1 << log2n, 1 << log2k
+    rng = np.random.default_rng(args.seed)
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    print("excision cases: N %d K %d thr 0x%02x modes %s epochs %d seed %d"
+          % (n, k, thr, ",".join(modes), epochs, args.seed))
+
+    files = {name: open(out / (name + ".hex"), "w") for name in ["wipe", "window", "spectrum", "kept", "time",
+                                                                  "capture"]}
+    plan = ["%d %d %d %d" % (log2n, log2k, thr, epochs)]
+    for epoch in range(epochs):
+        mode = modes[epoch % len(modes)]
+        qi, qq = capture(rng, n, k, mode)
+        result = xe.excise(qi, qq, n, k, thr)
+        plan.append("%d %d %d" % (result["shift"], result["max_zeroed"], result["G"]))
+        for t in range(3 * k):
+            i, f = t // 3, t % 3
+            fr = result["frames"][(i, f)]
+            s = xe.phase_samples(n, k, i)[f * n:f * n + 2 * n]
+            di, dq = xm.wipe_samples(qi[s], qq[s], 0, s)
+            wr, wi, _ = fr["window"]
+            xr, xi, ex, _ = fr["spectrum"]
+            kr, ki, _ = fr["kept"]
+            yr, yi, ey, _ = fr["time"]
+            for b in range(n):
+                files["wipe"].write("%08x%08x\n" % (word(di[b + n], dq[b + n]), word(di[b], dq[b])))
+                files["window"].write("%08x%08x\n" % (word(wr[b + n], wi[b + n]), word(wr[b], wi[b])))
+                files["kept"].write("%08x%08x\n" % (word(kr[b + n], ki[b + n]), word(kr[b], ki[b])))
+            for p in range(2 * n):
+                files["spectrum"].write("%08x\n" % word(xr[p], xi[p]))
+                files["time"].write("%08x\n" % word(yr[p], yi[p]))
+            plan.append("%d %d %x %x %x %x %d %d" % (i, f, ex & 0xFF, ey & 0xFF, fr["S"], fr["F"], fr["C"],
+                                                       fr["Z"]))
+        words = result["words"]
+        for lane in range(2):
+            for a in range(0x2000):
+                files["capture"].write("%08x\n" % int(words[lane][a]))
+        print("epoch %d: mode %s shift %d G %d largest zeroed %d, zeroed per frame %s"
+              % (epoch, mode, result["shift"], result["G"], result["max_zeroed"],
+                 [fr["Z"] for fr in (result["frames"][(t // 3, t % 3)] for t in range(3 * k))]))
+    for handle in files.values():
+        handle.close()
+    (out / "plan.txt").write_text("\n".join(plan) + "\n")
+
+
+if __name__ == "__main__":
+    main()
