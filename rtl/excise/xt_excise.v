@@ -116,7 +116,14 @@ module xt_excise (
       scan_index_reg <= cmd_index;
       scan_base_reg  <= s_cmd_base0;
     end
-    if (start_pass) begin
+  end
+
+  // Settings of the activation
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log2n_reg <= `XT_LOG2N_MIN;
+      thr_reg   <= 8'd0;
+    end else if (start_pass) begin
       log2n_reg <= s_cmd_log2n;
       thr_reg   <= s_cmd_thr;
     end
@@ -312,9 +319,17 @@ module xt_excise (
 
   always @(posedge clk) begin
     floor_bits_reg <= bit_length(scan_floor);
-    floor_exp_reg <= {{(GAIN_W - `XT_FR_EXP_W) {scan_exp[`XT_FR_EXP_W-1]}}, scan_exp};
-    gain_reg <= gain_next;
-    shift_reg <= shift_next[4:0];
+    floor_exp_reg  <= {{(GAIN_W - `XT_FR_EXP_W) {scan_exp[`XT_FR_EXP_W-1]}}, scan_exp};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gain_reg  <= -10'sd3;
+      shift_reg <= 5'd0;
+    end else begin
+      gain_reg  <= gain_next;
+      shift_reg <= shift_next[4:0];
+    end
   end
 
   always @(posedge clk) begin

@@ -25,7 +25,7 @@ module xt_excise_window (
 
   localparam COMP_W = `XT_FR_COMP_W;
   localparam WEIGHT_W = 16;
-  localparam PRODUCT_W = COMP_W + WEIGHT_W + 1;
+  localparam PRODUCT_W = COMP_W + WEIGHT_W - 1;
   localparam BEAT_W = `XT_LOG2N_MAX;
   localparam INDEX_W = 10;
   localparam [WEIGHT_W-1:0] ONE = 16'd32768;
@@ -142,9 +142,14 @@ module xt_excise_window (
     weight_data1_reg <= lookup_data1_reg;
   end
 
-  // Multiply the four components
-  wire signed [WEIGHT_W:0] w0 = $signed({1'b0, weight0_reg});
-  wire signed [WEIGHT_W:0] w1 = $signed({1'b0, weight1_reg});
+  // Multiply the four components; a weight of one is a shift, so the
+  // multipliers take 15 bits
+  wire signed [WEIGHT_W-1:0] w0 = $signed({1'b0, weight0_reg[14:0]});
+  wire signed [WEIGHT_W-1:0] w1 = $signed({1'b0, weight1_reg[14:0]});
+  wire signed [COMP_W-1:0] re0 = weight_data0_reg[31:16];
+  wire signed [COMP_W-1:0] im0 = weight_data0_reg[15:0];
+  wire signed [COMP_W-1:0] re1 = weight_data1_reg[31:16];
+  wire signed [COMP_W-1:0] im1 = weight_data1_reg[15:0];
 
   reg product_valid_reg;
   reg product_first_reg;
@@ -164,10 +169,10 @@ module xt_excise_window (
       product_first_reg <= weight_first_reg;
       product_last_reg  <= weight_last_reg;
     end
-    re0_reg <= $signed(weight_data0_reg[31:16]) * w0;
-    im0_reg <= $signed(weight_data0_reg[15:0]) * w0;
-    re1_reg <= $signed(weight_data1_reg[31:16]) * w1;
-    im1_reg <= $signed(weight_data1_reg[15:0]) * w1;
+    re0_reg <= weight0_reg[15] ? $signed({re0, 15'd0}) : re0 * w0;
+    im0_reg <= weight0_reg[15] ? $signed({im0, 15'd0}) : im0 * w0;
+    re1_reg <= weight1_reg[15] ? $signed({re1, 15'd0}) : re1 * w1;
+    im1_reg <= weight1_reg[15] ? $signed({im1, 15'd0}) : im1 * w1;
   end
 
   // Round to 16 bits
