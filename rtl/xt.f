@@ -66,4 +66,11 @@ rtl/trk/xt_trk_start.v
 rtl/trk/xt_trk_live.v
 rtl/trk/xt_trk_handoff.v
 rtl/trk/xt_trk.v
+rtl/excise/xt_excise_window_rom.v
+rtl/excise/xt_excise_window.v
+rtl/excise/xt_excise_accum.v
+rtl/excise/xt_excise_power.v
+rtl/excise/xt_excise_spectrum.v
+rtl/excise/xt_excise_pack.v
+rtl/excise/xt_excise.v
 rtl/top/xt_top.v
