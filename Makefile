@@ -43,7 +43,7 @@ synth:
 
 # Unit synthesis at the slow corner, outside CI
 SYNTH_UNITS = xt_fft xt_wipe xt_xmul xt_specwr xt_peak xt_verify xt_csr xt_ingress xt_mem \
-	xt_codegen_gen xt_codegen_jump xt_fold xt_seq xt_trk
+	xt_codegen_gen xt_codegen_jump xt_fold xt_seq xt_trk xt_excise
 
 synth-units:
 	for unit in $(SYNTH_UNITS); do tools/synth_unit.sh $$unit || exit 1; done
