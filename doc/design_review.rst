@@ -5,7 +5,8 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had no part in it and worked concrete cases through it step by step. A
 second review of the same plan added the cases from R12 on, and a review of
 the rewritten tracking plan added T1 to T5. A second review of the
-tracking plan, after the first tracker build, added T6 to T12. Each row
+tracking plan, after the first tracker build, added T6 to T12, and a review
+of interference excision added E1 to E5. Each row
 gives the failing case, its severity, the fix now in the design, and the test or
 run that covers it. A row whose test does not exist yet says so.
 
@@ -310,3 +311,57 @@ performance only.
        dumps below ``2^(t - min_shift)`` (a quarter period by default) left
        out and counted in ``TRK_STATUS[15:8]``.
      - ``trk_uneven_slots_m10db`` and ``trk_short_left_out``.
+   * - E1
+     - The inverse output cannot be packed into the capture as it streams.
+       At N = 4,096 the four samples of one capture word leave the engine
+       at beats ``j``, ``j + 1,024``, ``j + 2,048`` and ``j + 3,072``, and
+       the banks have no write mask.
+     - high
+     - Each inverse frame is written index-addressed by xt_specwr over its
+       own spectrum, and a natural-order pack pass adds the overlaps,
+       requantizes and writes the capture through the idle ingress port.
+     - ``top_exc_carrier_bin_n1024_k1``, ``top_exc_carrier_half_n1024_k2``,
+       ``top_exc_two_carriers_n1024_k4``, ``top_exc_band_n8192_k1``,
+       ``top_exc_carrier_half_n8192_k2`` and ``top_exc_carrier_bin_n4096_k4``
+       compare the cleaned capture word for word with the bit-exact model.
+       They fail until the excision RTL is in.
+   * - E2
+     - With rectangular frames a carrier halfway between bins leaks into
+       bins far from it, so the floor reads high and the leakage stays
+       (N = 1,024, 20 dB, thr = 4).
+     - medium
+     - Three frames per phase at a hop of N with sin^2 windows that sum to
+       one, overlap-added after excision, and a minimum ``thr`` of 4.0
+       (reason 16).
+     - ``make loss`` (excision study on the bit-exact and floating-point
+       models: carrier on a bin, halfway between bins, a band of 1 % of the
+       sample rate, and no interferer) and ``top_exc_reject_thr``.
+   * - E3
+     - A budget stop inside excision would visit no cell, and every
+       activation would repeat it.
+     - high
+     - Excision is part of the activation's first cell and the budget is
+       checked at cell boundaries only.
+     - ``top_exc_budget`` (a budget that ends inside excision, one cell per
+       activation until the job ends) and ``top_exc_resume``.
+   * - E4
+     - Excision is not free in the search-rate figures, about 24,800 cycles
+       per activation at N = 4,096, F = 10, K = 1.
+     - low
+     - Frames 0 of every phase are cleaned once channel 1 is in, with the
+       channels in separate capture banks, and the search-rate target is
+       measured with excision off.
+     - ``top_exc_search_rate_nth2_slow``, ``top_exc_search_rate_nth4_slow``
+       (40 MS/s), ``top_exc_search_rate_nth2_fast`` and
+       ``top_exc_search_rate_nth4_fast`` (one sample per cycle) print the
+       cycles of excision and per bin beside the figures without it.
+   * - E5
+     - Each block requantized with its own shift skews fusion and
+       refinement (K = 2, N = 1,024, phase 1 at twice the scale of phase 0).
+     - high
+     - Every scan ends before the first inverse frame, one output exponent
+       is set for the activation from the largest floor power, and its
+       shift is reported in ``RES_EXCISE`` and the record.
+     - ``top_exc_boundary_k2`` and ``top_exc_boundary_k4`` (frames on both
+       sides of a scale step, refinement within 1/4 chip, shift checked),
+       ``top_exc_scale_low`` and ``top_exc_scale_high`` (shift 0 and 15).

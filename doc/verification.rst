@@ -408,6 +408,73 @@ Every wait in these tests has its own cycle watchdog, and a bound checker
 handshake between the sequencer, the verifier, the wipe, the engine and
 the spectrum writer.
 
+Excision tests
+--------------
+
+The excision tests run in ``dv/tb`` (``+test=exc`` and
+``+test=exc_interrupt``), ``dv/acq`` and ``dv/trk``, and their names start
+with ``top_exc_``. The case generator (``dv/tb/gen_excise.py``) adds the
+interferers to the slot at a stated level above the noise, keeps the
+slot's total level at 24 LSB rms per 8-bit component, and runs the
+bit-exact excision model (``dv/model/xt_excise.py``) inside the acquisition
+model. Each test compares the record and the result registers as the
+acquisition tests do, and also ``RES_EXCISE`` and the excision fields of
+the record. The cleaned capture is compared word for word with the model's
+capture words. For that comparison alone the testbench follows the writes
+of the ingress channel at the shared memory's ports (``XT_TB_MEM`` in
+``dv/tb/xt_tb_excise.svh``) and keeps those that the bank owner lets
+through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``top_exc_carrier_bin_n1024_k1``, ``top_exc_carrier_half_n1024_k2``,
+       ``top_exc_two_carriers_n1024_k4``, ``top_exc_band_n8192_k1``,
+       ``top_exc_carrier_half_n8192_k2``, ``top_exc_carrier_bin_n4096_k4``
+     - A carrier on a frame bin, halfway between bins, two carriers and a
+       band of 1 % of the sample rate, each 20 dB above the noise, at every
+       K, with ``N*K`` of 16,384 in the last three. The first runs at
+       ``thr = 0x40``, the others at 0x60.
+   * - ``top_exc_worked``, ``top_exc_worked_off``
+     - The worked case (N = 4,096, F = 8, -10 dB) with a carrier halfway
+       between bins 20 dB above the noise: detected with excision, not
+       found without it (the same seed and stimulus).
+   * - ``top_exc_none``
+     - The worked case with excision on and no interferer.
+   * - ``top_exc_reject_thr``, ``top_exc_reject_order``
+     - ``thr`` of 0x3F is rejected with reason 16, and a job that also
+       fails check 1 reports reason 1.
+   * - ``top_exc_budget``, ``top_exc_resume``
+     - A budget that ends inside excision: every activation cleans its own
+       capture and visits one cell, and the job ends not found after three
+       activations, or detects in the second.
+   * - ``top_exc_slot_end``
+     - The first slot ends after channel 1, while the frames 0 may be in
+       the engine. The capture is dropped and the next slot is cleaned.
+   * - ``top_exc_handoff``, ``top_exc_handoff_track``
+     - A detection with handoff from a cleaned capture. In ``dv/trk`` the
+       tracker model takes the cleaned capture for the handoff pass, so
+       the tracking records check that the tracker read it.
+   * - ``top_exc_abort_*``, ``top_exc_memerr_*``, ``top_exc_reset_*``
+     - An abort, a memory error at the port of the pass, or a reset at a
+       time after the capture end meant to fall in the forward, scan,
+       inverse or pack pass. The times are estimates from the pass order
+       and the engine latency, and the cover points of
+       ``dv/sva/xt_excise_cover.sv`` show which pass each one hit.
+   * - ``top_exc_scale_low``, ``top_exc_scale_high``
+     - A capture of zeros and one of full-scale random samples, the shifts
+       0 and 15.
+   * - ``top_exc_boundary_k2``, ``top_exc_boundary_k4``
+     - A level at which the frames of one activation ask for different
+       scales. Refinement must stay within 1/4 chip.
+   * - ``top_exc_search_rate_nth2_slow``, ``top_exc_search_rate_nth4_slow``,
+       ``top_exc_search_rate_nth2_fast``, ``top_exc_search_rate_nth4_fast``
+     - The search-rate jobs with excision off and then on, at 40 MS/s and
+       at one sample per cycle. They print the cycles that excision adds
+       and the cycles per bin beside those without it.
+
 Tracking tests
 --------------
 

@@ -122,12 +122,17 @@ def noise_nth1(seed, args):
 
 def search_rate(nth, seed, args):
     out = []
-    for bins in (1, int(args.get("bins", "3"))):
-        job = make_job(12, 10, nth)
-        job["span"] = 131071
-        job["bins"] = bins
-        job["conf_thr"] = MASK32
-        out.append(JobCase(job, CodeConfig(), 0, [], 10.0, seed + bins, conf="fixed"))
+    # With +exc=1 the same two jobs run again with excision on
+    for excise in ((0, 1) if args.get("exc") == "1" else (None,)):
+        for bins in (1, int(args.get("bins", "3"))):
+            job = make_job(12, 10, nth)
+            job["span"] = 131071
+            job["bins"] = bins
+            job["conf_thr"] = MASK32
+            if excise is not None:
+                job["excise"] = excise
+                job["exc_thr"] = 0x60
+            out.append(JobCase(job, CodeConfig(), 0, [], 10.0, seed + bins, conf="fixed"))
     return out
 
 
@@ -286,7 +291,8 @@ def register_writes(case, cap_time):
             (0x010, REQUANT), (0x200, ctrl), (0x204, job["step"]), (0x208, job["win_start"]),
             (0x20C, job["span"]), (0x210, job["ref_time"] & MASK32), (0x214, job["ref_time"] >> 32),
             (0x218, job["center_fcw"]), (0x21C, job["step_fcw"]), (0x220, job["bins"]), (0x224, job["excl"]),
-            (0x228, job["peak_thr"]), (0x22C, job["conf_thr"]), (0x230, job["budget"])]
+            (0x228, job["peak_thr"]), (0x22C, job["conf_thr"]), (0x230, job["budget"])] + (
+                [(0x23C, job["excise"] | (job["exc_thr"] << 8))] if "excise" in job else [])
 
 
 def truth_tolerance(case):
@@ -354,7 +360,8 @@ def write_case(out, index, case, time, name):
               "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
               "metric": result.get("metric", 0), "cells": result["visited"], "candidates": candidates,
               "false_alarms": false_alarms, "bins": job["bins"], "steps": len(acq.bases), "n": n,
-              "length": case.code.length, "signal": int(bool(case.signals)), "tolerance": truth_tolerance(case)}
+              "length": case.code.length, "signal": int(bool(case.signals)), "tolerance": truth_tolerance(case),
+              "exc_on": result["exc_on"], "exc_shift": result["exc_shift"], "exc_zeroed": result["exc_zeroed"]}
     if case.signals:
         sig = case.signals[0]
         theta = int(round(sig.phase * 256)) % (case.code.length * 256)

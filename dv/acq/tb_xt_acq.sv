@@ -168,8 +168,13 @@ xt_env env;
     if (exp.exists("float_state"))
       env.sb.check_eq(rec[0][50:48], exp["float_state"], {
                       tag, " record state against the float model"});
-    env.sb.check_eq({rec[0][52:51], rec[1][23:19], rec[2][63:33]}, 0, {tag, " unnamed record bits"
-                    });
+    env.sb.check_eq({rec[0][52:51], rec[1][23:19], rec[2][47:45], rec[2][39:33]}, 0, {
+                    tag, " unnamed record bits"});
+    env.sb.check_eq(rec[2][63], exp.exists("exc_on") ? exp["exc_on"] : 0, {tag, " record cleaned"});
+    env.sb.check_eq(rec[2][62:48], exp.exists("exc_zeroed") ? exp["exc_zeroed"] : 0, {
+                    tag, " record largest zeroed count"});
+    env.sb.check_eq(rec[2][44:40], exp.exists("exc_shift") ? exp["exc_shift"] : 0, {
+                    tag, " record excision shift"});
     if (state == 3) begin
       env.sb.check_eq(rec[1][63:32], field(exp, "fcw"), {tag, " record carrier word"});
       env.sb.check_eq(rec[1][31:24], field(exp, "bin"), {tag, " record bin"});
@@ -291,6 +296,27 @@ xt_env env;
   // Search rate from a one-bin job and a several-bin job
   task automatic check_rate();
     longint first, steady, mean11;
+    longint first_on, steady_on;
+    if (job_cycles.size() == 4) begin
+      // Jobs 0 and 1 without excision, 2 and 3 the same jobs with it
+      first = job_cycles[0] - job_capture[0];
+      steady = ((job_cycles[1] - job_capture[1]) - first) / (job_bins[1] - job_bins[0]);
+      first_on = job_cycles[2] - job_capture[2];
+      steady_on = ((job_cycles[3] - job_capture[3]) - first_on) / (job_bins[3] - job_bins[2]);
+      $display(
+          "search rate without excision: one-bin job %0d cycles from the capture end, steady state %0d cycles per bin, target %0d",
+          first, steady, RATE_TARGET);
+      $display(
+          "search rate with excision: one-bin job %0d cycles from the capture end, steady state %0d cycles per bin, mean over 11 bins %0d",
+          first_on, steady_on, (first_on + 10 * steady_on) / 11);
+      $display(
+          "excision: %0d cycles added to the one-bin job after the capture end (%0d with the capture), %0d per later bin",
+          first_on - first, job_cycles[2] - job_cycles[0], steady_on - steady);
+      env.sb.check(steady <= RATE_TARGET, "steady-state cycles per bin without excision within the target");
+      env.sb.check(steady_on - steady <= 64 && steady - steady_on <= 64,
+                   "excision adds nothing per later bin");
+      return;
+    end
     if (job_cycles.size() != 2) begin
       env.sb.check(0, "two rate jobs completed");
       return;

@@ -87,9 +87,14 @@ def bitlength(v):
     return int(v).bit_length()
 
 
+def frame_scale(exp, floor_sum):
+    """Output exponent g_t that a frame alone would ask for."""
+    return exp - ((TARGET_BITS - bitlength(floor_sum)) // 2)
+
+
 def activation_scale(exps, floor_sums, log2m):
     """(G, shift) of an activation from the forward exponents and floor sums of its frames."""
-    g = max(e + -((TARGET_BITS - bitlength(fs)) // 2) for e, fs in zip(exps, floor_sums))
+    g = max(frame_scale(e, fs) for e, fs in zip(exps, floor_sums))
     big_g = min(log2m + 1, max(log2m - SHIFT_SPAN, g))
     return big_g, big_g - log2m + SHIFT_SPAN
 
@@ -148,7 +153,7 @@ def excise(qi, qq, n, k, thr):
         total = int(power.sum())
         floor_sum, count, floor = scan(power, total, log2m, thr)
         frames[(i, f)] = {"window": (wr, wi, we), "spectrum": (xr, xi, ex, xmax), "power": power, "S": total,
-                          "F": floor_sum, "C": count, "floor": floor}
+                          "F": floor_sum, "C": count, "floor": floor, "g": frame_scale(ex, floor_sum)}
 
     # One scale for the activation
     big_g, shift = activation_scale([frames[t]["spectrum"][2] for t in order], [frames[t]["F"] for t in order],

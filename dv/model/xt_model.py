@@ -479,14 +479,23 @@ class Acquisition:
             exps.append(te)
         return peaks, exps
 
-    def run(self, max_cells=None):
-        """Search until detection or the end of the grid; returns the outcome dict."""
+    def run(self, max_cells=None, start=0):
+        """Search until detection or the end of the grid; returns the outcome dict.
+
+        start skips the cells an earlier activation visited; visited counts this activation's cells.
+        """
         job = self.job
         visited = 0
+        index = -1
         for bin_value in bin_order(job["bins"]):
             fcw = (job["center_fcw"] + bin_value * job["step_fcw"]) & MASK32
-            spectra = self.spectra(fcw)
+            spectra = None
             for step, base in enumerate(self.bases):
+                index += 1
+                if index < start:
+                    continue
+                if spectra is None:
+                    spectra = self.spectra(fcw)
                 peaks, exps = self.cell(spectra, base)
                 groups, cell_ns = cell_groups(peaks, exps, self.n, self.k, job["folds"], job["nth"])
                 visited += 1

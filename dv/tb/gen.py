@@ -363,6 +363,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     options, rest = parser.parse_known_args()
     args = parse_plusargs(rest)
+    if args.get("case", "").startswith("exc_"):
+        import gen_excise
+        return gen_excise.main(args["case"], options.seed, args, options.out)
     if args.get("test", "acq") not in ("acq", "acq_reset"):
         return 0
     case = build_case(args.get("case", "worked"), options.seed, args)

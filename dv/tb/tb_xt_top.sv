@@ -624,7 +624,8 @@ xt_env env;
     env.write(REG_IRQ_ENABLE, 32'h47);
     submit(result);
     if (expected["reason"] != 0) begin
-      env.sb.check_eq(result, 32'h102 | (expected["reason"] << 4), "JOB_RESULT of a rejected job");
+      env.sb.check_eq(result, 32'h102 | ((expected["reason"] & 15) << 4) | ((expected["reason"] >> 4) << 9),
+                      "JOB_RESULT of a rejected job");
       return;
     end
     env.sb.check_eq(result, 32'h101, "JOB_RESULT accepted");
@@ -775,6 +776,8 @@ xt_env env;
     test_acq();
   endtask
 
+  `include "xt_tb_excise.svh"
+
   initial begin
     vif.rst_n = 1'b0;
     vif.time_strobe = 1'b0;
@@ -802,6 +805,8 @@ xt_env env;
       "meas_backpressure": test_meas_backpressure(30);
       "acq": test_acq();
       "acq_reset": test_acq_reset();
+      "exc": test_exc();
+      "exc_interrupt": test_exc_interrupt();
       default: env.sb.check(0, {"unknown test ", test_name});
     endcase
     env.wait_cycles(10);

@@ -410,7 +410,7 @@ class Scenario:
     # Acquisition and handoff
 
     def acquire(self, link, log2k=0, log2n=10, folds=4, nth=2, step_fcw=1 << 18, center=None, handoff=True,
-                wait_pass=True, result=0x101, extra=0, background=False, hold=0):
+                wait_pass=True, result=0x101, extra=0, background=False, hold=0, excise=None):
         """Queue a job for the link, stream an idle run and the slot it captures, and model the outcome."""
         sig = self.signals[link]
         code = sig.code
@@ -426,6 +426,10 @@ class Scenario:
                "step": step, "win_start": (int(np.floor(truth)) - n // 2 - 100) % code.length, "span": step,
                "ref_time": cap_time, "center_fcw": center, "step_fcw": step_fcw & MASK32, "bins": 1,
                "excl": n // 64, "peak_thr": 0, "conf_thr": 0, "budget": 0}
+        if excise is not None:
+            # Excision with threshold factor excise; the handoff pass then reads the cleaned capture
+            job["excise"] = 1
+            job["exc_thr"] = excise
 
         # Stimulus: idle run, then the slot the job captures
         self.idle(IDLE)
@@ -436,7 +440,13 @@ class Scenario:
         qq, _ = requantize(data["q8"][begin:begin + capture], REQUANT_SHIFT)
         di, dq = wipe_stream(qi, qq, center, n, k)
         job["conf_thr"] = correlate(di, dq, code, int(np.floor(truth)), 0, n, k) // 2
-        outcome = Acquisition(job, code, qi, qq, cap_time).run()
+        acq = Acquisition(job, code, qi, qq, cap_time)
+        if excise is not None:
+            # The confirmation threshold applies to the cleaned samples
+            di, dq = wipe_stream(acq.qi, acq.qq, center, n, k)
+            job["conf_thr"] = correlate(di, dq, code, int(np.floor(truth)), 0, n, k) // 2
+            qi, qq = acq.qi, acq.qq
+        outcome = acq.run()
         if outcome.get("state") != 3:
             raise SystemExit("model: acquisition of link %d not detected: %s" % (link, outcome))
 
@@ -498,6 +508,8 @@ class Scenario:
         for addr, key in ((0x218, "center_fcw"), (0x21C, "step_fcw"), (0x220, "bins"), (0x224, "excl"),
                           (0x228, "peak_thr"), (0x22C, "conf_thr"), (0x230, "budget")):
             self.write(addr, job[key])
+        if "excise" in job:
+            self.write(0x23C, job["excise"] | (job["exc_thr"] << 8))
 
     # Output
 
@@ -679,6 +691,28 @@ def test_handoff_track(sc, args):
     sc.read(trk_reg(2, TRK_STATUS), final, 7, "TRK_STATUS state of link 2")
     sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
     sc.read(IRQ_STATUS, 1 << IRQ_DETECTED, 0x1FF, "IRQ_STATUS detected only")
+
+
+def test_exc_handoff(sc, args):
+    sc.say("acquisition with excision, handoff from the cleaned capture and live tracking of link 2")
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[2] = TrackSignal(code_of(17), 1, code_phase=31234.4, fcw=0.00031, amplitude=64.0, carrier_phase=1.1)
+    sc.commit(2)
+    sc.acquire(2, excise=0x60)
+    sc.idle(3000)
+    sc.strobe_at(sc.count - 2800, tag="coarse")
+    sc.strobe_at(sc.count - 1400, tag="coarse")
+    sc.stream()
+    sc.records(3, 20000)
+    for r in range(8):
+        sc.slot(2, 3000 + 37 * r)
+        sc.idle(GUARD + r)
+        sc.strobe_at(sc.count - 1500 - 13 * r, tag="mid slot")
+    sc.stream()
+    sc.wait(3000)
+    final = sc.state(2)
+    sc.read(trk_reg(2, TRK_STATUS), final, 7, "TRK_STATUS state of link 2")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
 
 
 def test_ranging(sc, args):
@@ -1443,6 +1477,7 @@ def test_noise_loss(sc, args):
 
 TESTS = {
     "handoff_track": test_handoff_track,
+    "exc_handoff": test_exc_handoff,
     "ranging": test_ranging,
     "doppler": test_doppler,
     "handoff_live": test_handoff_live,
