@@ -1,2 +1,8 @@
 // Progress checker binding
-bind xt_top xt_progress_sva u_progress_sva (.*);
+// Source 0 is the wipe output itself, ahead of the excision window
+bind xt_top xt_progress_sva u_progress_sva (
+    .fr_valid({fr_valid[2:1], wipe_fr_valid}),
+    .fr_first({fr_first[2:1], wipe_fr_first}),
+    .fr_last ({fr_last[2:1], wipe_fr_last}),
+    .*
+);

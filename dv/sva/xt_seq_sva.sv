@@ -33,6 +33,7 @@ module xt_seq_sva (
   localparam logic [3:0] S_PREP_WAIT = 4'd5;
   localparam logic [3:0] S_SEARCH = 4'd6;
   localparam logic [3:0] S_STOP = 4'd7;
+  localparam logic [3:0] S_EXCISE = 4'd12;
 
   // Answer timing
   a_answer :
@@ -45,7 +46,8 @@ module xt_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (m_go & ~s_prep_done) == 3'b000);
   a_go_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_go != 3'b000 |-> (state_reg >= S_CAPTURE && state_reg <= S_STOP));
+                   m_go != 3'b000 |-> (state_reg >= S_CAPTURE && state_reg <= S_STOP ||
+                                       state_reg == S_EXCISE));
 
   // Frames at least N cycles apart
   int since_go;
@@ -90,10 +92,12 @@ module xt_seq_sva (
 
   // Verifier cleared as the capture ends, and no cell result of an earlier search after that
   a_clear_capture_end :
-  assert property (@(posedge clk) disable iff (!rst_n) verify_clear |-> state_reg == S_PREP);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   verify_clear |-> state_reg == S_PREP || state_reg == S_EXCISE);
   a_no_stale_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s_cell_valid |-> state_reg != S_PREP && state_reg != S_PREP_WAIT);
+                   s_cell_valid |-> state_reg != S_PREP && state_reg != S_PREP_WAIT &&
+                   state_reg != S_EXCISE);
 
   // A visited cell is the cursor cell
   a_cell_order :

@@ -115,14 +115,27 @@ module xt_wipe_sva (
   a_one_stream :
   assert property (@(posedge clk) disable iff (!rst_n) !(m_fr_valid && m_vs_valid));
 
-  // Read only the own lane of the capture
+  // Read only the capture, each channel from its own lane except for the middle excision
+  // frame, which reads both lanes crossed
+  a_channel1_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mem_req[0] |-> m_mem_addr[15:0] < 16'h2000);
+
+  a_channel2_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mem_req[1] |-> m_mem_addr[32:17] < 16'h2000);
+
   a_channel1_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_req[0] |-> !m_mem_addr[16] && m_mem_addr[15:0] < 16'h2000);
+      m_mem_req == 2'b01 |-> !m_mem_addr[16]);
 
   a_channel2_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_req[1] |-> m_mem_addr[33] && m_mem_addr[32:17] < 16'h2000);
+      m_mem_req == 2'b10 |-> m_mem_addr[33]);
+
+  a_lanes_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mem_req == 2'b11 |-> m_mem_addr[16] != m_mem_addr[33]);
 
   a_no_request_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> m_mem_req == 2'b00);

@@ -6,5 +6,6 @@ rtl/seq/xt_seq_cell.v
 rtl/seq/xt_seq_budget.v
 rtl/seq/xt_seq_banks.v
 rtl/seq/xt_seq_sched.v
+rtl/seq/xt_seq_excise.v
 rtl/seq/xt_seq.v
 rtl/seq/xt_frame_mux.v

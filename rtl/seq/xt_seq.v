@@ -50,6 +50,20 @@ module xt_seq (
     input  wire                                s_eng_last,
     input  wire                                s_done_valid,
     input  wire [              `XT_DESC_W-1:0] s_done_desc,
+    // excision unit
+    output wire                                m_exc_valid,
+    input  wire                                s_exc_ready,
+    output wire [                         1:0] m_exc_pass,
+    output wire [                         1:0] m_exc_frame,
+    output wire [                         1:0] m_exc_phase,
+    output wire [             `XT_LANE_AW-1:0] m_exc_base0,
+    output wire [             `XT_LANE_AW-1:0] m_exc_base1,
+    output wire [             `XT_LANE_AW-1:0] m_exc_base2,
+    output wire [              `XT_DESC_W-1:0] m_exc_desc,
+    input  wire [                         3:0] s_exc_done,
+    output wire                                m_exc_flush,
+    input  wire [          `XT_EXC_SHIFT_W-1:0] exc_shift,
+    input  wire [          `XT_EXC_COUNT_W-1:0] exc_zeroed,
     // verifier
     input  wire                                s_cell_valid,
     input  wire [                        15:0] s_cell_step,
@@ -70,6 +84,7 @@ module xt_seq (
 );
 
   localparam CELL_W = 188;
+  localparam EXCISE_FRAMES = 12;
   localparam CW = `XT_CODE_W;
   localparam [`XT_REASON_W-1:0] REASON_TRACKED = `XT_REASON_TRACKED;
 
@@ -85,6 +100,7 @@ module xt_seq (
   localparam S_VERIFY = 4'd9;
   localparam S_QUIESCE = 4'd10;
   localparam S_END = 4'd11;
+  localparam S_EXCISE = 4'd12;
 
   localparam OUT_PARK = 3'd0;
   localparam OUT_VERIFY = 3'd1;
@@ -117,6 +133,10 @@ module xt_seq (
   reg cursor_set_reg;
   reg prefill_reg;
   reg ho_hold_reg;
+  reg excise_stop_reg;
+  reg cleaned_reg;
+  reg [`XT_EXC_SHIFT_W-1:0] cleaned_shift_reg;
+  reg [`XT_EXC_COUNT_W-1:0] cleaned_zeroed_reg;
 
   // Job fields
   wire [`XT_LINK_W-1:0] link = job_reg[`XT_JOB_LINK];
@@ -129,6 +149,7 @@ module xt_seq (
   wire [31:0] step_fcw = job_reg[`XT_JOB_STEP_FCW];
   wire [31:0] budget = job_reg[`XT_JOB_BUDGET];
   wire [CW-1:0] length = cfg_reg[`XT_CODE_LENGTH];
+  wire excise_job = job_reg[`XT_JOB_EXCISE];
 
   // Job store
   wire pick_valid;
@@ -253,7 +274,25 @@ module xt_seq (
 
 
 
+  // Excision stage signals
+  reg excise_start;
+  reg excise_stop;
+  wire excise_prep_valid;
+  wire [`XT_DESC_W-1:0] excise_prep_desc;
+  wire excise_go;
+  wire excise_flush;
+  wire excise_ingress;
+  wire [EXCISE_FRAMES-1:0] excise_engine;
+  wire excise_active;
+  wire excise_idle;
+  wire excise_done;
+
   // Frame walker and issue
+  wire [2:0] sched_prep_valid;
+  wire [3*`XT_DESC_W-1:0] sched_prep_desc;
+  wire [2:0] sched_go;
+  wire [2:0] sched_flush;
+  wire done_excise = (s_done_desc[`XT_DESC_KIND] == `XT_KIND_E);
   reg sched_restart;
   reg sched_prefill;
   reg sched_search;
@@ -302,17 +341,17 @@ module xt_seq (
       .x_ready(x_ready),
       .slot_ready(slot_ready),
       .slot_tag(slot_tag),
-      .m_prep_valid(m_prep_valid),
+      .m_prep_valid(sched_prep_valid),
       .s_prep_ready(s_prep_ready),
-      .m_prep_desc(m_prep_desc),
+      .m_prep_desc(sched_prep_desc),
       .s_prep_done(s_prep_done),
-      .m_go(m_go),
-      .m_flush(m_flush),
-      .s_fr_valid(s_fr_valid),
+      .m_go(sched_go),
+      .m_flush(sched_flush),
+      .s_fr_valid(s_fr_valid && excise_idle),
       .s_fr_last(s_fr_last),
-      .s_eng_valid(s_eng_valid),
+      .s_eng_valid(s_eng_valid && excise_idle),
       .s_eng_last(s_eng_last),
-      .s_done_valid(s_done_valid),
+      .s_done_valid(s_done_valid && !done_excise),
       .go_valid(x_go_valid),
       .go_kind(x_go_kind),
       .go_chan(x_go_chan),
@@ -327,17 +366,71 @@ module xt_seq (
       .walk_done(walk_done)
   );
 
+  // Excision of the capture
+  xt_seq_excise #(
+      .FRAMES(EXCISE_FRAMES)
+  ) u_excise (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(excise_start),
+      .stop(excise_stop),
+      .log2n(log2n),
+      .log2k(log2k),
+      .m_prep_valid(excise_prep_valid),
+      .s_prep_ready(s_prep_ready[0]),
+      .m_prep_desc(excise_prep_desc),
+      .s_prep_done(s_prep_done[0]),
+      .m_go(excise_go),
+      .m_flush(excise_flush),
+      .m_cmd_valid(m_exc_valid),
+      .s_cmd_ready(s_exc_ready),
+      .m_cmd_pass(m_exc_pass),
+      .m_cmd_frame(m_exc_frame),
+      .m_cmd_phase(m_exc_phase),
+      .m_cmd_base0(m_exc_base0),
+      .m_cmd_base1(m_exc_base1),
+      .m_cmd_base2(m_exc_base2),
+      .m_cmd_desc(m_exc_desc),
+      .s_done(s_exc_done),
+      .s_fr_valid(s_fr_valid),
+      .s_fr_last(s_fr_last),
+      .s_done_valid(s_done_valid),
+      .s_done_desc(s_done_desc),
+      .capture_ingress(excise_ingress),
+      .engine_owner(excise_engine),
+      .active(excise_active),
+      .idle(excise_idle),
+      .done(excise_done)
+  );
+
+  // The wipe serves the excision frames before the search
+  assign m_prep_valid = sched_prep_valid | {2'b00, excise_prep_valid};
+  assign m_prep_desc = {
+    sched_prep_desc[`XT_DESC_W+:2*`XT_DESC_W],
+    excise_prep_valid ? excise_prep_desc : sched_prep_desc[0+:`XT_DESC_W]
+  };
+  assign m_go = sched_go | {2'b00, excise_go};
+  assign m_flush = sched_flush | {2'b00, excise_flush};
+  assign m_exc_flush = excise_flush;
+
+  wire [1:0] capture_use = ho_hold_reg ? USE_TRACKER :
+      (excise_active && excise_ingress) ? USE_INGRESS : capture_use_reg;
+
   // Bank owners
-  xt_seq_banks u_banks (
+  xt_seq_banks #(
+      .EXCISE_FRAMES(EXCISE_FRAMES)
+  ) u_banks (
       .clk(clk),
       .rst_n(rst_n),
       .log2n(log2n),
       .log2k(log2k),
       .kept(kept),
       .slots(slots),
-      .capture_use(ho_hold_reg ? USE_TRACKER : capture_use_reg),
+      .capture_use(capture_use),
       .buffers_on(buffers_on_reg),
       .clear(state_reg == S_ARM),
+      .excise_on(excise_active),
+      .excise_engine(excise_engine),
       .go_valid(x_go_valid),
       .go_kind(x_go_kind),
       .go_chan(x_go_chan),
@@ -436,7 +529,13 @@ module xt_seq (
       ho_valid <= 1'b0;
       ho_hold_reg <= 1'b0;
       ho_cmd <= {`XT_HO_W{1'b0}};
+      excise_start <= 1'b0;
+      excise_stop <= 1'b0;
+      excise_stop_reg <= 1'b0;
+      cleaned_reg <= 1'b0;
     end else begin
+      excise_start <= 1'b0;
+      excise_stop <= 1'b0;
       ho_valid <= 1'b0;
       if (ho_done) ho_hold_reg <= 1'b0;
       cap_abort <= 1'b0;
@@ -485,6 +584,7 @@ module xt_seq (
             cfg_reg <= rd_cfg;
             saved_reg <= rd_saved;
             started_reg <= 1'b0;
+            cleaned_reg <= 1'b0;
             outcome_reg <= OUT_PARK;
             state_reg <= S_ARM;
           end
@@ -529,15 +629,40 @@ module xt_seq (
             // its grant leaves the candidate held there, and it would drop every cell result.
             verify_clear <= 1'b1;
             capture_use_reg <= USE_WIPE;
-            state_reg <= S_PREP;
+            excise_start <= excise_job;
+            state_reg <= excise_job ? S_EXCISE : S_PREP;
           end else if (setup_ready && !cursor_set_reg) begin
             cursor_init <= !saved_reg;
             cursor_load <= saved_reg;
             cursor_set_reg <= 1'b1;
-          end else if (cursor_set_reg && cursor_settled && kept && !prefill_reg) begin
+          end else if (cursor_set_reg && cursor_settled && kept && !prefill_reg && !excise_job) begin
             // Start the replica frames, the engine is idle during the capture
             sched_prefill <= 1'b1;
             prefill_reg   <= 1'b1;
+          end
+        end
+        S_EXCISE: begin
+          // Stop the excision frames and wait until the stage has drained
+          if ((abort_here || error_here) && !excise_stop_reg) begin
+            outcome_reg <= stop_outcome;
+            if (excise_done) begin
+              sched_stop <= 1'b1;
+              state_reg  <= S_STOP;
+            end else begin
+              excise_stop <= 1'b1;
+              excise_stop_reg <= 1'b1;
+            end
+          end else if (excise_stop_reg) begin
+            if (excise_idle && !excise_stop) begin
+              excise_stop_reg <= 1'b0;
+              sched_stop <= 1'b1;
+              state_reg <= S_STOP;
+            end
+          end else if (excise_done) begin
+            cleaned_reg <= 1'b1;
+            cleaned_shift_reg <= exc_shift;
+            cleaned_zeroed_reg <= exc_zeroed;
+            state_reg <= S_PREP;
           end
         end
         S_PREP: begin
@@ -666,6 +791,10 @@ module xt_seq (
               res[`XT_RES_STATE] <= outcome_reg;
               res[`XT_RES_TIME] <= started_reg ? time_reg : {`XT_TIME_W{1'b0}};
               res[`XT_RES_CYCLES] <= started_reg ? cycles : 32'd0;
+              res[`XT_RES_EXC_ON] <= cleaned_reg;
+              res[`XT_RES_EXC_SHIFT] <= cleaned_reg ? cleaned_shift_reg : {`XT_EXC_SHIFT_W{1'b0}};
+              res[`XT_RES_EXC_ZEROED] <= cleaned_reg ? cleaned_zeroed_reg :
+                  {`XT_EXC_COUNT_W{1'b0}};
             end
 
             // Hand the capture to the tracker

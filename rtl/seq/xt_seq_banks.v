@@ -1,7 +1,9 @@
 // Bank map and buffer ownership
 `include "xt_defs.vh"
 
-module xt_seq_banks (
+module xt_seq_banks #(
+    parameter EXCISE_FRAMES = 12
+) (
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire [         `XT_LOG2N_W-1:0] log2n,
@@ -11,6 +13,9 @@ module xt_seq_banks (
     input  wire [                     1:0] capture_use,
     input  wire                            buffers_on,
     input  wire                            clear,
+    // excision frame buffers
+    input  wire                            excise_on,
+    input  wire [        EXCISE_FRAMES-1:0] excise_engine,
     // frame started
     input  wire                            go_valid,
     input  wire [          `XT_KIND_W-1:0] go_kind,
@@ -61,7 +66,7 @@ module xt_seq_banks (
   wire [3:0] done_index = (done_kind == `XT_KIND_H) ?
       (4'd8 + (kept ? {1'b0, done_step[2:0]} : {3'd0, done_step[0]})) :
       {1'b0, s_done_desc[`XT_DESC_CHAN], s_done_desc[4:3]};
-  wire done_frame = s_done_valid && (done_kind != `XT_KIND_Y);
+  wire done_frame = s_done_valid && (done_kind != `XT_KIND_Y) && (done_kind != `XT_KIND_E);
 
   wire [3:0] go_index = (go_kind == `XT_KIND_H) ? (4'd8 + {1'b0, go_slot}) :
       {1'b0, go_chan, go_phase};
@@ -167,15 +172,25 @@ module xt_seq_banks (
 
   // Pick each lane bank's owner
   wire [15:0] engine_pad = {1'b0, engine_reg};
+  wire [3:0] excise_frames = 4'd3 << log2k;
+  wire [15:0] excise_pad = {{(16 - EXCISE_FRAMES) {1'b0}}, excise_engine};
   reg [`XT_PORT_W-1:0] owner[0:LANE_BANKS-1];
+  reg [3:0] above_capture;
+  reg [3:0] excise_index;
   integer o;
   always @(*) begin
     for (o = 0; o < LANE_BANKS; o = o + 1) begin
       owner[o] = `XT_PORT_NONE;
+      above_capture = o[3:0] - 4'd2;
+      excise_index = wide ? {1'b0, above_capture[3:1]} : above_capture;
       if (map_kind[o] == MAP_CAPTURE) begin
         if (capture_use == USE_INGRESS) owner[o] = `XT_PORT_INGRESS;
         else if (capture_use == USE_WIPE) owner[o] = `XT_PORT_WIPE;
         else if (capture_use == USE_TRACKER) owner[o] = `XT_PORT_TRACKER;
+      end else if (excise_on) begin
+        if (excise_index < excise_frames) begin
+          owner[o] = excise_pad[excise_index] ? `XT_PORT_ENGINE : `XT_PORT_PRODUCT;
+        end
       end else if (map_kind[o] == MAP_BUFFER && buffers_on) begin
         owner[o] = engine_pad[map_index[o]] ? `XT_PORT_ENGINE : `XT_PORT_PRODUCT;
       end

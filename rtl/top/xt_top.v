@@ -201,6 +201,52 @@ module xt_top (
   wire [                  `XT_FR_DATA_W-1:0] vs_data1;
   wire [                               15:0] vs_index;
 
+  // Excision unit
+  localparam EXC_CH = 5;
+  wire                                       exc_valid;
+  wire                                       exc_ready;
+  wire [                                1:0] exc_pass;
+  wire [                                1:0] exc_frame;
+  wire [                                1:0] exc_phase;
+  wire [                    `XT_LANE_AW-1:0] exc_base0;
+  wire [                    `XT_LANE_AW-1:0] exc_base1;
+  wire [                    `XT_LANE_AW-1:0] exc_base2;
+  wire [                     `XT_DESC_W-1:0] exc_desc;
+  wire [                                3:0] exc_done;
+  wire                                       exc_flush;
+  wire [                `XT_EXC_SHIFT_W-1:0] exc_shift;
+  wire [                `XT_EXC_COUNT_W-1:0] exc_zeroed;
+  wire                                       exc_fr_valid;
+  wire                                       exc_fr_first;
+  wire                                       exc_fr_last;
+  wire [                  `XT_FR_DATA_W-1:0] exc_fr_data0;
+  wire [                  `XT_FR_DATA_W-1:0] exc_fr_data1;
+  wire [                     `XT_DESC_W-1:0] exc_fr_desc;
+  wire [                   `XT_FR_EXP_W-1:0] exc_fr_exp;
+  wire [                         EXC_CH-1:0] exc_mem_req;
+  wire [                      EXC_CH*AW-1:0] exc_mem_addr;
+  wire                                       exc_cap_req;
+  wire                                       exc_cap_we;
+  wire [                                 AW-1:0] exc_cap_addr;
+  wire [                                 DW-1:0] exc_cap_wdata;
+
+  // Wipe output before the excision split
+  wire                                       wipe_fr_valid;
+  wire                                       wipe_fr_first;
+  wire                                       wipe_fr_last;
+  wire [                  `XT_FR_DATA_W-1:0] wipe_fr_data0;
+  wire [                  `XT_FR_DATA_W-1:0] wipe_fr_data1;
+  wire [                     `XT_DESC_W-1:0] wipe_fr_desc;
+  wire [                   `XT_FR_EXP_W-1:0] wipe_fr_exp;
+
+  // Ingress and product channels before the excision unit joins them
+  wire                                       ingress_req;
+  wire                                       ingress_we;
+  wire [                                 AW-1:0] ingress_addr;
+  wire [                                 DW-1:0] ingress_wdata;
+  wire [                                  9:0] xmul_mem_req;
+  wire [                              10*AW-1:0] xmul_mem_addr;
+
   // The tracker reads only
   assign ch_we[`XT_CH_TRACKER] = 1'b0;
   assign ch_wdata[`XT_CH_TRACKER*DW+:DW] = {DW{1'b0}};
@@ -240,11 +286,17 @@ module xt_top (
       .m_trk_first(trk_first),
       .m_trk_last(trk_last),
       .m_trk_time(trk_time),
-      .m_mem_req(ch_req[`XT_CH_INGRESS]),
-      .m_mem_we(ch_we[`XT_CH_INGRESS]),
-      .m_mem_addr(ch_addr[`XT_CH_INGRESS*AW+:AW]),
-      .m_mem_wdata(ch_wdata[`XT_CH_INGRESS*DW+:DW])
+      .m_mem_req(ingress_req),
+      .m_mem_we(ingress_we),
+      .m_mem_addr(ingress_addr),
+      .m_mem_wdata(ingress_wdata)
   );
+
+  // The pack pass writes the cleaned capture while the ingress is idle, each zero when idle
+  assign ch_req[`XT_CH_INGRESS] = ingress_req | exc_cap_req;
+  assign ch_we[`XT_CH_INGRESS] = ingress_we | exc_cap_we;
+  assign ch_addr[`XT_CH_INGRESS*AW+:AW] = ingress_addr | exc_cap_addr;
+  assign ch_wdata[`XT_CH_INGRESS*DW+:DW] = ingress_wdata | exc_cap_wdata;
 
   xt_mem u_mem (
       .clk(clk),
@@ -398,6 +450,19 @@ module xt_top (
       .s_eng_last(eng_last),
       .s_done_valid(wr_done_valid),
       .s_done_desc(wr_done_desc),
+      .m_exc_valid(exc_valid),
+      .s_exc_ready(exc_ready),
+      .m_exc_pass(exc_pass),
+      .m_exc_frame(exc_frame),
+      .m_exc_phase(exc_phase),
+      .m_exc_base0(exc_base0),
+      .m_exc_base1(exc_base1),
+      .m_exc_base2(exc_base2),
+      .m_exc_desc(exc_desc),
+      .s_exc_done(exc_done),
+      .m_exc_flush(exc_flush),
+      .exc_shift(exc_shift),
+      .exc_zeroed(exc_zeroed),
       .s_cell_valid(cell_valid),
       .s_cell_step(cell_step),
       .s_cell_bin(cell_bin),
@@ -425,13 +490,13 @@ module xt_top (
       .prep_done(prep_done[0]),
       .go(go[0]),
       .flush(flush[0]),
-      .m_fr_valid(fr_valid[0]),
-      .m_fr_first(fr_first[0]),
-      .m_fr_last(fr_last[0]),
-      .m_fr_data0(fr_data0[0+:`XT_FR_DATA_W]),
-      .m_fr_data1(fr_data1[0+:`XT_FR_DATA_W]),
-      .m_fr_desc(fr_desc[0+:`XT_DESC_W]),
-      .m_fr_exp(fr_exp[0+:`XT_FR_EXP_W]),
+      .m_fr_valid(wipe_fr_valid),
+      .m_fr_first(wipe_fr_first),
+      .m_fr_last(wipe_fr_last),
+      .m_fr_data0(wipe_fr_data0),
+      .m_fr_data1(wipe_fr_data1),
+      .m_fr_desc(wipe_fr_desc),
+      .m_fr_exp(wipe_fr_exp),
       .m_mem_req(ch_req[`XT_CH_WIPE0+:2]),
       .m_mem_addr(ch_addr[`XT_CH_WIPE0*AW+:2*AW]),
       .s_mem_rdata(ch_rdata[`XT_CH_WIPE0*DW+:2*DW]),
@@ -490,8 +555,8 @@ module xt_top (
       .s_eng_desc(eng_desc),
       .s_eng_exp(eng_exp),
       .s_eng_max(eng_max),
-      .m_mem_req(ch_req[`XT_CH_PRODUCT0+:10]),
-      .m_mem_addr(ch_addr[`XT_CH_PRODUCT0*AW+:10*AW]),
+      .m_mem_req(xmul_mem_req),
+      .m_mem_addr(xmul_mem_addr),
       .s_mem_rdata(ch_rdata[`XT_CH_PRODUCT0*DW+:10*DW]),
       .m_fr_valid(fr_valid[2]),
       .m_fr_first(fr_first[2]),
@@ -500,6 +565,73 @@ module xt_top (
       .m_fr_data1(fr_data1[2*`XT_FR_DATA_W+:`XT_FR_DATA_W]),
       .m_fr_desc(fr_desc[2*`XT_DESC_W+:`XT_DESC_W]),
       .m_fr_exp(fr_exp[2*`XT_FR_EXP_W+:`XT_FR_EXP_W])
+  );
+
+  // The excision unit shares the product channels, each zero when idle
+  assign ch_req[`XT_CH_PRODUCT0+:10] = xmul_mem_req | {{(10 - EXC_CH) {1'b0}}, exc_mem_req};
+  assign ch_addr[`XT_CH_PRODUCT0*AW+:10*AW] = xmul_mem_addr |
+      {{((10 - EXC_CH) * AW) {1'b0}}, exc_mem_addr};
+
+  // Excision frames from the wipe pass through the window of the excision unit
+  wire wipe_excise = (wipe_fr_desc[`XT_DESC_KIND] == `XT_KIND_E);
+  assign fr_valid[0] = (wipe_fr_valid && !wipe_excise) | exc_fr_valid;
+  assign fr_first[0] = (wipe_fr_first && !wipe_excise) | exc_fr_first;
+  assign fr_last[0] = (wipe_fr_last && !wipe_excise) | exc_fr_last;
+  assign fr_data0[0+:`XT_FR_DATA_W] = (wipe_excise ? {`XT_FR_DATA_W{1'b0}} : wipe_fr_data0) |
+      exc_fr_data0;
+  assign fr_data1[0+:`XT_FR_DATA_W] = (wipe_excise ? {`XT_FR_DATA_W{1'b0}} : wipe_fr_data1) |
+      exc_fr_data1;
+  assign fr_desc[0+:`XT_DESC_W] = (wipe_excise ? {`XT_DESC_W{1'b0}} : wipe_fr_desc) | exc_fr_desc;
+  assign fr_exp[0+:`XT_FR_EXP_W] = (wipe_excise ? {`XT_FR_EXP_W{1'b0}} : wipe_fr_exp) | exc_fr_exp;
+
+  xt_excise u_excise (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_cmd_valid(exc_valid),
+      .s_cmd_ready(exc_ready),
+      .s_cmd_pass(exc_pass),
+      .s_cmd_log2n(job_active[`XT_JOB_LOG2N]),
+      .s_cmd_log2k(job_active[`XT_JOB_LOG2K]),
+      .s_cmd_thr(job_active[`XT_JOB_EXC_THR]),
+      .s_cmd_frame(exc_frame),
+      .s_cmd_phase(exc_phase),
+      .s_cmd_base0(exc_base0),
+      .s_cmd_base1(exc_base1),
+      .s_cmd_base2(exc_base2),
+      .s_cmd_desc(exc_desc),
+      .flush(exc_flush),
+      .m_done(exc_done),
+      .s_wipe_valid(wipe_fr_valid && wipe_excise),
+      .s_wipe_first(wipe_fr_first && wipe_excise),
+      .s_wipe_last(wipe_fr_last && wipe_excise),
+      .s_wipe_data0(wipe_excise ? wipe_fr_data0 : {`XT_FR_DATA_W{1'b0}}),
+      .s_wipe_data1(wipe_excise ? wipe_fr_data1 : {`XT_FR_DATA_W{1'b0}}),
+      .s_wipe_desc(wipe_excise ? wipe_fr_desc : {`XT_DESC_W{1'b0}}),
+      .s_wipe_exp(wipe_excise ? wipe_fr_exp : {`XT_FR_EXP_W{1'b0}}),
+      .m_fr_valid(exc_fr_valid),
+      .m_fr_first(exc_fr_first),
+      .m_fr_last(exc_fr_last),
+      .m_fr_data0(exc_fr_data0),
+      .m_fr_data1(exc_fr_data1),
+      .m_fr_desc(exc_fr_desc),
+      .m_fr_exp(exc_fr_exp),
+      .s_eng_valid(eng_valid),
+      .s_eng_first(eng_first),
+      .s_eng_last(eng_last),
+      .s_eng_data0(eng_data0),
+      .s_eng_data1(eng_data1),
+      .s_eng_index(eng_index),
+      .s_eng_desc(eng_desc),
+      .s_eng_exp(eng_exp),
+      .m_mem_req(exc_mem_req),
+      .m_mem_addr(exc_mem_addr),
+      .s_mem_rdata(ch_rdata[`XT_CH_PRODUCT0*DW+:EXC_CH*DW]),
+      .m_cap_req(exc_cap_req),
+      .m_cap_we(exc_cap_we),
+      .m_cap_addr(exc_cap_addr),
+      .m_cap_wdata(exc_cap_wdata),
+      .res_shift(exc_shift),
+      .res_zeroed(exc_zeroed)
   );
 
   xt_frame_mux u_frame_mux (

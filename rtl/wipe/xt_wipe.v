@@ -84,7 +84,12 @@ module xt_wipe (
   wire [1:0] hold_phase = hold_desc_reg[`XT_DESC_PHASE];
   wire hold_chan = hold_desc_reg[`XT_DESC_CHAN];
   wire [4:0] shift_half = {1'b0, hold_log2n} + {3'b0, hold_log2k};
-  wire [LANE_AW-1:0] hold_base = ({{(LANE_AW - 1) {1'b0}}, hold_chan} << `XT_BANK_AW) |
+  // An excision frame reads channel 1, both channels or channel 2 of its phase
+  wire hold_excise = (hold_desc_reg[`XT_DESC_KIND] == `XT_KIND_E);
+  wire [1:0] hold_frame = hold_desc_reg[13:12];
+  wire hold_split = hold_excise && (hold_frame == 2'd1);
+  wire hold_bank = hold_excise ? (hold_frame == 2'd2) : hold_chan;
+  wire [LANE_AW-1:0] hold_base = ({{(LANE_AW - 1) {1'b0}}, hold_bank} << `XT_BANK_AW) |
       ({{(LANE_AW - 2) {1'b0}}, hold_phase} << (hold_log2n - 4'd2));
 
   always @(posedge clk) begin
@@ -128,6 +133,7 @@ module xt_wipe (
   reg [PHASE_W-1:0] launch_start1_reg;
   reg [PHASE_W-1:0] launch_step_reg;
   reg [LANE_AW-1:0] launch_base_reg;
+  reg launch_split_reg;
   reg [GO_DELAY-1:0] go_delay_reg;
 
   always @(posedge clk) begin
@@ -137,6 +143,7 @@ module xt_wipe (
       launch_start1_reg <= start1_reg;
       launch_step_reg   <= step_reg;
       launch_base_reg   <= base_reg;
+      launch_split_reg  <= hold_split;
     end
   end
 
@@ -171,9 +178,13 @@ module xt_wipe (
       .beat (count_beat)
   );
 
+  // Keep the lane crossing of the frame being read, the next go can come before its last read
+  reg count_split_reg;
+
   always @(posedge clk) begin
     if (search_start) count_word_reg <= launch_base_reg;
     else if (count_beat[1:0] == 2'd3) count_word_reg <= count_word_reg + 1'b1;
+    if (search_start) count_split_reg <= launch_split_reg;
   end
 
   assign search_busy = (|go_delay_reg) || count_valid;
@@ -298,6 +309,7 @@ module xt_wipe (
   // Memory requests
   reg [1:0] mem_req_reg;
   reg [LANE_AW-1:0] mem_word_reg;
+  reg mem_split_reg;
   wire search_read = count_valid && (count_beat[1:0] == 2'd0);
 
   always @(posedge clk) begin
@@ -313,12 +325,18 @@ module xt_wipe (
     if (search_read) mem_word_reg <= count_word_reg;
     else if (vplan_read) mem_word_reg <= vplan_addr;
     else mem_word_reg <= {LANE_AW{1'b0}};
+    mem_split_reg <= search_read && count_split_reg;
   end
 
+  // Read the second half of channel 1 from lane 1 and the first half of channel 2 from lane 0
+  // for the middle excision frame, so the frame's two halves still arrive on their own lanes
+  wire [LANE_AW-1:0] mem_word1 = mem_word_reg | ({{(LANE_AW - 1) {1'b0}}, mem_split_reg} << `XT_BANK_AW);
   assign m_mem_req = mem_req_reg;
-  assign m_mem_addr[`XT_MEM_AW-1:0] = {1'b0, mem_word_reg & {LANE_AW{mem_req_reg[0]}}};
+  assign m_mem_addr[`XT_MEM_AW-1:0] = {
+    mem_split_reg && mem_req_reg[0], mem_word_reg & {LANE_AW{mem_req_reg[0]}}
+  };
   assign m_mem_addr[2*`XT_MEM_AW-1:`XT_MEM_AW] = {
-    mem_req_reg[1], mem_word_reg & {LANE_AW{mem_req_reg[1]}}
+    mem_req_reg[1] && !mem_split_reg, mem_word1 & {LANE_AW{mem_req_reg[1]}}
   };
 
   // ---------------------------------------------------------------------------

@@ -37,7 +37,8 @@ module xt_specwr (
 
   // Take the kind and base with the first beat
   wire [`XT_KIND_W-1:0] first_kind = s_eng_desc[`XT_DESC_KIND];
-  wire first_write = (first_kind == `XT_KIND_X) || (first_kind == `XT_KIND_H);
+  wire first_write = (first_kind == `XT_KIND_X) || (first_kind == `XT_KIND_H) ||
+      (first_kind == `XT_KIND_E);
   wire beat_write = s_eng_valid && (s_eng_first ? first_write : frame_write_reg) && !flush;
   wire [LANE_AW-1:0] beat_base = s_eng_first ? s_eng_desc[`XT_DESC_WBASE] :
       frame_desc_reg[`XT_DESC_WBASE];
