@@ -29,6 +29,8 @@ The unit is split into these modules, all in ``rtl/seq``:
      - Cell cursor (bin, step, carrier word, code base), used twice
    * - ``xt_seq_sched``
      - Frame walker, descriptor queue, prepare and ``go``
+   * - ``xt_seq_excise``
+     - Excision stage: forward frames, pass commands, frame buffer owners
    * - ``xt_seq_banks``
      - Bank map, buffer state and bank owners
    * - ``xt_seq_budget``
@@ -468,7 +470,8 @@ xt_seq computes them while the capture fills (see Frames). If ``cap_drop``
 follows, xt_seq stops issuing frames, waits until the engine has drained,
 releases every bank, and the job stays queued with its cursor unchanged. The
 next queued link is then armed. At ``cap_done`` the capture banks pass to the
-wipe port and the search starts.
+wipe port and the search starts, or the excision stage when the job asks for
+excision (see Excision).
 
 At ``cap_start`` the window start is moved to the capture:
 
@@ -481,6 +484,55 @@ At ``cap_start`` the window start is moved to the capture:
 shift and subtract, 48 cycles), and every later sum is reduced by one
 conditional subtraction of ``L``. ``JOB_STEP``, ``JOB_WIN_START`` and the
 offset ``N`` are reduced modulo ``L`` at arming the same way.
+
+Excision
+--------
+
+A job with ``JOB_EXCISE[0]`` set cleans its capture between ``cap_done`` and
+the first cell, in state ``S_EXCISE``. The stage ``xt_seq_excise`` runs the
+passes of the excision unit in the order of its specification, and the
+state machine waits for its ``done``. Its replicas are not computed while
+the capture fills, because the frame buffers of excision take their banks,
+so they are computed when the search starts.
+
+The stage sends one start command with the job's ``N``, ``K`` and threshold,
+then issues the ``3K`` forward frames through the wipe (prepare, then ``go``
+at least ``N`` cycles apart) in the order ``(0..K-1, 0)``, ``(0..K-1, 1)``,
+``(0..K-1, 2)``. Each frame carries kind ``XT_KIND_E``, no carrier word, the
+phase, the frame number in ``step[1:0]`` and its buffer base
+``0x2000 + (3i + f)*max(N, 4096)`` in ``wbase``. The scan of a frame is
+commanded once xt_specwr reports its spectrum written. When every scan has
+ended, the inverse frames are commanded in the order ``(i, 0..2)`` for
+``i = 0..K-1``, and the pack pass of a phase once its three time frames are
+written. One command is offered at a time, a pack pass ahead of an inverse
+frame ahead of a scan. The stage is done with the ``K``-th pack pass.
+
+The capture banks belong to the wipe until every scan has ended, then to
+the ingress port, whose write channel the pack pass uses, until the stage is
+done, and then to the wipe again. Bank ``2 + t`` of each lane (banks
+``2 + 2t`` and ``3 + 2t`` when N is 8,192) holds frame ``t = 3i + f``. It
+belongs to the engine from the ``go`` of its forward frame until xt_specwr
+reports the frame written, to the product port until the last input beat of
+its inverse frame, to the engine until that frame is written, and to the
+product port again. Unused frame banks have no owner. Ownership changes only
+at these frame boundaries.
+
+While the stage has frames in flight, the frame walker sees no engine input
+or output beat and no excision write, so its counters stay clear.
+
+Excision is part of the activation's first cell, and the budget is checked
+at cell boundaries only, so no budget stop falls inside it. An abort or a
+memory error in ``S_EXCISE`` stops the stage: no further frame or command is
+issued, the stage waits until no frame is half way into the engine, flushes
+the wipe and the excision unit, waits until every issued frame has been
+written, and the job then ends through ``S_STOP`` with state 5 or 6. A
+capture that is dropped never reaches the stage. A resumed job takes a new
+capture and cleans it again.
+
+The result of a job whose last activation completed the stage carries
+``XT_RES_EXC_ON``, the shift and the largest zeroed count of that
+activation, latched when the stage is done. Every other result carries
+zeros there.
 
 Search grid
 -----------

@@ -120,6 +120,15 @@ Both come from lane word address ``c*0x1000 + i*(N/4) + t/4``, byte
 through channel 1 and lane 1 through channel 2. A word is read once every
 four beats, in the cycle of beat ``t`` with ``t mod 4 = 0``.
 
+An excision frame (kind ``XT_KIND_E``, no carrier word) of phase ``i`` and
+frame ``f = desc.step[1:0]`` reads block ``(0, i)`` for ``f = 0`` and block
+``(1, i)`` for ``f = 2``, like an X frame. For ``f = 1`` beat ``t`` carries
+position ``t + N`` of channel 1 on ``m_fr_data0`` and position ``t`` of
+channel 2 on ``m_fr_data1``, so channel 1 reads lane 1 at
+``i*(N/4) + t/4`` and channel 2 reads lane 0 at ``0x1000 + i*(N/4) + t/4``.
+The lane crossing is taken at the frame's first beat, so a ``go`` for the
+next frame may arrive before the last read of the current one.
+
 ``m_fr_desc`` carries ``s_prep_desc`` unchanged.
 
 Carrier NCO

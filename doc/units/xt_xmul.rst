@@ -1,8 +1,10 @@
 xt_xmul and xt_specwr
 =====================
 
-Two units sit around the engine output. xt_specwr writes every X and H
-spectrum that leaves the engine into the shared memory. xt_xmul builds the Y
+Two units sit around the engine output. xt_specwr writes every X, H and
+excision frame (``XT_KIND_E``, forward spectra and inverse time frames) that
+leaves the engine into the shared memory, at ``wbase`` plus the output
+index in both lanes. xt_xmul builds the Y
 frames. It fuses the ``K`` phase spectra of one channel, multiplies the sum
 by the conjugate of the replica spectrum and streams the product into the
 engine, which runs it as an inverse transform. xt_xmul also watches the
@@ -263,3 +265,11 @@ channels of phases below ``K`` and of H, each in its own lane and in the
 spectra or replica region, that the product never leaves -32767 to 32767,
 and that xt_specwr writes only in its own lanes, in the spectra or replica
 region.
+
+Sharing the product channels
+----------------------------
+
+The excision unit reads its stored spectra and time frames through product
+channels 5 to 9. At the top level its requests and addresses are ORed with
+those of xt_xmul, which is idle while a capture is cleaned, and both see the
+read data of these channels. Each side drives zero when idle.

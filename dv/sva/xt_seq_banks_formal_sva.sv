@@ -33,10 +33,13 @@ module xt_seq_banks_formal_sva (
     input logic [                     7:0] x_ready,
     input logic [                     6:0] slot_ready,
     input logic [                7*16-1:0] slot_tag,
-    input logic [`XT_BANKS*`XT_PORT_W-1:0] bank_owner
+    input logic [`XT_BANKS*`XT_PORT_W-1:0] bank_owner,
+    input logic                            excise_on,
+    input logic [                    11:0] excise_engine
 );
 
   localparam int XBUF = 8;
+  localparam int EXCISE_FRAMES = 12;
   localparam int NBUF = 15;
   localparam int LANE_BANKS = `XT_LANE_BANKS;
   localparam int PW = `XT_PORT_W;
@@ -135,8 +138,12 @@ module xt_seq_banks_formal_sva (
   logic [1:0] use_reg;
   logic on_reg;
   logic live_reg;
+  logic excise_reg;
+  logic [EXCISE_FRAMES-1:0] excise_engine_reg;
 
   always_ff @(posedge clk) begin
+    excise_reg <= excise_on;
+    excise_engine_reg <= excise_engine;
     log2n_reg <= log2n;
     log2k_reg <= log2k;
     kept_reg  <= kept;
@@ -187,10 +194,12 @@ module xt_seq_banks_formal_sva (
   logic [NBUF-1:0] idle_d2_reg;
   logic clear_d1_reg;
   logic clear_d2_reg;
+  logic excise_d2_reg;
   logic [2:0] since_go_reg;
 
   always_ff @(posedge clk) begin
     owner_reg    <= bank_owner;
+    excise_d2_reg <= excise_reg;
     clear_d1_reg <= clear;
     clear_d2_reg <= clear_d1_reg;
     if (!rst_n) begin
@@ -267,7 +276,21 @@ module xt_seq_banks_formal_sva (
   `XT_BANKS_RULE property (@(posedge clk) !rst_n || buffers_on || !(go_valid || end_valid || s_done_valid));
   r_kinds :
   `XT_BANKS_RULE property (@(posedge clk) !rst_n || ((!go_valid || go_kind != 2'd3) &&
-                           (!end_valid || end_kind != 2'd3) && (!s_done_valid || done_kind != 2'd3)));
+                           (!end_valid || end_kind != 2'd3)));
+
+  // Excision frames only while the excision map is on, with the buffers on and no search frame
+  r_excise_done :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || !s_done_valid || done_kind != 2'd3 || excise_on);
+  r_excise_buffers :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || !excise_on || buffers_on);
+  r_excise_quiet :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || !excise_on ||
+                           (!go_valid && !end_valid && (!s_done_valid || done_kind == 2'd3) &&
+                            open_reg == '0 && readers_reg == '0));
+  r_excise_frames :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n ||
+                           (excise_on ? (16'(excise_engine) >> (4'd3 << log2k)) == '0 :
+                            excise_engine == '0));
   r_go_spacing :
   `XT_BANKS_RULE property (@(posedge clk) !rst_n || !go_valid || since_go_reg >= 3'd3);
   r_off_idle :
@@ -287,32 +310,57 @@ module xt_seq_banks_formal_sva (
       assert property (@(posedge clk) !rst_n || !live_reg || !capture_bank[m] ||
                        bank_owner[m*PW+:PW] == capture_port);
       a_buffer_owner :
-      assert property (@(posedge clk) !rst_n || !live_reg || capture_bank[m] || !buffer_bank[m] ||
+      assert property (@(posedge clk) !rst_n || !live_reg || excise_reg || capture_bank[m] ||
+                       !buffer_bank[m] ||
                        (on_reg ? (bank_owner[m*PW+:PW] == `XT_PORT_ENGINE ||
                                   bank_owner[m*PW+:PW] == `XT_PORT_PRODUCT) :
                         bank_owner[m*PW+:PW] == `XT_PORT_NONE));
       a_free_owner :
-      assert property (@(posedge clk) !rst_n || !live_reg || capture_bank[m] || buffer_bank[m] ||
+      assert property (@(posedge clk) !rst_n || !live_reg || excise_reg || capture_bank[m] ||
+                       buffer_bank[m] ||
                        bank_owner[m*PW+:PW] == `XT_PORT_NONE);
 
       // The writer takes a bank only with no reader left, and keeps it until its frame is written
       a_engine_no_reader :
-      assert property (@(posedge clk) !settled || !buffer_bank[m] ||
+      assert property (@(posedge clk) !settled || excise_reg || !buffer_bank[m] ||
                        bank_owner[m*PW+:PW] != `XT_PORT_ENGINE || bank_no_reader[m]);
       a_engine_writing :
-      assert property (@(posedge clk) !settled || !buffer_bank[m] ||
+      assert property (@(posedge clk) !settled || excise_reg || !buffer_bank[m] ||
                        bank_owner[m*PW+:PW] != `XT_PORT_ENGINE || bank_open_d2[m]);
       a_engine_held :
-      assert property (@(posedge clk) !settled || !buffer_bank[m] || !on_reg ||
+      assert property (@(posedge clk) !settled || excise_reg || excise_d2_reg || !buffer_bank[m] ||
+                       !on_reg ||
                        owner_reg[m*PW+:PW] != `XT_PORT_ENGINE ||
                        bank_owner[m*PW+:PW] == `XT_PORT_ENGINE || !bank_open_d2[m]);
 
       // The writer gets the bank two cycles after the last reader has left
       a_engine_granted :
-      assert property (@(posedge clk) !settled || !buffer_bank[m] || !on_reg || !bank_idle_d2[m] ||
+      assert property (@(posedge clk) !settled || excise_reg || excise_d2_reg || !buffer_bank[m] ||
+                       !on_reg || !bank_idle_d2[m] ||
                        bank_owner[m*PW+:PW] == `XT_PORT_ENGINE);
     end
   endgenerate
+
+  // Excision map: frame buffer t in bank 2 + t, or banks 2 + 2t and 3 + 2t at N = 8,192, owned by
+  // the writer while the excision stage hands it the buffer and by the product port otherwise
+  generate
+    for (m = 2; m < LANE_BANKS; m = m + 1) begin : g_excise
+      logic [3:0] frame;
+      logic in_use;
+      assign frame = (log2n_reg == 4'd13) ? 4'((m - 2) / 2) : 4'(m - 2);
+      assign in_use = frame < (4'd3 << log2k_reg);
+      a_excise_owner :
+      assert property (@(posedge clk) !rst_n || !live_reg || !excise_reg ||
+                       bank_owner[m*PW+:PW] == (!in_use ? `XT_PORT_NONE :
+                                                excise_engine_reg[frame] ? `XT_PORT_ENGINE :
+                                                `XT_PORT_PRODUCT));
+    end
+  endgenerate
+
+  // Every frame buffer of every legal job size fits the banks above the capture
+  a_excise_fit :
+  assert property (@(posedge clk) !rst_n || !live_reg || !excise_reg ||
+                   ((log2n_reg == 4'd13) ? (5'd6 << log2k_reg) : (5'd3 << log2k_reg)) <= 5'd12);
 
   // A buffer is offered to readers only when written, not being rewritten, and owned by the product
   generate
@@ -322,7 +370,7 @@ module xt_seq_banks_formal_sva (
       a_ready_written :
       assert property (@(posedge clk) !rst_n || !ready_now[i] || (written_d1_reg[i] && !open_d1_reg[i]));
       a_ready_product :
-      assert property (@(posedge clk) !settled || !ready_now[i] || !on_reg ||
+      assert property (@(posedge clk) !settled || excise_reg || !ready_now[i] || !on_reg ||
                        !in_use(i, 3'd1 << log2k_reg, kept_reg ? slots_reg : 3'd2) ||
                        bank_owner[bank*PW+:PW] == `XT_PORT_PRODUCT);
       if (i >= XBUF) begin : g_tag

@@ -130,6 +130,19 @@ module seq_job_formal (
       .s_eng_last       (1'b0),
       .s_done_valid     (1'b0),
       .s_done_desc      ({`XT_DESC_W{1'b0}}),
+      .m_exc_valid      (),
+      .s_exc_ready      (1'b0),
+      .m_exc_pass       (),
+      .m_exc_frame      (),
+      .m_exc_phase      (),
+      .m_exc_base0      (),
+      .m_exc_base1      (),
+      .m_exc_base2      (),
+      .m_exc_desc       (),
+      .s_exc_done       (4'd0),
+      .m_exc_flush      (),
+      .exc_shift        ({`XT_EXC_SHIFT_W{1'b0}}),
+      .exc_zeroed       ({`XT_EXC_COUNT_W{1'b0}}),
       .s_cell_valid     (s_cell_valid),
       .s_cell_step      (16'd0),
       .s_cell_bin       (8'd0),
@@ -215,5 +228,29 @@ module seq_job_formal (
       .outcome         (dut.outcome_reg),
       .drain_wait      (dut.drain_wait_reg)
   );
+
+  // Jobs of these proofs never ask for excision, so the excision stage stays idle; the facts are
+  // asserted so that the induction may use them
+  logic no_excise_store;
+  always_comb begin
+    no_excise_store = 1'b1;
+    for (int l = 0; l < `XT_LINKS; l++)
+      if (store_job[l*`XT_JOB_W+`XT_JOB_EXCISE] &&
+          (link_state[3*l+:3] == `XT_JSTATE_QUEUED || link_state[3*l+:3] == `XT_JSTATE_ACTIVE))
+        no_excise_store = 1'b0;
+  end
+
+  a_no_excise_job :
+  assert property (@(posedge clk) !rst_n || (no_excise_store && !dut.job_reg[`XT_JOB_EXCISE] &&
+                                           (!dut.u_queue.sub_job_reg[`XT_JOB_EXCISE] ||
+                                            !(dut.u_queue.stage1_reg || dut.u_queue.stage2_reg ||
+                                              job_answer))));
+  a_excise_idle :
+  assert property (@(posedge clk) !rst_n || (dut.state_reg != 4'd12 && !dut.excise_start &&
+                                           !dut.excise_stop && !dut.excise_stop_reg &&
+                                           !dut.cleaned_reg && !dut.excise_active &&
+                                           dut.excise_idle && dut.excise_engine == '0 &&
+                                           !dut.u_excise.m_prep_valid && !dut.u_excise.m_go &&
+                                           !dut.u_excise.m_cmd_valid && !dut.u_excise.m_flush));
 
 endmodule
