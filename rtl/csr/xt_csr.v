@@ -156,11 +156,11 @@ module xt_csr (
   reg                           bank_clear_reg;
   reg                           bank_clear_next;
 
-  reg     [         CODE_W-1:0] code_taps_reg   [       0:LINKS-1];
-  reg     [          DEG_W-1:0] code_degree_reg [       0:LINKS-1];
-  reg     [         CODE_W-1:0] code_init_reg   [       0:LINKS-1];
-  reg     [         CODE_W-1:0] code_length_reg [       0:LINKS-1];
-  reg     [         DATA_W-1:0] shadow_reg      [0:SHADOW_SLOTS-1];
+  reg     [         CODE_W-1:0] code_taps_reg     [       0:LINKS-1];
+  reg     [          DEG_W-1:0] code_degree_reg   [       0:LINKS-1];
+  reg     [         CODE_W-1:0] code_init_reg     [       0:LINKS-1];
+  reg     [         CODE_W-1:0] code_length_reg   [       0:LINKS-1];
+  reg     [         DATA_W-1:0] shadow_reg        [0:SHADOW_SLOTS-1];
 
   reg                           wait_reg;
   reg                           wait_next;
@@ -173,17 +173,17 @@ module xt_csr (
   reg     [       RESULT_W-1:0] job_result_reg;
   reg     [       RESULT_W-1:0] job_result_next;
 
-  reg     [   `XT_JSTATE_W-1:0] res_state_reg   [       0:LINKS-1];
-  reg     [                2:0] res_ns_reg      [       0:LINKS-1];
-  reg     [                7:0] res_segment_reg [       0:LINKS-1];
-  reg     [         CODE_W-1:0] res_chips_reg   [       0:LINKS-1];
-  reg     [                7:0] res_frac_reg    [       0:LINKS-1];
-  reg     [         DATA_W-1:0] res_fcw_reg     [       0:LINKS-1];
-  reg     [                7:0] res_bin_reg     [       0:LINKS-1];
-  reg     [     `XT_TIME_W-1:0] res_time_reg    [       0:LINKS-1];
-  reg     [         DATA_W-1:0] res_cycles_reg  [       0:LINKS-1];
-  reg     [   RES_REASON_W-1:0] res_reason_reg  [       0:LINKS-1];
-  reg     [       EXCISE_W-1:0] res_excise_reg  [       0:LINKS-1];
+  reg     [   `XT_JSTATE_W-1:0] res_state_reg     [       0:LINKS-1];
+  reg     [                2:0] res_ns_reg        [       0:LINKS-1];
+  reg     [                7:0] res_segment_reg   [       0:LINKS-1];
+  reg     [         CODE_W-1:0] res_chips_reg     [       0:LINKS-1];
+  reg     [                7:0] res_frac_reg      [       0:LINKS-1];
+  reg     [         DATA_W-1:0] res_fcw_reg       [       0:LINKS-1];
+  reg     [                7:0] res_bin_reg       [       0:LINKS-1];
+  reg     [     `XT_TIME_W-1:0] res_time_reg      [       0:LINKS-1];
+  reg     [         DATA_W-1:0] res_cycles_reg    [       0:LINKS-1];
+  reg     [   RES_REASON_W-1:0] res_reason_reg    [       0:LINKS-1];
+  reg     [       EXCISE_W-1:0] res_excise_reg    [       0:LINKS-1];
 
   // Decoded writes
   wire                          wr_irq_status;
@@ -557,8 +557,8 @@ module xt_csr (
   endgenerate
 
   // Read multiplexer
-  assign rd_code_link  = reg_rd_addr[4:2];
-  assign rd_res_link   = reg_rd_addr[5:3];
+  assign rd_code_link = reg_rd_addr[4:2];
+  assign rd_res_link = reg_rd_addr[5:3];
   assign rd_excise_link = reg_rd_addr[2:0];
   assign rd_live_state = link_state[rd_res_link*`XT_JSTATE_W+:`XT_JSTATE_W];
 

@@ -62,8 +62,8 @@ module xt_seq (
     output wire [              `XT_DESC_W-1:0] m_exc_desc,
     input  wire [                         3:0] s_exc_done,
     output wire                                m_exc_flush,
-    input  wire [          `XT_EXC_SHIFT_W-1:0] exc_shift,
-    input  wire [          `XT_EXC_COUNT_W-1:0] exc_zeroed,
+    input  wire [         `XT_EXC_SHIFT_W-1:0] exc_shift,
+    input  wire [         `XT_EXC_COUNT_W-1:0] exc_zeroed,
     // verifier
     input  wire                                s_cell_valid,
     input  wire [                        15:0] s_cell_step,
@@ -793,8 +793,7 @@ module xt_seq (
               res[`XT_RES_CYCLES] <= started_reg ? cycles : 32'd0;
               res[`XT_RES_EXC_ON] <= cleaned_reg;
               res[`XT_RES_EXC_SHIFT] <= cleaned_reg ? cleaned_shift_reg : {`XT_EXC_SHIFT_W{1'b0}};
-              res[`XT_RES_EXC_ZEROED] <= cleaned_reg ? cleaned_zeroed_reg :
-                  {`XT_EXC_COUNT_W{1'b0}};
+              res[`XT_RES_EXC_ZEROED] <= cleaned_reg ? cleaned_zeroed_reg : {`XT_EXC_COUNT_W{1'b0}};
             end
 
             // Hand the capture to the tracker

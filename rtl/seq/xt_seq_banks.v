@@ -15,7 +15,7 @@ module xt_seq_banks #(
     input  wire                            clear,
     // excision frame buffers
     input  wire                            excise_on,
-    input  wire [        EXCISE_FRAMES-1:0] excise_engine,
+    input  wire [       EXCISE_FRAMES-1:0] excise_engine,
     // frame started
     input  wire                            go_valid,
     input  wire [          `XT_KIND_W-1:0] go_kind,

@@ -4,41 +4,41 @@
 module xt_seq_excise #(
     parameter FRAMES = 12
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     start,
-    input  wire                     stop,
-    input  wire [`XT_LOG2N_W-1:0]   log2n,
-    input  wire [`XT_LOG2K_W-1:0]   log2k,
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   start,
+    input  wire                   stop,
+    input  wire [`XT_LOG2N_W-1:0] log2n,
+    input  wire [`XT_LOG2K_W-1:0] log2k,
     // wipe
-    output reg                      m_prep_valid,
-    input  wire                     s_prep_ready,
-    output wire [   `XT_DESC_W-1:0] m_prep_desc,
-    input  wire                     s_prep_done,
-    output reg                      m_go,
-    output reg                      m_flush,
+    output reg                    m_prep_valid,
+    input  wire                   s_prep_ready,
+    output wire [ `XT_DESC_W-1:0] m_prep_desc,
+    input  wire                   s_prep_done,
+    output reg                    m_go,
+    output reg                    m_flush,
     // excision unit
-    output reg                      m_cmd_valid,
-    input  wire                     s_cmd_ready,
-    output reg  [              1:0] m_cmd_pass,
-    output reg  [              1:0] m_cmd_frame,
-    output reg  [              1:0] m_cmd_phase,
-    output reg  [  `XT_LANE_AW-1:0] m_cmd_base0,
-    output reg  [  `XT_LANE_AW-1:0] m_cmd_base1,
-    output reg  [  `XT_LANE_AW-1:0] m_cmd_base2,
-    output reg  [   `XT_DESC_W-1:0] m_cmd_desc,
-    input  wire [              3:0] s_done,
+    output reg                    m_cmd_valid,
+    input  wire                   s_cmd_ready,
+    output reg  [            1:0] m_cmd_pass,
+    output reg  [            1:0] m_cmd_frame,
+    output reg  [            1:0] m_cmd_phase,
+    output reg  [`XT_LANE_AW-1:0] m_cmd_base0,
+    output reg  [`XT_LANE_AW-1:0] m_cmd_base1,
+    output reg  [`XT_LANE_AW-1:0] m_cmd_base2,
+    output reg  [ `XT_DESC_W-1:0] m_cmd_desc,
+    input  wire [            3:0] s_done,
     // engine input and writer
-    input  wire                     s_fr_valid,
-    input  wire                     s_fr_last,
-    input  wire                     s_done_valid,
-    input  wire [   `XT_DESC_W-1:0] s_done_desc,
+    input  wire                   s_fr_valid,
+    input  wire                   s_fr_last,
+    input  wire                   s_done_valid,
+    input  wire [ `XT_DESC_W-1:0] s_done_desc,
     // owners and status
-    output wire                     capture_ingress,
-    output reg  [       FRAMES-1:0] engine_owner,
-    output wire                     active,
-    output wire                     idle,
-    output reg                      done
+    output wire                   capture_ingress,
+    output reg  [     FRAMES-1:0] engine_owner,
+    output wire                   active,
+    output wire                   idle,
+    output reg                    done
 );
 
   localparam [1:0] PASS_START = 2'd0;
@@ -140,7 +140,7 @@ module xt_seq_excise #(
       done <= 1'b0;
       m_flush <= 1'b0;
       case (state_reg)
-        X_IDLE: if (start) state_reg <= X_START;
+        X_IDLE:  if (start) state_reg <= X_START;
         X_START: begin
           if (stop) state_reg <= X_STOP;
           else if (cmd_fire) state_reg <= X_RUN;
@@ -194,20 +194,21 @@ module xt_seq_excise #(
     end
   end
 
-  assign m_prep_desc = m_prep_valid ? frame_desc(forward_phase, forward_frame, 1'b0) :
-      {`XT_DESC_W{1'b0}};
+  assign m_prep_desc = m_prep_valid ? frame_desc(
+      forward_phase, forward_frame, 1'b0
+  ) : {`XT_DESC_W{1'b0}};
 
   // Commands: the start, then pack passes first, inverse frames, then scans
   always @(posedge clk) begin
     if (!rst_n || start) begin
       m_cmd_valid <= 1'b0;
-      m_cmd_pass <= PASS_START;
+      m_cmd_pass  <= PASS_START;
       m_cmd_frame <= 2'd0;
       m_cmd_phase <= 2'd0;
       m_cmd_base0 <= {`XT_LANE_AW{1'b0}};
       m_cmd_base1 <= {`XT_LANE_AW{1'b0}};
       m_cmd_base2 <= {`XT_LANE_AW{1'b0}};
-      m_cmd_desc <= {`XT_DESC_W{1'b0}};
+      m_cmd_desc  <= {`XT_DESC_W{1'b0}};
     end else if (cmd_fire || stop) begin
       m_cmd_valid <= 1'b0;
     end else if (!m_cmd_valid && state_reg == X_START) begin

@@ -203,49 +203,49 @@ module xt_top (
 
   // Excision unit
   localparam EXC_CH = 5;
-  wire                                       exc_valid;
-  wire                                       exc_ready;
-  wire [                                1:0] exc_pass;
-  wire [                                1:0] exc_frame;
-  wire [                                1:0] exc_phase;
-  wire [                    `XT_LANE_AW-1:0] exc_base0;
-  wire [                    `XT_LANE_AW-1:0] exc_base1;
-  wire [                    `XT_LANE_AW-1:0] exc_base2;
-  wire [                     `XT_DESC_W-1:0] exc_desc;
-  wire [                                3:0] exc_done;
-  wire                                       exc_flush;
-  wire [                `XT_EXC_SHIFT_W-1:0] exc_shift;
-  wire [                `XT_EXC_COUNT_W-1:0] exc_zeroed;
-  wire                                       exc_fr_valid;
-  wire                                       exc_fr_first;
-  wire                                       exc_fr_last;
-  wire [                  `XT_FR_DATA_W-1:0] exc_fr_data0;
-  wire [                  `XT_FR_DATA_W-1:0] exc_fr_data1;
-  wire [                     `XT_DESC_W-1:0] exc_fr_desc;
-  wire [                   `XT_FR_EXP_W-1:0] exc_fr_exp;
-  wire [                         EXC_CH-1:0] exc_mem_req;
-  wire [                      EXC_CH*AW-1:0] exc_mem_addr;
-  wire                                       exc_cap_req;
-  wire                                       exc_cap_we;
-  wire [                                 AW-1:0] exc_cap_addr;
-  wire [                                 DW-1:0] exc_cap_wdata;
+  wire                       exc_valid;
+  wire                       exc_ready;
+  wire [                1:0] exc_pass;
+  wire [                1:0] exc_frame;
+  wire [                1:0] exc_phase;
+  wire [    `XT_LANE_AW-1:0] exc_base0;
+  wire [    `XT_LANE_AW-1:0] exc_base1;
+  wire [    `XT_LANE_AW-1:0] exc_base2;
+  wire [     `XT_DESC_W-1:0] exc_desc;
+  wire [                3:0] exc_done;
+  wire                       exc_flush;
+  wire [`XT_EXC_SHIFT_W-1:0] exc_shift;
+  wire [`XT_EXC_COUNT_W-1:0] exc_zeroed;
+  wire                       exc_fr_valid;
+  wire                       exc_fr_first;
+  wire                       exc_fr_last;
+  wire [  `XT_FR_DATA_W-1:0] exc_fr_data0;
+  wire [  `XT_FR_DATA_W-1:0] exc_fr_data1;
+  wire [     `XT_DESC_W-1:0] exc_fr_desc;
+  wire [   `XT_FR_EXP_W-1:0] exc_fr_exp;
+  wire [         EXC_CH-1:0] exc_mem_req;
+  wire [      EXC_CH*AW-1:0] exc_mem_addr;
+  wire                       exc_cap_req;
+  wire                       exc_cap_we;
+  wire [             AW-1:0] exc_cap_addr;
+  wire [             DW-1:0] exc_cap_wdata;
 
   // Wipe output before the excision split
-  wire                                       wipe_fr_valid;
-  wire                                       wipe_fr_first;
-  wire                                       wipe_fr_last;
-  wire [                  `XT_FR_DATA_W-1:0] wipe_fr_data0;
-  wire [                  `XT_FR_DATA_W-1:0] wipe_fr_data1;
-  wire [                     `XT_DESC_W-1:0] wipe_fr_desc;
-  wire [                   `XT_FR_EXP_W-1:0] wipe_fr_exp;
+  wire                       wipe_fr_valid;
+  wire                       wipe_fr_first;
+  wire                       wipe_fr_last;
+  wire [  `XT_FR_DATA_W-1:0] wipe_fr_data0;
+  wire [  `XT_FR_DATA_W-1:0] wipe_fr_data1;
+  wire [     `XT_DESC_W-1:0] wipe_fr_desc;
+  wire [   `XT_FR_EXP_W-1:0] wipe_fr_exp;
 
   // Ingress and product channels before the excision unit joins them
-  wire                                       ingress_req;
-  wire                                       ingress_we;
-  wire [                                 AW-1:0] ingress_addr;
-  wire [                                 DW-1:0] ingress_wdata;
-  wire [                                  9:0] xmul_mem_req;
-  wire [                              10*AW-1:0] xmul_mem_addr;
+  wire                       ingress_req;
+  wire                       ingress_we;
+  wire [             AW-1:0] ingress_addr;
+  wire [             DW-1:0] ingress_wdata;
+  wire [                9:0] xmul_mem_req;
+  wire [          10*AW-1:0] xmul_mem_addr;
 
   // The tracker reads only
   assign ch_we[`XT_CH_TRACKER] = 1'b0;
