@@ -78,25 +78,29 @@ module xt_seq_excise #(
   wire [1:0] phase_mask = ~(2'b11 << log2k);
 
   // Frame buffer of frame (i, f): one bank each, two at N = 8,192
-  function automatic [`XT_LANE_AW-1:0] buffer_base(input [1:0] phase, input [1:0] frame);
+  wire wide = (log2n == 4'd13);
+
+  function automatic [`XT_LANE_AW-1:0] buffer_base(input [1:0] phase, input [1:0] frame,
+                                                   input two_banks);
     reg [3:0] index;
     begin
       index = {phase, 1'b0, 1'b0} - {2'b00, phase} + {2'b00, frame};
-      buffer_base = `XT_SPECTRA_BASE + ({12'd0, index} << ((log2n == 4'd13) ? 4'd13 : 4'd12));
+      buffer_base = `XT_SPECTRA_BASE + ({12'd0, index} << (two_banks ? 4'd13 : 4'd12));
     end
   endfunction
 
   function automatic [`XT_DESC_W-1:0] frame_desc(input [1:0] phase, input [1:0] frame,
-                                                 input inverse);
+                                                 input inverse, input [`XT_LOG2N_W-1:0] size_log2n,
+                                                 input [`XT_LOG2K_W-1:0] size_log2k);
     begin
       frame_desc = {`XT_DESC_W{1'b0}};
       frame_desc[`XT_DESC_KIND] = `XT_KIND_E;
       frame_desc[`XT_DESC_PHASE] = phase;
-      frame_desc[`XT_DESC_LOG2N] = log2n;
-      frame_desc[`XT_DESC_LOG2K] = log2k;
+      frame_desc[`XT_DESC_LOG2N] = size_log2n;
+      frame_desc[`XT_DESC_LOG2K] = size_log2k;
       frame_desc[`XT_DESC_INVERSE] = inverse;
       frame_desc[`XT_DESC_STEP] = {14'd0, frame};
-      frame_desc[`XT_DESC_WBASE] = buffer_base(phase, frame);
+      frame_desc[`XT_DESC_WBASE] = buffer_base(phase, frame, size_log2n == 4'd13);
     end
   endfunction
 
@@ -195,7 +199,7 @@ module xt_seq_excise #(
   end
 
   assign m_prep_desc = m_prep_valid ? frame_desc(
-      forward_phase, forward_frame, 1'b0
+      forward_phase, forward_frame, 1'b0, log2n, log2k
   ) : {`XT_DESC_W{1'b0}};
 
   // Commands: the start, then pack passes first, inverse frames, then scans
@@ -220,23 +224,23 @@ module xt_seq_excise #(
         m_cmd_pass  <= PASS_PACK;
         m_cmd_frame <= 2'd0;
         m_cmd_phase <= pack_issued_reg[1:0];
-        m_cmd_base0 <= buffer_base(pack_issued_reg[1:0], 2'd0);
-        m_cmd_base1 <= buffer_base(pack_issued_reg[1:0], 2'd1);
-        m_cmd_base2 <= buffer_base(pack_issued_reg[1:0], 2'd2);
+        m_cmd_base0 <= buffer_base(pack_issued_reg[1:0], 2'd0, wide);
+        m_cmd_base1 <= buffer_base(pack_issued_reg[1:0], 2'd1, wide);
+        m_cmd_base2 <= buffer_base(pack_issued_reg[1:0], 2'd2, wide);
         m_cmd_desc  <= {`XT_DESC_W{1'b0}};
       end else if (inverse_ready) begin
         m_cmd_valid <= 1'b1;
         m_cmd_pass  <= PASS_INVERSE;
         m_cmd_frame <= inverse_frame_reg;
         m_cmd_phase <= inverse_phase_reg;
-        m_cmd_base0 <= buffer_base(inverse_phase_reg, inverse_frame_reg);
-        m_cmd_desc  <= frame_desc(inverse_phase_reg, inverse_frame_reg, 1'b1);
+        m_cmd_base0 <= buffer_base(inverse_phase_reg, inverse_frame_reg, wide);
+        m_cmd_desc  <= frame_desc(inverse_phase_reg, inverse_frame_reg, 1'b1, log2n, log2k);
       end else if (scan_ready) begin
         m_cmd_valid <= 1'b1;
         m_cmd_pass  <= PASS_SCAN;
         m_cmd_frame <= scan_frame;
         m_cmd_phase <= scan_phase;
-        m_cmd_base0 <= buffer_base(scan_phase, scan_frame);
+        m_cmd_base0 <= buffer_base(scan_phase, scan_frame, wide);
         m_cmd_desc  <= {`XT_DESC_W{1'b0}};
       end
     end
