@@ -308,6 +308,25 @@ bank two cycles after the last reader has left, and that a buffer offered
 to readers is written, not being rewritten, owned by the product and, for
 a replica slot, tagged with the step that was written last.
 
+The excision map is proved in the same run. Its inputs are free too, within
+the rules of the excision stage: the map is on only with the buffers on and
+no search frame, write or reader in flight, excision frames are reported
+written only while it is on, and the writer is handed only buffers of the
+job's ``3K`` frames, none while the map is off. The checker asserts that
+while the map is on, the capture banks still belong to the port of the
+capture, that the bank (or the two banks at N = 8,192) of every frame
+buffer in use belongs to the engine exactly while the stage hands it the
+buffer and to the product port otherwise, that the other banks belong to no
+port, and that the frame buffers of every legal job size fit the twelve
+banks above the capture. The stage's own moves are checked in simulation by
+``dv/sva/xt_seq_excise_sva.sv``: a scan, an inverse frame or a pack pass
+reads only buffers that the writer does not own, the writer owns a buffer
+only while a frame of it is issued and not yet written, and the capture
+passes to the ingress port only after every forward frame has been written.
+
+The two job proofs run only jobs without excision, and assert that the
+excision stage stays idle, so the induction can use it.
+
 Sequencer jobs
 ~~~~~~~~~~~~~~
 

@@ -16,6 +16,8 @@ dv/sva/xt_peak_sva.sv
 dv/sva/xt_peak_bind.sv
 dv/sva/xt_seq_sva.sv
 dv/sva/xt_seq_bind.sv
+dv/sva/xt_seq_excise_sva.sv
+dv/sva/xt_seq_excise_bind.sv
 dv/sva/xt_specwr_sva.sv
 dv/sva/xt_specwr_bind.sv
 dv/sva/xt_verify_sva.sv

@@ -2,6 +2,8 @@
 -f dv/macros/macros.f
 dv/sva/xt_seq_sva.sv
 dv/sva/xt_seq_bind.sv
+dv/sva/xt_seq_excise_sva.sv
+dv/sva/xt_seq_excise_bind.sv
 dv/sva/xt_seq_formal_sva.sv
 dv/sva/xt_seq_banks_formal_sva.sv
 dv/sva/xt_frame_mux_sva.sv
