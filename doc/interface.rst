@@ -237,6 +237,12 @@ only.
      - tracker read
      - 15
 
+While a capture is cleaned by excision, xt_excise shares two of these ports
+with idle units: its pack pass writes the cleaned capture words on channel 0
+of the ingress write port, and its scan, inverse and pack reads use
+channels 5 to 9 of the product read port. The engine-output write port also
+writes the excision spectra and time frames.
+
 Each channel has a request, a write enable, a 17-bit address and 32-bit write
 data. Read data returns exactly three cycles after the request. An access to
 a bank whose owner is not the channel's port is blocked: a write does not
