@@ -18,6 +18,9 @@ dv/sva/xt_seq_sva.sv
 dv/sva/xt_seq_bind.sv
 dv/sva/xt_seq_excise_sva.sv
 dv/sva/xt_seq_excise_bind.sv
+dv/sva/xt_excise_sva.sv
+dv/sva/xt_excise_bind.sv
+dv/sva/xt_excise_cover.sv
 dv/sva/xt_specwr_sva.sv
 dv/sva/xt_specwr_bind.sv
 dv/sva/xt_verify_sva.sv
