@@ -55,6 +55,13 @@ module xt_excise_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_valid |-> m_fr_desc[`XT_DESC_INVERSE]);
 
+  // A command waits, unchanged, until it is taken
+  a_command_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_cmd_valid && !s_cmd_ready |=> s_cmd_valid && $stable(
+      s_cmd_pass
+  ));
+
   // Passes wait for their own reader
   a_reader_ready :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -30,6 +30,27 @@ def capture(rng, n, k, mode):
     return qi, qq
 
 
+def skew_times(rng, result, n, k):
+    """Scale every time frame and move its exponent, as a stand-in engine may, and pack again."""
+    qi = np.zeros(4 * n * k, dtype=np.int64)
+    qq = np.zeros(4 * n * k, dtype=np.int64)
+    for i in range(k):
+        times = []
+        for f in range(3):
+            fr = result["frames"][(i, f)]
+            yr, yi, ey, ymax = fr["time"]
+            # Bring the frame to full scale, so that alignment and scaling reach their limits
+            gain = 32767 // max(1, ymax)
+            yr, yi = yr * gain, yi * gain
+            fr["time"] = (yr, yi, int(np.clip(ey + rng.integers(-20, 21), -128, 127)), ymax * gain)
+            times.append(fr["time"])
+        pi, pq = xe.pack_phase(times, n, result["G"])
+        s = xe.phase_samples(n, k, i)
+        qi[s] = pi
+        qq[s] = pq
+    result["words"] = xe.capture_words(qi, qq, n, k)
+
+
 def word(re, im):
     return ((int(re) & 0xFFFF) << 16) | (int(im) & 0xFFFF)
 
@@ -45,12 +66,13 @@ def main():
     thr = int(opts.get("THR", "0x60"), 0)
     modes = opts.get("MODE", "carrier").split(",")
     epochs = int(opts.get("EPOCHS", 1))
+    skew = opts.get("SKEW", "0") == "1"
     n, k = 1 << log2n, 1 << log2k
     rng = np.random.default_rng(args.seed)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    print("excision cases: N %d K %d thr 0x%02x modes %s epochs %d seed %d"
-          % (n, k, thr, ",".join(modes), epochs, args.seed))
+    print("excision cases: N %d K %d thr 0x%02x modes %s epochs %d seed %d%s"
+          % (n, k, thr, ",".join(modes), epochs, args.seed, ", time exponents moved" if skew else ""))
 
     files = {name: open(out / (name + ".hex"), "w") for name in ["wipe", "window", "spectrum", "kept", "time",
                                                                   "capture"]}
@@ -59,6 +81,8 @@ def main():
         mode = modes[epoch % len(modes)]
         qi, qq = capture(rng, n, k, mode)
         result = xe.excise(qi, qq, n, k, thr)
+        if skew:
+            skew_times(rng, result, n, k)
         plan.append("%d %d %d" % (result["shift"], result["max_zeroed"], result["G"]))
         for t in range(3 * k):
             i, f = t // 3, t % 3
