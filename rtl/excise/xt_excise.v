@@ -78,6 +78,11 @@ module xt_excise (
   localparam [1:0] PASS_INVERSE = 2'd2;
   localparam [1:0] PASS_PACK = 2'd3;
 
+  // Keep record reads inside the twelve frames; other indices read entry 0
+  function automatic [INDEX_W-1:0] record_index(input [INDEX_W-1:0] index);
+    record_index = (index < FRAMES) ? index : {INDEX_W{1'b0}};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Commands
   wire reader_busy;
@@ -100,7 +105,7 @@ module xt_excise (
   wire scan_pass = cmd_accept && s_cmd_pass == PASS_SCAN;
   wire inverse_pass = cmd_accept && s_cmd_pass == PASS_INVERSE;
   wire pack_pass = cmd_accept && s_cmd_pass == PASS_PACK;
-  wire scan_start = scan_wait_reg && power_valid_reg[scan_index_reg] && !reader_busy;
+  wire scan_start = scan_wait_reg && power_valid_reg[record_index(scan_index_reg)] && !reader_busy;
 
   assign s_cmd_ready = cmd_free;
 
@@ -236,7 +241,7 @@ module xt_excise (
   // ---------------------------------------------------------------------------
   // Scan and inverse reads
   wire reader_start = scan_start || inverse_pass;
-  wire [INDEX_W-1:0] reader_index = inverse_pass ? cmd_index : scan_index_reg;
+  wire [INDEX_W-1:0] reader_index = record_index(inverse_pass ? cmd_index : scan_index_reg);
   wire reader_valid;
   wire reader_first;
   wire reader_last;
@@ -301,7 +306,7 @@ module xt_excise (
     end
   endfunction
 
-  wire [`XT_FR_EXP_W-1:0] scan_exp = forward_exp_reg[reader_index_reg];
+  wire [`XT_FR_EXP_W-1:0] scan_exp = forward_exp_reg[record_index(reader_index_reg)];
   reg gain_step_reg;
   reg [5:0] floor_bits_reg;
   reg signed [GAIN_W-1:0] floor_exp_reg;
@@ -361,9 +366,9 @@ module xt_excise (
       .start_base2(s_cmd_base2),
       .start_phase(s_cmd_phase),
       .start_log2n(log2n_reg),
-      .start_exp0(inverse_exp_reg[phase_index]),
-      .start_exp1(inverse_exp_reg[phase_index+4'd1]),
-      .start_exp2(inverse_exp_reg[phase_index+4'd2]),
+      .start_exp0(inverse_exp_reg[record_index(phase_index)]),
+      .start_exp1(inverse_exp_reg[record_index(phase_index+4'd1)]),
+      .start_exp2(inverse_exp_reg[record_index(phase_index+4'd2)]),
       .start_gain(gain_reg),
       .busy(pack_busy),
       .m_mem_req(m_mem_req[4:2]),
