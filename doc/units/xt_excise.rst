@@ -23,8 +23,9 @@ The sequencer issues its frames and moves the bank ownership.
 Frames
 ------
 
-Phase ``i`` of a capture holds ``4N`` samples: the ``2N`` samples of block
-``(1, i)`` followed by the ``2N`` samples of block ``(2, i)``. Position
+Phase ``i`` of a capture holds ``4N`` samples: the ``2N`` samples of
+channel 1 (block ``(0, i)`` of the capture layout) followed by the ``2N``
+samples of channel 2 (block ``(1, i)``). Position
 ``u`` (0 to ``4N - 1``) of the phase is capture sample
 ``s = (c*2N + m)*K + i`` with ``c = u >= 2N`` and ``m = u mod 2N``, where
 ``c`` is 0 for channel 1 and 1 for channel 2 as in the capture layout.
@@ -71,8 +72,10 @@ frame ``f`` is:
      - 32768
 
 Above ``N = 1,024`` the window steps every ``2^h`` points. The overlap still
-sums to exactly 32768 at every position, and the steps leave leakage far
-below any legal threshold. The table is generated into ``rtl/`` by its
+sums to exactly 32768 at every position. At N = 8,192 the steps leave bins
+50 or more away from a carrier at most 72 dB below the carrier's largest bin
+(110 dB with an exact window), far below the noise of a frame at the
+interferer level for which excision is specified. The table is generated into ``rtl/`` by its
 committed generator.
 
 Arithmetic
