@@ -294,6 +294,58 @@ curves stay within 0.03 of each other from -19 dB up. Both lie about 3.4 dB
 to the right of the whole-chip curves, mostly because a delay near half a
 chip splits the correlation peak.
 
+The excision study (``make loss``, second part) runs the worked case
+(N = 4,096, F = 10, K = 1, Nth = 2, whole-chip delays) with ``thr = 0x60``
+and ``REQUANT`` 3, 1,000 trials per point from -17 to -9 dB in 1 dB steps.
+The interferer is 20 dB above the noise, and the slot's total level is kept
+at 24 LSB rms per 8-bit component, so the interferer takes most of the
+4-bit range. Each trial runs five detections: the bit-exact model with and
+without excision, floating-point excision of the unquantized input,
+floating-point excision of the same 4-bit capture, and the floating-point
+search without excision. Pd = 0.9 falls at:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interferer
+     - Bit-exact, excision
+     - Bit-exact, none
+     - Float, excision
+     - Float, excision of the 4-bit capture
+     - Float, none
+   * - none
+     - -15.28 dB
+     - -15.32 dB
+     - -15.43 dB
+     - -15.34 dB
+     - -15.43 dB
+   * - carrier on a bin
+     - -12.08 dB
+     - not reached (Pd 0.59 at -9 dB)
+     - -15.05 dB
+     - -12.21 dB
+     - not reached
+   * - carrier halfway between bins
+     - -12.01 dB
+     - not reached (Pd 0.02)
+     - -15.11 dB
+     - -12.12 dB
+     - not reached
+   * - band of 1 % of the sample rate
+     - -11.92 dB
+     - not reached (Pd 0.00)
+     - -15.14 dB
+     - -12.13 dB
+     - not reached
+
+The excision path (bit-exact against floating point on the same capture)
+loses 0.06, 0.13, 0.11 and 0.21 dB, within the 0.5 dB target. Against
+floating-point excision of the unquantized input the loss with an
+interferer is 2.97 to 3.22 dB, of which 2.84 to 3.01 dB is the 4-bit
+capture's and not the excision's, which misses the target (README known
+issues). On noise alone, excision at 0x60 costs 0.04 dB in the bit-exact
+model.
+
 The parameter sweep of 200 random jobs at -5 dB draws every N that K
 allows and gives the correct phase and bin in 194 cases (97.0 %, target
 95 %): 51 of 56 at K = 1 (91.1 %), 70 of 71 at K = 2 (98.6 %) and 73 of 73
