@@ -385,8 +385,16 @@ interference (about 3 LSB rms per component), the noise under an interferer
 20 dB above it is only about 0.3 LSB rms, and the capture's own
 quantization, not the excision, then sets the loss. Excision is specified
 for a single interferer (a carrier or a band of about 1 % of the sample
-rate) up to 20 dB above the noise power of the capture. The loss figures
-at that level are those printed by ``make loss``.
+rate) up to 20 dB above the noise power of the capture.
+
+At 20 dB the excision path loses at most 0.21 dB against floating-point
+excision of the same 4-bit capture, and about 3 dB against floating-point
+excision of the unquantized input, nearly all of it in the capture
+(``make loss``). The capture's share falls with the level. For a carrier
+halfway between bins it is 0.12 dB at 6 dB, 0.39 dB at 10 dB and 0.88 dB at
+14 dB (``dv/model/loss_study.py excision --interferer carrier_half --level
+L --trials 400 --low -17 --high -11``), so the whole path stays within
+0.5 dB of floating point up to about 10 dB.
 
 Verification
 ------------
