@@ -324,7 +324,6 @@ performance only.
        ``top_exc_two_carriers_n1024_k4``, ``top_exc_band_n8192_k1``,
        ``top_exc_carrier_half_n8192_k2`` and ``top_exc_carrier_bin_n4096_k4``
        compare the cleaned capture word for word with the bit-exact model.
-       They fail until the excision RTL is in.
    * - E2
      - With rectangular frames a carrier halfway between bins leaks into
        bins far from it, so the floor reads high and the leakage stays

@@ -281,6 +281,46 @@ difference between the four-bin and the one-bin job over three bins.
      - 57,442
      - 60,636
 
+With excision on (``thr = 0x60``, noise only) the same jobs give the
+figures below, in cycles from the capture end (``top_exc_search_rate_*``,
+each run with excision off and then on in one test). Excision adds
+nothing to the later bins, and the one-bin job is the same at 40 MS/s as
+at one sample per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nth, sample rate
+     - One-bin job, off
+     - One-bin job, on
+     - Added by excision
+     - Steady bin, on
+     - Mean over 11 bins, on
+   * - 2, 40 MS/s
+     - 45,409
+     - 107,162
+     - 61,753
+     - 41,058
+     - 47,067
+   * - 4, 40 MS/s
+     - 61,793
+     - 131,738
+     - 69,945
+     - 57,442
+     - 64,196
+   * - 2, one per cycle
+     - 45,641
+     - 107,162
+     - 61,521
+     - 41,058
+     - 47,067
+   * - 4, one per cycle
+     - 70,217
+     - 131,738
+     - 61,521
+     - 57,442
+     - 64,196
+
 The implementation loss study (1,000 trials per point, -19 to -13 dB in
 0.5 dB steps, whole-chip delays) gives Pd = 0.9 at -15.55 dB for the
 bit-exact model and -15.66 dB for the floating-point model, a loss of
@@ -512,9 +552,11 @@ through.
    * - ``top_exc_abort_*``, ``top_exc_memerr_*``, ``top_exc_reset_*``
      - An abort, a memory error at the port of the pass, or a reset at a
        time after the capture end meant to fall in the forward, scan,
-       inverse or pack pass. The times are estimates from the pass order
-       and the engine latency, and the cover points of
-       ``dv/sva/xt_excise_cover.sv`` show which pass each one hit.
+       inverse or pack pass. The cover points of
+       ``dv/sva/xt_excise_cover.sv`` show which pass each one hit. An
+       abort written during an inverse read reaches the excision unit as a
+       flush two cycles after that read's done pulse, so
+       ``cover_flush_inverse`` is not hit.
    * - ``top_exc_scale_low``, ``top_exc_scale_high``
      - A capture of zeros and one of full-scale random samples, the shifts
        0 and 15.

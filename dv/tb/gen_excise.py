@@ -276,12 +276,14 @@ def main(name, seed, args, out):
             handle.write("%03x %08x\n" % (addr, data & 0xFFFFFFFF))
     result = result or {"state": 0, "visited": 0, "exc_on": 0, "exc_shift": 0, "exc_zeroed": 0}
     length = case.code.length
-    true256 = int(round(case.phase * 256)) % (256 * length)
+    # The code phase at the capture of the last activation, which moved with the time since the first slot
+    phase = (case.phase + (cap_time - gen.IDLE) / k) % length if cap_time else case.phase
+    true256 = int(round(phase * 256)) % (256 * length)
     fields = {"reason": reason, "link": link, "state": result["state"], "cap_time": cap_time,
               "chips": result.get("chips", 0), "frac": result.get("frac", 0), "bin": result.get("bin", 0),
               "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
               "metric": result.get("metric", 0), "cells": start_cell, "false_alarms": 0,
-              "true_chips": int(np.floor(case.phase)) % length, "signal": int(case.signal), "n": n,
+              "true_chips": int(np.floor(phase)) % length, "signal": int(case.signal), "n": n,
               "capture_end": (full[0] if full else 0) + capture_len, "true_phase256": true256, "length": length,
               "offset": result.get("offset", 0), "exc_on": result["exc_on"], "exc_shift": result["exc_shift"],
               "exc_zeroed": result["exc_zeroed"], "exc_words": 0, "activations": activations,
