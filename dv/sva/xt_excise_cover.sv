@@ -23,6 +23,7 @@ module xt_excise_cover (
 
   logic [3:0] busy_reg;
   logic [3:0] busy_next;
+  logic [2:0] inverse_ended_reg;
   logic       taken;
 
   assign taken = s_cmd_valid && s_cmd_ready;
@@ -37,6 +38,13 @@ module xt_excise_cover (
   always_ff @(posedge clk) begin
     if (!rst_n) busy_reg <= 4'd0;
     else busy_reg <= busy_next;
+  end
+
+  // Count the cycles since an inverse read ended, up to 7
+  always_ff @(posedge clk) begin
+    if (!rst_n) inverse_ended_reg <= 3'd7;
+    else if (m_done[P_INVERSE]) inverse_ended_reg <= 3'd0;
+    else if (inverse_ended_reg != 3'd7) inverse_ended_reg <= inverse_ended_reg + 3'd1;
   end
 
   // Every pass, and every K and the smallest and largest N of a forward frame
@@ -81,8 +89,10 @@ module xt_excise_cover (
   cover property (@(posedge clk) disable iff (!rst_n) flush && busy_reg[P_FORWARD]);
   cover_flush_scan :
   cover property (@(posedge clk) disable iff (!rst_n) flush && busy_reg[P_SCAN]);
+  // Count a flush just after an inverse read too, because an abort during the read arrives then
   cover_flush_inverse :
-  cover property (@(posedge clk) disable iff (!rst_n) flush && busy_reg[P_INVERSE]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flush && (busy_reg[P_INVERSE] || inverse_ended_reg < 3'd4));
   cover_flush_pack :
   cover property (@(posedge clk) disable iff (!rst_n) flush && busy_reg[P_PACK]);
 
