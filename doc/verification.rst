@@ -281,6 +281,46 @@ difference between the four-bin and the one-bin job over three bins.
      - 57,442
      - 60,636
 
+With excision on (``thr = 0x60``, noise only) the same jobs give the
+figures below, in cycles from the capture end (``top_exc_search_rate_*``,
+each run with excision off and then on in one test). Excision adds
+nothing to the later bins, and the one-bin job is the same at 40 MS/s as
+at one sample per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nth, sample rate
+     - One-bin job, off
+     - One-bin job, on
+     - Added by excision
+     - Steady bin, on
+     - Mean over 11 bins, on
+   * - 2, 40 MS/s
+     - 45,409
+     - 107,162
+     - 61,753
+     - 41,058
+     - 47,067
+   * - 4, 40 MS/s
+     - 61,793
+     - 131,738
+     - 69,945
+     - 57,442
+     - 64,196
+   * - 2, one per cycle
+     - 45,641
+     - 107,162
+     - 61,521
+     - 41,058
+     - 47,067
+   * - 4, one per cycle
+     - 70,217
+     - 131,738
+     - 61,521
+     - 57,442
+     - 64,196
+
 The implementation loss study (1,000 trials per point, -19 to -13 dB in
 0.5 dB steps, whole-chip delays) gives Pd = 0.9 at -15.55 dB for the
 bit-exact model and -15.66 dB for the floating-point model, a loss of
@@ -293,6 +333,58 @@ and -12.19 dB for the floating-point model, a loss of 0.06 dB. The two
 curves stay within 0.03 of each other from -19 dB up. Both lie about 3.4 dB
 to the right of the whole-chip curves, mostly because a delay near half a
 chip splits the correlation peak.
+
+The excision study (``make loss``, second part) runs the worked case
+(N = 4,096, F = 10, K = 1, Nth = 2, whole-chip delays) with ``thr = 0x60``
+and ``REQUANT`` 3, 1,000 trials per point from -17 to -9 dB in 1 dB steps.
+The interferer is 20 dB above the noise, and the slot's total level is kept
+at 24 LSB rms per 8-bit component, so the interferer takes most of the
+4-bit range. Each trial runs five detections: the bit-exact model with and
+without excision, floating-point excision of the unquantized input,
+floating-point excision of the same 4-bit capture, and the floating-point
+search without excision. Pd = 0.9 falls at:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interferer
+     - Bit-exact, excision
+     - Bit-exact, none
+     - Float, excision
+     - Float, excision of the 4-bit capture
+     - Float, none
+   * - none
+     - -15.28 dB
+     - -15.32 dB
+     - -15.43 dB
+     - -15.34 dB
+     - -15.43 dB
+   * - carrier on a bin
+     - -12.08 dB
+     - not reached (Pd 0.59 at -9 dB)
+     - -15.05 dB
+     - -12.21 dB
+     - not reached
+   * - carrier halfway between bins
+     - -12.01 dB
+     - not reached (Pd 0.02)
+     - -15.11 dB
+     - -12.12 dB
+     - not reached
+   * - band of 1 % of the sample rate
+     - -11.92 dB
+     - not reached (Pd 0.00)
+     - -15.14 dB
+     - -12.13 dB
+     - not reached
+
+The excision path (bit-exact against floating point on the same capture)
+loses 0.06, 0.13, 0.11 and 0.21 dB, within the 0.5 dB target. Against
+floating-point excision of the unquantized input the loss with an
+interferer is 2.97 to 3.22 dB, of which 2.84 to 3.01 dB is the 4-bit
+capture's and not the excision's, which misses the target (README known
+issues). On noise alone, excision at 0x60 costs 0.04 dB in the bit-exact
+model.
 
 The parameter sweep of 200 random jobs at -5 dB draws every N that K
 allows and gives the correct phase and bin in 194 cases (97.0 %, target
@@ -460,9 +552,12 @@ through.
    * - ``top_exc_abort_*``, ``top_exc_memerr_*``, ``top_exc_reset_*``
      - An abort, a memory error at the port of the pass, or a reset at a
        time after the capture end meant to fall in the forward, scan,
-       inverse or pack pass. The times are estimates from the pass order
-       and the engine latency, and the cover points of
-       ``dv/sva/xt_excise_cover.sv`` show which pass each one hit.
+       inverse or pack pass. The cover points of
+       ``dv/sva/xt_excise_cover.sv`` show which pass each one hit. An
+       abort written during an inverse read reaches the excision unit as a
+       flush two cycles after that read's done pulse, so
+       ``cover_flush_inverse`` also counts a flush up to three cycles after
+       an inverse read ends.
    * - ``top_exc_scale_low``, ``top_exc_scale_high``
      - A capture of zeros and one of full-scale random samples, the shifts
        0 and 15.

@@ -23,8 +23,9 @@ The sequencer issues its frames and moves the bank ownership.
 Frames
 ------
 
-Phase ``i`` of a capture holds ``4N`` samples: the ``2N`` samples of block
-``(1, i)`` followed by the ``2N`` samples of block ``(2, i)``. Position
+Phase ``i`` of a capture holds ``4N`` samples: the ``2N`` samples of
+channel 1 (block ``(0, i)`` of the capture layout) followed by the ``2N``
+samples of channel 2 (block ``(1, i)``). Position
 ``u`` (0 to ``4N - 1``) of the phase is capture sample
 ``s = (c*2N + m)*K + i`` with ``c = u >= 2N`` and ``m = u mod 2N``, where
 ``c`` is 0 for channel 1 and 1 for channel 2 as in the capture layout.
@@ -71,8 +72,10 @@ frame ``f`` is:
      - 32768
 
 Above ``N = 1,024`` the window steps every ``2^h`` points. The overlap still
-sums to exactly 32768 at every position, and the steps leave leakage far
-below any legal threshold. The table is generated into ``rtl/`` by its
+sums to exactly 32768 at every position. At N = 8,192 the steps leave bins
+50 or more away from a carrier at most 72 dB below the carrier's largest bin
+(110 dB with an exact window), far below the noise of a frame at the
+interferer level for which excision is specified. The table is generated into ``rtl/`` by its
 committed generator.
 
 Arithmetic
@@ -382,8 +385,16 @@ interference (about 3 LSB rms per component), the noise under an interferer
 20 dB above it is only about 0.3 LSB rms, and the capture's own
 quantization, not the excision, then sets the loss. Excision is specified
 for a single interferer (a carrier or a band of about 1 % of the sample
-rate) up to 20 dB above the noise power of the capture. The loss figures
-at that level are those printed by ``make loss``.
+rate) up to 20 dB above the noise power of the capture.
+
+At 20 dB the excision path loses at most 0.21 dB against floating-point
+excision of the same 4-bit capture, and about 3 dB against floating-point
+excision of the unquantized input, nearly all of it in the capture
+(``make loss``). The capture's share falls with the level. For a carrier
+halfway between bins it is 0.12 dB at 6 dB, 0.39 dB at 10 dB and 0.88 dB at
+14 dB (``dv/model/loss_study.py excision --interferer carrier_half --level
+L --trials 400 --low -17 --high -11``), so the whole path stays within
+0.5 dB of floating point up to about 10 dB.
 
 Verification
 ------------
