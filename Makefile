@@ -45,7 +45,7 @@ synth:
 
 # Unit synthesis at the slow corner, outside CI
 SYNTH_UNITS = xt_fft xt_wipe xt_xmul xt_specwr xt_peak xt_verify xt_csr xt_ingress xt_mem \
-	xt_codegen_gen xt_codegen_jump xt_fold xt_seq xt_trk
+	xt_codegen_gen xt_codegen_jump xt_fold xt_seq xt_trk xt_excise
 
 synth-units:
 	for unit in $(SYNTH_UNITS); do tools/synth_unit.sh $$unit || exit 1; done
@@ -105,6 +105,7 @@ gates:
 # Studies on the models, outside CI
 loss:
 	$(PYTHON) dv/model/loss_study.py loss --trials 1000 --low -19 --high -13 --step 0.5
+	$(PYTHON) dv/model/loss_study.py excision --trials 1000 --low -17 --high -9 --step 1
 
 sweep:
 	$(PYTHON) dv/model/loss_study.py sweep --cases 200

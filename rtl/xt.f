@@ -45,6 +45,7 @@ rtl/seq/xt_seq_cell.v
 rtl/seq/xt_seq_budget.v
 rtl/seq/xt_seq_banks.v
 rtl/seq/xt_seq_sched.v
+rtl/seq/xt_seq_excise.v
 rtl/seq/xt_seq.v
 rtl/seq/xt_frame_mux.v
 rtl/trk/xt_trk_fifo.v
@@ -66,4 +67,11 @@ rtl/trk/xt_trk_start.v
 rtl/trk/xt_trk_live.v
 rtl/trk/xt_trk_handoff.v
 rtl/trk/xt_trk.v
+rtl/excise/xt_excise_window_rom.v
+rtl/excise/xt_excise_window.v
+rtl/excise/xt_excise_accum.v
+rtl/excise/xt_excise_power.v
+rtl/excise/xt_excise_spectrum.v
+rtl/excise/xt_excise_pack.v
+rtl/excise/xt_excise.v
 rtl/top/xt_top.v

@@ -111,13 +111,23 @@ the frame leaves exactly 16 cycles after ``go`` (``go`` in cycle 0,
 ``m_fr_first`` in cycle 16) and the frame lasts ``N`` cycles with no gap.
 Pulses of ``go`` at least ``N`` cycles apart give back-to-back frames.
 
-The frame reads block ``b = c*K + i`` with ``c`` = ``desc.chan``, ``i`` =
+The frame reads block ``(c, i)`` with ``c`` = ``desc.chan``, ``i`` =
 ``desc.phase``, ``N = 2^desc.log2n`` and ``K = 2^desc.log2k``. Beat ``t``
 (``t`` from 0 to ``N-1``) carries block position ``t`` on lane 0
 (``m_fr_data0``) and block position ``t + N`` on lane 1 (``m_fr_data1``).
-Both come from lane word address ``b*(N/4) + t/4``, byte ``t mod 4``, lane 0
+Both come from lane word address ``c*0x1000 + i*(N/4) + t/4``, byte
+``t mod 4``, lane 0
 through channel 1 and lane 1 through channel 2. A word is read once every
 four beats, in the cycle of beat ``t`` with ``t mod 4 = 0``.
+
+An excision frame (kind ``XT_KIND_E``, no carrier word) of phase ``i`` and
+frame ``f = desc.step[1:0]`` reads block ``(0, i)`` for ``f = 0`` and block
+``(1, i)`` for ``f = 2``, like an X frame. For ``f = 1`` beat ``t`` carries
+position ``t + N`` of channel 1 on ``m_fr_data0`` and position ``t`` of
+channel 2 on ``m_fr_data1``, so channel 1 reads lane 1 at
+``i*(N/4) + t/4`` and channel 2 reads lane 0 at ``0x1000 + i*(N/4) + t/4``.
+The lane crossing is taken at the frame's first beat, so a ``go`` for the
+next frame may arrive before the last read of the current one.
 
 ``m_fr_desc`` carries ``s_prep_desc`` unchanged.
 

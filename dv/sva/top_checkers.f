@@ -16,6 +16,11 @@ dv/sva/xt_peak_sva.sv
 dv/sva/xt_peak_bind.sv
 dv/sva/xt_seq_sva.sv
 dv/sva/xt_seq_bind.sv
+dv/sva/xt_seq_excise_sva.sv
+dv/sva/xt_seq_excise_bind.sv
+dv/sva/xt_excise_sva.sv
+dv/sva/xt_excise_bind.sv
+dv/sva/xt_excise_cover.sv
 dv/sva/xt_specwr_sva.sv
 dv/sva/xt_specwr_bind.sv
 dv/sva/xt_verify_sva.sv
@@ -31,3 +36,4 @@ dv/sva/xt_fold_bind.sv
 dv/sva/xt_verify_modl_sva.sv
 dv/sva/xt_verify_modl_bind.sv
 dv/sva/xt_top_cover.sv
+dv/sva/xt_excise_cover.sv
