@@ -69,6 +69,7 @@ module xt_excise (
 
   localparam FRAMES = 12;
   localparam INDEX_W = 4;
+  localparam RECORDS = 1 << INDEX_W;
   localparam GAIN_W = 10;
   localparam signed [GAIN_W-1:0] GAIN_NONE = -10'sd512;
 
@@ -78,7 +79,7 @@ module xt_excise (
   localparam [1:0] PASS_INVERSE = 2'd2;
   localparam [1:0] PASS_PACK = 2'd3;
 
-  // Keep record reads inside the twelve frames; other indices read entry 0
+  // Map indices past the twelve frames to entry 0
   function automatic [INDEX_W-1:0] record_index(input [INDEX_W-1:0] index);
     record_index = (index < FRAMES) ? index : {INDEX_W{1'b0}};
   endfunction
@@ -216,11 +217,11 @@ module xt_excise (
   );
 
   // Records of every frame of the activation
-  reg [44:0] power_reg[0:FRAMES-1];
-  reg [44:0] floor_reg[0:FRAMES-1];
-  reg [14:0] count_reg[0:FRAMES-1];
-  reg [`XT_FR_EXP_W-1:0] forward_exp_reg[0:FRAMES-1];
-  reg [`XT_FR_EXP_W-1:0] inverse_exp_reg[0:FRAMES-1];
+  reg [44:0] power_reg[0:RECORDS-1];
+  reg [44:0] floor_reg[0:RECORDS-1];
+  reg [14:0] count_reg[0:RECORDS-1];
+  reg [`XT_FR_EXP_W-1:0] forward_exp_reg[0:RECORDS-1];
+  reg [`XT_FR_EXP_W-1:0] inverse_exp_reg[0:RECORDS-1];
   wire power_done = sum_last_reg[3];
 
   always @(posedge clk) begin
