@@ -51,6 +51,13 @@ ifeq ($(UNIT),xt_trk_strobe)
 export CORE_UTILIZATION = 25
 endif
 
+# The loop processor takes two dumps, a context and the settings on its
+# ports (2,951 bits on about 2,600 um2), one more than a half-full core
+# edge holds, so its core is made a little larger.
+ifeq ($(UNIT),xt_trk_loop)
+export CORE_UTILIZATION = 40
+endif
+
 # The tracker's own logic has the pins of its child modules as ports, 7,982
 # port bits on 226 um2 of cells, so its die is set by the edge that these
 # pins need, about 6 pins per um.
