@@ -335,9 +335,9 @@ performance only.
      - ``TRK_GAINS`` has a live pull-in gain ``kf_live`` and a track gain
        ``kf_track``. The pass keeps ``kf``. Inside the first-dump gate,
        half of ``TRK_FREQ_THR``, the live FLL drops to ``kf_track``.
-     - ``trk_eight_links_m10db``, ``trk_pullin_period_*`` (pull-in at each
-       legal ``T_pull`` in the slot schedule at -10 dB, not written yet)
-       and ``trk_pullin_steps_*``.
+     - ``trk_eight_links_m10db`` and ``trk_pullin_period_*`` (pull-in at
+       each legal ``T_pull`` in the slot schedule at -10 dB, all listed
+       known failures) and ``trk_pullin_steps_*`` (passing).
    * - T15
      - The context store had no room for the indicator: eight contexts of
        507 bits took 4,056 of the 4,096 bits that stay out of the RAM
@@ -355,7 +355,12 @@ performance only.
      - Carrier lock needs ``|freq|`` below ``TRK_FREQ_THR``. The
        specification states the measured bounds for one and two alias
        spacings (section Thresholds and noise).
-     - ``trk_false_lock_*`` and ``trk_freq_step*`` (not written yet);
+     - ``trk_false_lock_one_spacing``, ``trk_false_lock_two_spacings``
+       (noise-free, passing), ``trk_false_lock_one_spacing_m10db``,
+       ``trk_false_lock_two_spacings_m10db`` and
+       ``trk_freq_step_three_spacings`` (at -10 dB, carrier lock cleared
+       after 1 slot and track regained, listed known failures because a
+       link does not hold track for the slots the test asks);
        ``dv/model/trk_schedule_study.py false-lock`` measures the bounds.
    * - E1
      - The inverse output cannot be packed into the capture as it streams.
@@ -393,9 +398,10 @@ performance only.
      - Excision is not free in the search-rate figures, about 24,800 cycles
        per activation at N = 4,096, F = 10, K = 1.
      - low
-     - Frames 0 of every phase are cleaned once channel 1 is in, with the
-       channels in separate capture banks, and the search-rate target is
-       measured with excision off.
+     - The channels are in separate capture banks, and the search-rate
+       target is measured with excision off. Cleaning frame 0 of every
+       phase once channel 1 is in is not built yet, so no excision is
+       hidden behind the capture (known issues).
      - ``top_exc_search_rate_nth2_slow``, ``top_exc_search_rate_nth4_slow``
        (40 MS/s), ``top_exc_search_rate_nth2_fast`` and
        ``top_exc_search_rate_nth4_fast`` (one sample per cycle) print the
