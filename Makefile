@@ -5,7 +5,7 @@ PYTHON ?= python3
 FILTER ?=
 JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
-MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold,trk
+MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold,trk,excise
 
 .PHONY: all ci lint test elab mutants formal coverage loss sweep ranging synth synth-units pnr equiv gates clean
 

@@ -34,9 +34,9 @@ OPERATORS = [
 CONTROL = re.compile(r"valid|ready|state|req|go\b|done|first|last|_en\b|we\b|arm|start|busy|grant|count|flush|owner")
 
 
-def candidates(unit):
+def candidates(unit, pattern="*.v"):
     rows = []
-    for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+    for path in sorted((ROOT / "rtl" / unit).glob(pattern)):
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
             if not code.strip() or code.strip().startswith(("input", "output", "parameter", "localparam", "`", "for ")):
@@ -60,11 +60,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True, help="RTL folder under rtl/")
     parser.add_argument("--test", required=True, help="test name pattern that must catch the faults")
+    parser.add_argument("--files", default="*.v", help="file pattern within the unit's folder")
     parser.add_argument("--control", type=int, required=True)
     parser.add_argument("--data", type=int, required=True)
     args = parser.parse_args()
 
-    rows = candidates(args.unit)
+    rows = candidates(args.unit, args.files)
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
     next_id = max([int(line.split("\t")[0][1:]) + 1 for line in existing[1:]] or [0])

@@ -48,6 +48,7 @@ def row_estimate(row, table, row_jobs):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated RTL folders whose rows run; empty runs all")
+    parser.add_argument("--rows", default="", help="comma-separated row ids to run; empty runs the units' rows")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2), help="rows at once")
     parser.add_argument("--row-jobs", type=int, default=2, help="test runs at once within a row")
     args = parser.parse_args()
@@ -55,6 +56,9 @@ def main():
     waived = {row["id"]: row["reason"] for row in load(WAIVED)}
     equivalent = {row["id"]: row["method"] for row in load(EQUIVALENT)}
     rows = [row for row in load(TABLE) if not units or row["file"].split("/")[1] in units]
+    ids = set(filter(None, args.rows.split(",")))
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
     if not rows:
         print("no mutant rows selected")
         print("0 passed, 1 failed")
@@ -82,7 +86,7 @@ def main():
         finally:
             proofs_done.set()
 
-    if equivalent:
+    if any(row["id"] in equivalent for row in rows):
         print("rerunning the equivalence proofs", flush=True)
         threading.Thread(target=prove, daemon=True).start()
     else:
