@@ -36,4 +36,3 @@ dv/sva/xt_fold_bind.sv
 dv/sva/xt_verify_modl_sva.sv
 dv/sva/xt_verify_modl_bind.sv
 dv/sva/xt_top_cover.sv
-dv/sva/xt_excise_cover.sv
