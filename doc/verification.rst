@@ -585,7 +585,7 @@ through.
        ``dv/sva/xt_excise_cover.sv`` show which pass each one hit. An
        abort written during an inverse read reaches the excision unit as a
        flush two cycles after that read's done pulse, so
-       ``cover_flush_inverse`` also counts a flush up to three cycles after
+       ``c_exc_flush_inverse`` also counts a flush up to three cycles after
        an inverse read ends.
    * - ``top_exc_scale_low``, ``top_exc_scale_high``
      - A capture of zeros and one of full-scale random samples, the shifts

@@ -10,7 +10,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 BUILD_CONFIG = ROOT / "dv" / "coverage" / "coverage.vlt"
-COVER_MODULES = (ROOT / "dv" / "sva" / "xt_top_cover.sv", ROOT / "dv" / "sva" / "xt_trk_cover.sv")
+COVER_MODULES = (ROOT / "dv" / "sva" / "xt_top_cover.sv", ROOT / "dv" / "sva" / "xt_trk_cover.sv",
+                 ROOT / "dv" / "sva" / "xt_excise_cover.sv")
 TARGET = 90.0
 KINDS = ("line", "branch")
 

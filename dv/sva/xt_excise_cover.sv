@@ -48,52 +48,52 @@ module xt_excise_cover (
   end
 
   // Every pass, and every K and the smallest and largest N of a forward frame
-  cover_forward :
+  c_exc_forward :
   cover property (@(posedge clk) disable iff (!rst_n) taken && s_cmd_pass == P_FORWARD);
-  cover_scan :
+  c_exc_scan :
   cover property (@(posedge clk) disable iff (!rst_n) taken && s_cmd_pass == P_SCAN);
-  cover_inverse :
+  c_exc_inverse :
   cover property (@(posedge clk) disable iff (!rst_n) taken && s_cmd_pass == P_INVERSE);
-  cover_pack :
+  c_exc_pack :
   cover property (@(posedge clk) disable iff (!rst_n) taken && s_cmd_pass == P_PACK);
-  cover_pack_done :
+  c_exc_pack_done :
   cover property (@(posedge clk) disable iff (!rst_n) m_done[P_PACK]);
-  cover_k1 :
+  c_exc_k1 :
   cover property (@(posedge clk) disable iff (!rst_n)
       taken && s_cmd_pass == P_FORWARD && s_cmd_log2k == 0);
-  cover_k2 :
+  c_exc_k2 :
   cover property (@(posedge clk) disable iff (!rst_n)
       taken && s_cmd_pass == P_FORWARD && s_cmd_log2k == 1);
-  cover_k4 :
+  c_exc_k4 :
   cover property (@(posedge clk) disable iff (!rst_n)
       taken && s_cmd_pass == P_FORWARD && s_cmd_log2k == 2);
-  cover_n1024 :
+  c_exc_n1024 :
   cover property (@(posedge clk) disable iff (!rst_n)
       taken && s_cmd_pass == P_FORWARD && s_cmd_log2n == 10);
-  cover_n8192 :
+  c_exc_n8192 :
   cover property (@(posedge clk) disable iff (!rst_n)
       taken && s_cmd_pass == P_FORWARD && s_cmd_log2n == 13);
 
   // Zeroed count and shift when the last pack pass of an activation ends
-  cover_zeroed_none :
+  c_exc_zeroed_none :
   cover property (@(posedge clk) disable iff (!rst_n) m_done[P_PACK] && res_zeroed == 0);
-  cover_zeroed_some :
+  c_exc_zeroed_some :
   cover property (@(posedge clk) disable iff (!rst_n) m_done[P_PACK] && res_zeroed != 0);
-  cover_shift_low :
+  c_exc_shift_low :
   cover property (@(posedge clk) disable iff (!rst_n) m_done[P_PACK] && res_shift == 0);
-  cover_shift_high :
+  c_exc_shift_high :
   cover property (@(posedge clk) disable iff (!rst_n) m_done[P_PACK] && res_shift == 15);
 
   // A flush (abort, memory error or slot end) inside each pass
-  cover_flush_forward :
+  c_exc_flush_forward :
   cover property (@(posedge clk) disable iff (!rst_n) flush && busy_reg[P_FORWARD]);
-  cover_flush_scan :
+  c_exc_flush_scan :
   cover property (@(posedge clk) disable iff (!rst_n) flush && busy_reg[P_SCAN]);
   // Count a flush just after an inverse read too, because an abort during the read arrives then
-  cover_flush_inverse :
+  c_exc_flush_inverse :
   cover property (@(posedge clk) disable iff (!rst_n)
       flush && (busy_reg[P_INVERSE] || inverse_ended_reg < 3'd4));
-  cover_flush_pack :
+  c_exc_flush_pack :
   cover property (@(posedge clk) disable iff (!rst_n) flush && busy_reg[P_PACK]);
 
 endmodule
