@@ -55,10 +55,13 @@ module xt_excise_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_valid |-> m_fr_desc[`XT_DESC_INVERSE]);
 
-  // A command waits, unchanged, until it is taken
+  // A waiting command never changes its pass
+  // The sequencer withdraws a waiting command when the activation stops,
+  // some cycles before the flush, so withdrawal is allowed here and the
+  // sequencer's checker ties it to the stop.
   a_command_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      s_cmd_valid && !s_cmd_ready |=> s_cmd_valid && $stable(
+      s_cmd_valid && !s_cmd_ready |=> !s_cmd_valid || $stable(
       s_cmd_pass
   ));
 

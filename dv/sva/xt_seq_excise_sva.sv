@@ -79,6 +79,11 @@ module xt_seq_excise_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    !active |-> !m_prep_valid && !m_cmd_valid && !m_go);
 
+  // A waiting command is withdrawn only when the activation stops
+  a_command_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_cmd_valid && !s_cmd_ready && !stop |=> m_cmd_valid && $stable(m_cmd_pass));
+
   // Done only with every frame written and none in the engine input
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> fly_reg == '0 && unwritten_reg == '0);
