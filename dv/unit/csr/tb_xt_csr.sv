@@ -41,7 +41,8 @@ module tb_xt_csr;
   localparam int W_TRK_CMD = 'h00D;
   localparam int W_TRK_TRACKED = 'h00E;
   localparam int W_TRK = 'h180;
-  localparam int TRK_SETTINGS = 6;
+  // Eight register slots per link, the status in slot 6 among the settings
+  localparam int TRK_SETTINGS = 8;
   localparam int TRK_STATUS = 6;
 
   logic                   clk = 1'b0;
@@ -291,19 +292,21 @@ module tb_xt_csr;
     for (int w = W_TRK_DROPS; w <= W_TRK_TRACKED; w++) kind[w] = K_DYN;
     kind[W_TRK_CMD] = K_WO;
     for (int l = 0; l < LINKS; l++) begin
-      for (int r = 0; r < TRK_SETTINGS; r++) kind[W_TRK+8*l+r] = K_RW;
+      for (int r = 0; r < TRK_SETTINGS; r++) if (r != TRK_STATUS) kind[W_TRK+8*l+r] = K_RW;
       kind[W_TRK+8*l+TRK_STATUS] = K_DYN;
       mask[W_TRK+8*l+0] = 32'h000F_0F0F;
-      mask[W_TRK+8*l+1] = 32'h0F0F_0F0F;
+      mask[W_TRK+8*l+1] = 32'hFFFF_0F0F;
       mask[W_TRK+8*l+2] = 32'hFFFF_FFFF;
       mask[W_TRK+8*l+3] = 32'h0000_FFFF;
       mask[W_TRK+8*l+4] = 32'h0000_FFFF;
       mask[W_TRK+8*l+5] = 32'h0000_00FF;
+      mask[W_TRK+8*l+7] = 32'h00FF_FFFF;
       rstv[W_TRK+8*l+0] = 32'h0002_0A0A;
-      rstv[W_TRK+8*l+1] = 32'h0205_0202;
+      rstv[W_TRK+8*l+1] = 32'h3254_0202;
       rstv[W_TRK+8*l+3] = 32'h0000_0800;
       rstv[W_TRK+8*l+4] = 32'h0000_FFA0;
       rstv[W_TRK+8*l+5] = 32'h0000_0008;
+      rstv[W_TRK+8*l+7] = 32'h0000_7482;
     end
     kind[W_REQUANT] = K_RW;
     mask[W_REQUANT] = 32'h7;
@@ -406,6 +409,9 @@ module tb_xt_csr;
       check_eq(c[`XT_TCFG_KP], committed[l][1][11:8], $sformatf("trk_cfg kp link %0d", l));
       check_eq(c[`XT_TCFG_KI], committed[l][1][19:16], $sformatf("trk_cfg ki link %0d", l));
       check_eq(c[`XT_TCFG_KF], committed[l][1][27:24], $sformatf("trk_cfg kf link %0d", l));
+      check_eq(c[`XT_TCFG_KF_TRACK], committed[l][1][23:20], $sformatf("trk_cfg kf_track link %0d", l));
+      check_eq(c[`XT_TCFG_KF_LIVE], committed[l][1][31:28], $sformatf("trk_cfg kf_live link %0d", l));
+      check_eq(c[`XT_TCFG_FREQ_THR], committed[l][7][23:0], $sformatf("trk_cfg freq_thr link %0d", l));
       check_eq(c[`XT_TCFG_AID], committed[l][2], $sformatf("trk_cfg aid link %0d", l));
       check_eq(c[`XT_TCFG_PLL_THR], committed[l][3][15:0], $sformatf("trk_cfg pll link %0d", l));
       check_eq(c[`XT_TCFG_CN0_THR], committed[l][4][15:0], $sformatf("trk_cfg cn0 link %0d", l));
@@ -1380,7 +1386,7 @@ module tb_xt_csr;
       periods[19:16] = 4'(i * 5);
       write_reg(W_TRK + 8 * l, periods);
       for (int r = 1; r < TRK_SETTINGS; r++) begin
-        if ($urandom_range(0, 1)) write_reg(W_TRK + 8 * l + r, $urandom);
+        if (r != TRK_STATUS && $urandom_range(0, 1)) write_reg(W_TRK + 8 * l + r, $urandom);
       end
       check_outputs();
       cmd[0] = (i % 4 != 3);
@@ -1393,6 +1399,7 @@ module tb_xt_csr;
     check_eq(stops_seen, stops, "stop commands seen");
     for (int l = 0; l < LINKS; l++) begin
       for (int r = 0; r < TRK_SETTINGS; r++) begin
+        if (r == TRK_STATUS) continue;
         read_expect(W_TRK + 8 * l + r, mval[W_TRK+8*l+r], $sformatf("setting %0d link %0d", r, l));
       end
     end
