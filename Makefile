@@ -59,7 +59,7 @@ synth-units:
 TRK_UNITS = xt_trk_fifo xt_trk_ctx xt_trk_loop xt_trk_live xt_trk_handoff xt_trk_lane \
 	xt_trk_lane_pass xt_trk_prop xt_trk_strobe xt_trk_top_logic
 PNR_UNITS = xt_frame_mux xt_specwr xt_codegen_gen xt_ingress xt_wipe xt_codegen_jump \
-	xt_xmul xt_fold xt_csr xt_mem xt_seq xt_verify xt_peak $(TRK_UNITS) xt_fft
+	xt_xmul xt_fold xt_csr xt_mem xt_seq xt_verify xt_peak xt_excise $(TRK_UNITS) xt_fft
 PNR_PARAMS_xt_fft = LOG2_MAX=8 FLOP_LINE_BITS=512
 PNR_PARAMS_xt_peak = LOG2N_MAX=10 LOG2_BLOCKS=6
 PNR_TOP_xt_trk_lane_pass = xt_trk_lane
