@@ -962,8 +962,9 @@ def test_lock_loss(sc, args):
         sc.strobe_at(sc.count - 8, tag="noise")
     sc.stream()
     lost = sc.state(4)
+    # Keep the expected reads of a lost link, so that a model that holds lock makes the test fail in simulation
     if lost != LOST:
-        raise SystemExit("model: lock not lost on noise (state %d)" % lost)
+        print("model: lock not lost on noise (state %d); the reads below still expect it lost" % lost)
     sc.wait(2000)
     sc.read(trk_reg(4, TRK_STATUS), LOST, 7, "TRK_STATUS state lost")
     sc.read(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, "interrupt 4 lock lost")
