@@ -46,6 +46,7 @@ rtl/seq/xt_seq_budget.v
 rtl/seq/xt_seq_banks.v
 rtl/seq/xt_seq_sched.v
 rtl/seq/xt_seq_excise.v
+rtl/seq/xt_seq_control.v
 rtl/seq/xt_seq.v
 rtl/seq/xt_frame_mux.v
 rtl/trk/xt_trk_fifo.v

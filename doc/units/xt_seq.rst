@@ -18,7 +18,9 @@ The unit is split into these modules, all in ``rtl/seq``:
    * - Module
      - Contents
    * - ``xt_seq``
-     - Top level, job state machine, results
+     - Top level, connections of the modules below, frame source merge
+   * - ``xt_seq_control``
+     - Job state machine, queued-job aborts, results and tracker handoff
    * - ``xt_seq_queue``
      - Job store, validation, link states, saved cursors
    * - ``xt_seq_coverage``

@@ -289,7 +289,7 @@ localparam int DECIDE_ST_HOLD = 8;
 task automatic wait_candidate_state(int state, longint bound, string what);
   arm_watchdog(bound, what);
   @(negedge clk);
-  while (!(dut.u_seq.state_reg == 4'(state) && dut.u_seq.outcome_reg == 3'(SEQ_OUT_VERIFY)))
+  while (!(dut.u_seq.state_reg == 4'(state) && dut.u_seq.u_control.outcome_reg == 3'(SEQ_OUT_VERIFY)))
     @(negedge clk);
   disarm_watchdog();
 endtask

@@ -200,8 +200,8 @@ module seq_job_formal (
       .verify_grant    (verify_grant),
       .verify_abort    (verify_abort),
       .s_vdone_valid   (s_vdone_valid),
-      .abort_here      (dut.abort_here),
-      .error_here      (dut.error_here),
+      .abort_here      (dut.u_control.abort_here),
+      .error_here      (dut.u_control.error_here),
       .cursor_step     (dut.cursor_step),
       .cursor_bin      (dut.cursor_bin_index),
       .cursor_busy     (dut.cursor_busy),
@@ -213,20 +213,20 @@ module seq_job_formal (
       .store_saved     (dut.u_queue.saved_reg),
       .store_job       (store_job),
       .store_cursor    (store_cursor),
-      .saved           (dut.saved_reg),
+      .saved           (dut.u_control.saved_reg),
       .saved_cell      (dut.saved_cell_reg),
       .cursor_cell     (dut.cursor_cell),
       .cursor_init     (dut.cursor_init),
       .cursor_load     (dut.cursor_load),
-      .cursor_set      (dut.cursor_set_reg),
+      .cursor_set      (dut.u_control.cursor_set_reg),
       .save            (dut.save),
       .submit_stages   ({dut.u_queue.stage2_reg, dut.u_queue.stage1_reg}),
-      .abort_pending   (dut.abort_pending_reg),
+      .abort_pending   (dut.u_control.abort_pending_reg),
       .set_state       (dut.set_state),
       .set_link        (dut.set_link),
       .set_value       (dut.set_value),
-      .outcome         (dut.outcome_reg),
-      .drain_wait      (dut.drain_wait_reg)
+      .outcome         (dut.u_control.outcome_reg),
+      .drain_wait      (dut.u_control.drain_wait_reg)
   );
 
   // Jobs of these proofs never ask for excision, so the excision stage stays idle; the facts are
@@ -247,8 +247,8 @@ module seq_job_formal (
                                               job_answer))));
   a_excise_idle :
   assert property (@(posedge clk) !rst_n || (dut.state_reg != 4'd12 && !dut.excise_start &&
-                                           !dut.excise_stop && !dut.excise_stop_reg &&
-                                           !dut.cleaned_reg && !dut.excise_active &&
+                                           !dut.excise_stop && !dut.u_control.excise_stop_reg &&
+                                           !dut.u_control.cleaned_reg && !dut.excise_active &&
                                            dut.excise_idle && dut.excise_engine == '0 &&
                                            !dut.u_excise.m_prep_valid && !dut.u_excise.m_go &&
                                            !dut.u_excise.m_cmd_valid && !dut.u_excise.m_flush));
