@@ -311,7 +311,7 @@ Uncovered points
    * - ``xt_peak.v:234``
      - Flush of the peak search, which is tied low at the top level and in
        the unit testbench.
-   * - ``xt_trk_loop.v:548`` else
+   * - ``xt_trk_loop.v:558`` else
      - The indicator step waiting for its operand in its second phase.
    * - ``xt_trk_prop.v:131``, ``xt_trk_strobe.v:132``
      - Default arms of phase state cases whose unused encodings are never

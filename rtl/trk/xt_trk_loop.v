@@ -377,6 +377,16 @@ module xt_trk_loop #(
       (step_reg == ST_RATE_AID) ? aid_ready_reg :
       (step_reg == ST_RATE_DLL) ? error_ready_reg : 1'b1;
 
+  // Sign-extend the words to the adder width
+  wire signed [ALU_W-1:0] freq_wide = {{(ALU_W - 32) {freq[31]}}, freq};
+  wire signed [ALU_W-1:0] pll_int_wide = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+  wire signed [ALU_W-1:0] pll_int_doubled = {{(ALU_W - 33) {pll_int[31]}}, pll_int, 1'b0};
+  wire signed [ALU_W-1:0] pll_old_wide = {{(ALU_W - 32) {pll_old_reg[31]}}, pll_old_reg};
+  wire signed [ALU_W-1:0] fcw_before_wide = {{(ALU_W - 32) {fcw_before[31]}}, fcw_before};
+  wire signed [ALU_W-1:0] fcw_used_wide = {{(ALU_W - 32) {fcw_used[31]}}, fcw_used};
+  wire signed [ALU_W-1:0] steady_aid_wide = {{(ALU_W - 33) {steady_aid[32]}}, steady_aid};
+  wire signed [ALU_W-1:0] aid_wide = {{(ALU_W - 33) {aid[32]}}, aid};
+
   // Select the adder operands of each step
   reg alu_step;
   reg signed [ALU_W-1:0] alu_a;
@@ -412,17 +422,17 @@ module xt_trk_loop #(
         alu_carry = 1'b1;
       end
       ST_GATE, ST_FREQ_ABS: begin
-        alu_b     = {{(ALU_W - 32) {freq[31]}}, freq};
+        alu_b     = freq_wide;
         alu_sub   = freq[31];
         alu_carry = freq[31];
       end
       ST_WORDS: begin
-        alu_a = {{(ALU_W - 32) {fcw_before[31]}}, fcw_before};
-        alu_b = {{(ALU_W - 32) {fcw_used[31]}}, fcw_used};
+        alu_a = fcw_before_wide;
+        alu_b = fcw_used_wide;
       end
       ST_WORDS_PLL: begin
         alu_a     = scratch_reg;
-        alu_b     = {{(ALU_W - 33) {pll_int[31]}}, pll_int, 1'b0};
+        alu_b     = pll_int_doubled;
         alu_sub   = 1'b1;
         alu_carry = 1'b1;
       end
@@ -437,47 +447,47 @@ module xt_trk_loop #(
       end
       ST_FREQ_DIFF: begin
         alu_a     = meas_reg;
-        alu_b     = {{(ALU_W - 32) {freq[31]}}, freq};
+        alu_b     = freq_wide;
         alu_sub   = 1'b1;
         alu_carry = 1'b1;
       end
       ST_FREQ: begin
-        alu_a     = {{(ALU_W - 32) {freq[31]}}, freq};
+        alu_a     = freq_wide;
         alu_b     = use_fll ? scratch_reg : {ALU_W{1'b0}};
         alu_shift = (head_lane == LANE_HANDOFF) ? {3'd0, cfg_kf} : FREQ_SHIFT;
       end
       ST_FREQ_ADD: begin
-        alu_a = {{(ALU_W - 32) {freq[31]}}, freq};
-        alu_b = {{(ALU_W - 32) {pll_old_reg[31]}}, pll_old_reg};
+        alu_a = freq_wide;
+        alu_b = pll_old_wide;
       end
       ST_FREQ_SUB: begin
         alu_a     = scratch_reg;
-        alu_b     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+        alu_b     = pll_int_wide;
         alu_sub   = 1'b1;
         alu_carry = 1'b1;
       end
       ST_PLL_P: begin
-        alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+        alu_a     = pll_int_wide;
         alu_b     = use_integrator ? phi_scaled : {ALU_W{1'b0}};
         alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_ki} + {1'b0, gap_reg};
       end
       ST_PLL_F: begin
-        alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+        alu_a     = pll_int_wide;
         alu_b     = fll_step ? meas_reg : {ALU_W{1'b0}};
         alu_shift = {3'd0, kf_select};
       end
       ST_FCW: begin
-        alu_a     = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
+        alu_a     = pll_int_wide;
         alu_b     = phi_scaled;
         alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kp};
       end
       ST_RATE0: begin
         alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
-        alu_b = {{(ALU_W - 33) {steady_aid[32]}}, steady_aid};
+        alu_b = steady_aid_wide;
       end
       ST_RATE_AID: begin
         alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
-        alu_b = {{(ALU_W - 33) {aid[32]}}, aid};
+        alu_b = aid_wide;
       end
       ST_RATE_DLL: begin
         alu_a     = {{(ALU_W - RATE_W) {1'b0}}, rate_reg};
