@@ -19,7 +19,7 @@
 #define XT_TRK_CMD                 0x034u
 #define XT_TRK_TRACKED             0x038u
 
-#define XT_ID_VALUE                0x58540100u
+#define XT_ID_VALUE                0x58540101u
 #define XT_ID_BLOCK_SHIFT          16
 #define XT_ID_BLOCK_MASK           0xFFFF0000u
 #define XT_ID_MAJOR_SHIFT          8
@@ -27,7 +27,7 @@
 #define XT_ID_MINOR_SHIFT          0
 #define XT_ID_MINOR_MASK           0x000000FFu
 #define XT_VERSION_MAJOR           1u
-#define XT_VERSION_MINOR           0u
+#define XT_VERSION_MINOR           1u
 
 #define XT_STATUS_LINK_BUSY_SHIFT  0
 #define XT_STATUS_LINK_BUSY_MASK   0x000000FFu
