@@ -40,7 +40,6 @@ module xt_excise_pack (
   localparam QPRE_W = 21;
   localparam STAGES = 8;
   localparam SETUP_W = 3;
-  localparam [SETUP_W-1:0] READ_START = 3'd4;
   localparam signed [PRE_W-1:0] PRE_ONE = 1;
   localparam signed [QPRE_W-1:0] QPRE_ONE = 1;
   localparam signed [EXP_W-1:0] ALIGN_MAX = 16;
@@ -48,17 +47,8 @@ module xt_excise_pack (
   localparam signed [EXP_W-1:0] LEFT_MAX = -3;
   localparam [`XT_LANE_AW-1:0] CHANNEL_STRIDE = 16'h1000;
 
-  // Steps of a pass
-  localparam [1:0] STEP_IDLE = 2'd0;
-  localparam [1:0] STEP_SETUP = 2'd1;
-  localparam [1:0] STEP_READ = 2'd2;
-  localparam [1:0] STEP_DRAIN = 2'd3;
-
   integer i;
 
-  reg [1:0] step_reg;
-  reg [SETUP_W-1:0] setup_reg;
-  reg [BEAT_W-1:0] beat_reg;
   reg [`XT_LANE_AW-1:0] base_reg[0:2];
   reg [1:0] phase_reg;
   reg [`XT_LOG2N_W-1:0] log2n_reg;
@@ -66,48 +56,44 @@ module xt_excise_pack (
   reg signed [EXP_W-1:0] gain_reg;
 
   wire [BEAT_W-1:0] beats = {{(BEAT_W - 2) {1'b0}}, 2'b10} << log2n_reg;
-  wire read = step_reg == STEP_READ;
-  wire read_last = read && beat_reg == beats - 1'b1;
-  wire block = |(beat_reg & ({{(BEAT_W - 1) {1'b0}}, 1'b1} << log2n_reg));
-  wire [OFFSET_W-1:0] offset = beat_reg[OFFSET_W-1:0] & ~({OFFSET_W{1'b1}} << log2n_reg);
+  wire load;
+  wire setup;
+  wire [SETUP_W-1:0] setup_count;
+  wire read;
+  wire read_last;
+  wire [BEAT_W-1:0] beat;
+  wire block = |(beat & ({{(BEAT_W - 1) {1'b0}}, 1'b1} << log2n_reg));
+  wire [OFFSET_W-1:0] offset = beat[OFFSET_W-1:0] & ~({OFFSET_W{1'b1}} << log2n_reg);
   reg [STAGES-1:0] pipe_valid_reg;
   reg write0_reg;
   reg write1_reg;
   reg done_reg;
-
-  assign busy = step_reg != STEP_IDLE;
+  wire drained = pipe_valid_reg == {STAGES{1'b0}} && !write0_reg && !write1_reg && !done_reg;
 
   // Sequence the pass
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      step_reg  <= STEP_IDLE;
-      setup_reg <= {SETUP_W{1'b0}};
-      beat_reg  <= {BEAT_W{1'b0}};
-    end else begin
-      case (step_reg)
-        STEP_IDLE: begin
-          setup_reg <= {SETUP_W{1'b0}};
-          beat_reg  <= {BEAT_W{1'b0}};
-          if (start) step_reg <= STEP_SETUP;
-        end
-        STEP_SETUP: begin
-          setup_reg <= setup_reg + 1'b1;
-          if (setup_reg == READ_START) step_reg <= STEP_READ;
-        end
-        STEP_READ: begin
-          beat_reg <= beat_reg + 1'b1;
-          if (read_last) step_reg <= STEP_DRAIN;
-        end
-        default: begin
-          if (pipe_valid_reg == {STAGES{1'b0}} && !write0_reg && !write1_reg && !done_reg)
-            step_reg <= STEP_IDLE;
-        end
-      endcase
-    end
-  end
+  xt_excise_pass #(
+      .BEAT_W (BEAT_W),
+      .SETUP_W(SETUP_W)
+  ) u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .start(start),
+      .beats(beats),
+      .drained(drained),
+      .busy(busy),
+      .load(load),
+      .setup(setup),
+      .setup_count(setup_count),
+      .read(read),
+      .read_last(read_last),
+      .beat(beat)
+  );
+
+  wire unused_setup = ^{setup, setup_count};
 
   always @(posedge clk) begin
-    if (start && step_reg == STEP_IDLE) begin
+    if (load) begin
       base_reg[0] <= start_base0;
       base_reg[1] <= start_base1;
       base_reg[2] <= start_base2;

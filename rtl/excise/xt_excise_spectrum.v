@@ -40,20 +40,11 @@ module xt_excise_spectrum (
   localparam LIMIT_W = 53;
   localparam PRODUCT_W = 47;
   localparam SETUP_W = 3;
-  localparam [SETUP_W-1:0] READ_START = 3'd4;
   localparam PIPE = 10;
   localparam RETURN = `XT_MEM_RD_LATENCY;
 
-  // Steps of a pass
-  localparam [1:0] STEP_IDLE = 2'd0;
-  localparam [1:0] STEP_SETUP = 2'd1;
-  localparam [1:0] STEP_READ = 2'd2;
-  localparam [1:0] STEP_DRAIN = 2'd3;
-
   integer i;
 
-  reg [1:0] step_reg;
-  reg [SETUP_W-1:0] setup_reg;
   reg inverse_reg;
   reg [`XT_LANE_AW-1:0] base_reg;
   reg [`XT_LOG2N_W-1:0] log2n_reg;
@@ -62,48 +53,41 @@ module xt_excise_spectrum (
   reg [14:0] count_reg;
   reg [`XT_FR_EXP_W-1:0] exp_reg;
   reg [`XT_DESC_W-1:0] desc_reg;
-  reg [BEAT_W-1:0] beat_reg;
   reg [PIPE-1:0] pipe_valid_reg;
   reg [PIPE-1:0] pipe_first_reg;
   reg [PIPE-1:0] pipe_last_reg;
 
   wire [BEAT_W-1:0] beats = {{(BEAT_W - 1) {1'b0}}, 1'b1} << log2n_reg;
-  wire read = step_reg == STEP_READ;
-  wire read_last = read && beat_reg == beats - 1'b1;
   wire drained = pipe_valid_reg == {PIPE{1'b0}};
-
-  assign busy = step_reg != STEP_IDLE;
+  wire load;
+  wire setup;
+  wire [SETUP_W-1:0] setup_count;
+  wire read;
+  wire read_last;
+  wire [BEAT_W-1:0] beat;
 
   // Sequence the pass
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      step_reg  <= STEP_IDLE;
-      setup_reg <= {SETUP_W{1'b0}};
-      beat_reg  <= {BEAT_W{1'b0}};
-    end else begin
-      case (step_reg)
-        STEP_IDLE: begin
-          setup_reg <= {SETUP_W{1'b0}};
-          beat_reg  <= {BEAT_W{1'b0}};
-          if (start) step_reg <= STEP_SETUP;
-        end
-        STEP_SETUP: begin
-          setup_reg <= setup_reg + 1'b1;
-          if (setup_reg == READ_START) step_reg <= STEP_READ;
-        end
-        STEP_READ: begin
-          beat_reg <= beat_reg + 1'b1;
-          if (read_last) step_reg <= STEP_DRAIN;
-        end
-        default: begin
-          if (drained) step_reg <= STEP_IDLE;
-        end
-      endcase
-    end
-  end
+  xt_excise_pass #(
+      .BEAT_W (BEAT_W),
+      .SETUP_W(SETUP_W)
+  ) u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .start(start),
+      .beats(beats),
+      .drained(drained),
+      .busy(busy),
+      .load(load),
+      .setup(setup),
+      .setup_count(setup_count),
+      .read(read),
+      .read_last(read_last),
+      .beat(beat)
+  );
 
   always @(posedge clk) begin
-    if (start && step_reg == STEP_IDLE) begin
+    if (load) begin
       inverse_reg <= start_inverse;
       base_reg <= start_base;
       log2n_reg <= start_log2n;
@@ -126,11 +110,11 @@ module xt_excise_spectrum (
     thr_low_reg   <= total_reg * thr_reg[3:0];
     thr_high_reg  <= total_reg * thr_reg[7:4];
     thr_total_reg <= {4'd0, thr_low_reg} + {thr_high_reg, 4'd0};
-    if (step_reg == STEP_SETUP && setup_reg == 3'd3) limit_reg <= thr_total_reg >> limit_shift;
+    if (setup && setup_count == 3'd3) limit_reg <= thr_total_reg >> limit_shift;
   end
 
   // Read both lanes of one beat
-  wire [`XT_LANE_AW-1:0] address = base_reg + {{(`XT_LANE_AW - BEAT_W) {1'b0}}, beat_reg};
+  wire [`XT_LANE_AW-1:0] address = base_reg + {{(`XT_LANE_AW - BEAT_W) {1'b0}}, beat};
 
   assign m_mem_req  = {read, read};
   assign m_mem_addr = read ? {1'b1, address, 1'b0, address} : {2 * `XT_MEM_AW{1'b0}};
@@ -142,7 +126,7 @@ module xt_excise_spectrum (
       pipe_last_reg  <= {PIPE{1'b0}};
     end else begin
       pipe_valid_reg <= {pipe_valid_reg[PIPE-2:0], read};
-      pipe_first_reg <= {pipe_first_reg[PIPE-2:0], read && beat_reg == {BEAT_W{1'b0}}};
+      pipe_first_reg <= {pipe_first_reg[PIPE-2:0], read && beat == {BEAT_W{1'b0}}};
       pipe_last_reg  <= {pipe_last_reg[PIPE-2:0], read_last};
     end
   end
@@ -261,7 +245,7 @@ module xt_excise_spectrum (
       out_data1_reg <= (out_next && !zero1_reg) ? word_reg[5][63:32] : {`XT_FR_DATA_W{1'b0}};
       inverse_end_reg <= out_last_reg;
     end
-    if (step_reg == STEP_SETUP) zeroed_reg <= 15'd0;
+    if (setup) zeroed_reg <= 15'd0;
     else if (out_next) zeroed_reg <= zeroed_reg + {14'd0, zero0_reg} + {14'd0, zero1_reg};
   end
 
