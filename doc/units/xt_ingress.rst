@@ -80,6 +80,10 @@ Ports
      - out
      - 48
      - Sample time of capture sample 0, held until the next ``cap_start``
+   * - ``cap_half``
+     - out
+     - 1
+     - Pulse, the last word of channel 1 (lane bank 0) has been written
    * - ``cap_done``
      - out
      - 1
@@ -233,6 +237,17 @@ last beat). The memory checks ownership against the owner in the cycle of
 the request, so you can move the capture banks to another port as soon as
 you see ``cap_done``.
 
+Channel 1 is complete one half earlier. Sample ``2*N*K - 1`` writes the
+last word of lane bank 0 of both lanes, and ``cap_half`` pulses in the cycle
+of that write request, so you can move lane bank 0 to a reader as soon as
+you see ``cap_half`` while channel 2 is still written to lane bank 1.
+``cap_half`` follows the rules of ``cap_done``: it pulses once per capture,
+before ``cap_done``, and never for a beat that ends the capture with a drop
+(a beat with ``tlast`` high on sample ``2*N*K - 1`` gives ``cap_drop``
+only) or after ``cap_abort`` has cancelled the capture. A capture dropped or
+aborted later in channel 2 has given ``cap_half`` and gives no
+``cap_done``.
+
 Capture drop
 ~~~~~~~~~~~~
 
@@ -257,16 +272,17 @@ Abort
 ``cap_abort`` in cycle ``a`` cancels the running capture and any capture
 whose start beat was accepted before cycle ``a`` and has not yet given
 ``cap_start``. From cycle ``a+1`` on, the ingress issues no write,
-``cap_start``, ``cap_done`` or ``cap_drop`` for it. Outputs already in
+``cap_start``, ``cap_half``, ``cap_done`` or ``cap_drop`` for it. Outputs already in
 cycle ``a`` stand. A slot start accepted in cycle ``a`` or later is handled
 normally.
 
 Ordering
 ~~~~~~~~
 
-For every capture, ``cap_start`` comes first, then the writes, then exactly
-one of ``cap_done`` or ``cap_drop``, unless the capture is aborted, in which
-case neither follows. The ``cap_start`` of the next capture comes at least
+For every capture, ``cap_start`` comes first, then the writes with
+``cap_half`` on the last write of channel 1, then exactly one of ``cap_done``
+or ``cap_drop``, unless the capture is aborted, in which case neither
+follows. The ``cap_start`` of the next capture comes at least
 one cycle after the ``cap_done`` or ``cap_drop`` of the previous one. Writes are issued only between ``cap_start`` (the
 cycle of the first write at the earliest) and the end of the capture.
 ``m_mem_req`` is never high outside a capture.
@@ -295,7 +311,8 @@ Timing summary
        ``cap_log2n``, ``cap_log2k`` sampled
      - ``t``
    * - ``m_trk_*``, ``slot_start``, ``sat_event``, ``cap_start``,
-       ``cap_done``, ``cap_drop``, ``m_mem_*`` write for the beat
+       ``cap_half``, ``cap_done``, ``cap_drop``, ``m_mem_*`` write for the
+       beat
      - ``t+4``
 
 The pipeline has one registered stage for input, one for slot decode and

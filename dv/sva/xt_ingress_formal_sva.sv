@@ -12,6 +12,7 @@ module xt_ingress_formal_sva #(
     input logic [`XT_LOG2K_W-1:0] cap_log2k,
     input logic                   cap_abort,
     input logic                   cap_start,
+    input logic                   cap_half,
     input logic                   cap_done,
     input logic                   cap_drop,
     input logic                   m_mem_req,
@@ -54,9 +55,14 @@ module xt_ingress_formal_sva #(
         LW'(address[`XT_BANK_AW-1:0]) < channel_words;
   endfunction
 
+  // Channel 1 complete in the open capture
+  logic half_reg;
+
   always_ff @(posedge clk) begin
     if (!rst_n) open_reg <= 1'b0;
     else open_reg <= in_capture && !cap_done && !cap_drop && !cap_abort;
+    if (!rst_n) half_reg <= 1'b0;
+    else half_reg <= (cap_half || (half_reg && !cap_start)) && !cap_done && !cap_drop && !cap_abort;
     if (cap_start) begin
       log2n_reg <= log2n_pipe_reg[3];
       log2k_reg <= log2k_pipe_reg[3];
@@ -113,12 +119,25 @@ module xt_ingress_formal_sva #(
   a_start_after_end :
   assert property (@(posedge clk) !rst_n || !cap_start || !open_reg);
 
-  // Each word of the region written once, all of them by the done pulse
+  // Channel 1 complete once per capture, with a write, before the end, and channel 2 alone after
+  a_half_inside :
+  assert property (@(posedge clk) !rst_n || !cap_half || (in_capture && m_mem_req && !half_reg));
+  a_half_alone :
+  assert property (@(posedge clk) !rst_n || !cap_half || !(cap_done || cap_drop));
+  a_done_after_half :
+  assert property (@(posedge clk) !rst_n || !cap_done || half_reg);
+  a_channel2_after_half :
+  assert property (@(posedge clk) !rst_n || !half_reg || !m_mem_req || m_mem_addr[`XT_BANK_AW]);
+
+  // Each word of the region written once, all of them by the done pulse, channel 1 by the half
   if (CHECK_WORDS) begin : g_words
     a_word_once :
     assert property (@(posedge clk) !rst_n || !in_capture || hits_now <= 2'd1);
     a_word_done :
     assert property (@(posedge clk) !rst_n || !cap_done || !tracked_in_region || hits_now == 2'd1);
+    a_word_half :
+    assert property (@(posedge clk) !rst_n || !cap_half || !tracked_in_region ||
+                     track_addr[`XT_BANK_AW] || hits_now == 2'd1);
   end
 
 endmodule
@@ -133,6 +152,7 @@ bind xt_ingress xt_ingress_formal_sva u_formal_sva (
     .cap_log2k           (cap_log2k),
     .cap_abort           (cap_abort),
     .cap_start           (cap_start),
+    .cap_half            (cap_half),
     .cap_done            (cap_done),
     .cap_drop            (cap_drop),
     .m_mem_req           (m_mem_req),

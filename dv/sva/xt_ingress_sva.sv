@@ -8,6 +8,7 @@ module xt_ingress_sva (
     input wire                  s_axis_sample_tready,
     input wire                  cap_abort,
     input wire                  cap_start,
+    input wire                  cap_half,
     input wire                  cap_done,
     input wire                  cap_drop,
     input wire                  slot_start,
@@ -18,14 +19,17 @@ module xt_ingress_sva (
     input wire [`XT_MEM_AW-1:0] m_mem_addr
 );
 
-  // Track the capture between start and its end
+  // Track the capture between start and its end, and its first half
   reg open_reg;
+  reg half_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       open_reg <= 1'b0;
+      half_reg <= 1'b0;
     end else begin
       open_reg <= (open_reg || cap_start) && !cap_done && !cap_drop && !cap_abort;
+      half_reg <= (half_reg || cap_half) && !cap_start && !cap_done && !cap_drop && !cap_abort;
     end
   end
 
@@ -60,6 +64,18 @@ module xt_ingress_sva (
   a_done_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(cap_done && cap_drop));
 
+  // Channel 1 complete once per capture, with a write, before the end and never after an abort
+  a_half_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cap_half |-> open_reg && m_mem_req && !half_reg);
+  a_half_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cap_half |-> !cap_start && !cap_done && !cap_drop && !$past(
+      cap_abort
+  ));
+  a_done_after_half :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_done |-> half_reg);
+
   // Tracker beat four cycles after its acceptance
   a_tracker_latency :
   assert property (@(posedge clk) disable iff (!rst_n) m_trk_valid |-> $past(
@@ -70,7 +86,7 @@ module xt_ingress_sva (
   a_quiet_after_reset :
   assert property (@(posedge clk) rst_n && $past(
       !rst_n
-  ) |-> !m_mem_req && !cap_start && !cap_done && !cap_drop && !m_trk_valid && !slot_start &&
-      !sat_event);
+  ) |-> !m_mem_req && !cap_start && !cap_half && !cap_done && !cap_drop && !m_trk_valid &&
+      !slot_start && !sat_event);
 
 endmodule

@@ -20,6 +20,7 @@ module xt_ingress (
     // Capture status
     output wire                          cap_start,
     output wire [        `XT_TIME_W-1:0] cap_time,
+    output wire                          cap_half,
     output wire                          cap_done,
     output wire                          cap_drop,
     // Slot and time status
@@ -234,6 +235,7 @@ module xt_ingress (
       .quant_time  (s3_time_reg),
       .cap_start   (cap_start),
       .cap_time    (cap_time),
+      .cap_half    (cap_half),
       .cap_done    (cap_done),
       .cap_drop    (cap_drop),
       .m_mem_req   (m_mem_req),

@@ -22,6 +22,7 @@ module xt_ingress_capture (
     // Capture status
     output reg                    cap_start,
     output reg  [ `XT_TIME_W-1:0] cap_time,
+    output reg                    cap_half,
     output reg                    cap_done,
     output reg                    cap_drop,
     // Memory write channel
@@ -57,6 +58,7 @@ module xt_ingress_capture (
   reg [      POS_W-1:0] pos_mask;
   reg                   phase_wrap;
   reg                   pos_wrap;
+  reg                   half_sample;
   reg                   last_sample;
   reg                   drop;
   reg                   run_next;
@@ -84,6 +86,7 @@ module xt_ingress_capture (
     pos_mask = ~({POS_W{1'b1}} << (log2n_now + 4'd1));
     phase_wrap = (phase_now == phase_mask);
     pos_wrap = (pos_now == pos_mask);
+    half_sample = phase_wrap && pos_wrap && !chan_now;
     last_sample = phase_wrap && pos_wrap && chan_now;
     drop = (in_capture && beat_last && !last_sample) || slot_over;
 
@@ -123,6 +126,7 @@ module xt_ingress_capture (
   reg             s2_capture_reg;
   reg             s2_start_reg;
   reg             s2_drop_reg;
+  reg             s2_half_reg;
   reg             s2_done_reg;
   reg [      1:0] s2_phase_reg;
   reg [POS_W-1:0] s2_pos_reg;
@@ -133,11 +137,13 @@ module xt_ingress_capture (
       s2_capture_reg <= 1'b0;
       s2_start_reg   <= 1'b0;
       s2_drop_reg    <= 1'b0;
+      s2_half_reg    <= 1'b0;
       s2_done_reg    <= 1'b0;
     end else begin
       s2_capture_reg <= in_capture && !cap_abort;
       s2_start_reg   <= start;
       s2_drop_reg    <= drop && !cap_abort;
+      s2_half_reg    <= in_capture && half_sample && !drop && !cap_abort;
       s2_done_reg    <= in_capture && last_sample && !cap_abort;
     end
   end
@@ -163,6 +169,7 @@ module xt_ingress_capture (
   reg s3_capture_reg;
   reg s3_start_reg;
   reg s3_drop_reg;
+  reg s3_half_reg;
   reg s3_done_reg;
   reg [1:0] s3_phase_reg;
   reg [1:0] s3_byte_reg;
@@ -173,11 +180,13 @@ module xt_ingress_capture (
       s3_capture_reg <= 1'b0;
       s3_start_reg   <= 1'b0;
       s3_drop_reg    <= 1'b0;
+      s3_half_reg    <= 1'b0;
       s3_done_reg    <= 1'b0;
     end else begin
       s3_capture_reg <= s2_capture_reg && !cap_abort;
       s3_start_reg   <= s2_start_reg && !cap_abort;
       s3_drop_reg    <= s2_drop_reg && !cap_abort;
+      s3_half_reg    <= s2_half_reg && !cap_abort;
       s3_done_reg    <= s2_done_reg && !cap_abort;
     end
   end
@@ -210,6 +219,7 @@ module xt_ingress_capture (
       m_mem_wdata <= {`XT_WORD_W{1'b0}};
       cap_start   <= 1'b0;
       cap_time    <= {`XT_TIME_W{1'b0}};
+      cap_half    <= 1'b0;
       cap_done    <= 1'b0;
       cap_drop    <= 1'b0;
     end else begin
@@ -219,6 +229,7 @@ module xt_ingress_capture (
           {`XT_WORD_W{1'b0}};
       cap_start <= s3_start_reg && !cap_abort;
       if (s3_start_reg && !cap_abort) cap_time <= quant_time;
+      cap_half <= s3_half_reg && !cap_abort;
       cap_done <= s3_done_reg && !cap_abort;
       cap_drop <= s3_drop_reg && !cap_abort;
     end

@@ -21,6 +21,7 @@ module ingress_formal (
   logic                  s_axis_sample_tready;
   logic                  cap_start;
   logic [`XT_TIME_W-1:0] cap_time;
+  logic                  cap_half;
   logic                  cap_done;
   logic                  cap_drop;
   logic                  slot_start;
@@ -60,6 +61,7 @@ module ingress_formal (
       .cap_abort           (cap_abort),
       .cap_start           (cap_start),
       .cap_time            (cap_time),
+      .cap_half            (cap_half),
       .cap_done            (cap_done),
       .cap_drop            (cap_drop),
       .slot_start          (slot_start),
@@ -100,6 +102,7 @@ module ingress_formal (
       .cap_log2k           (cap_log2k),
       .cap_abort           (cap_abort),
       .cap_start           (cap_start),
+      .cap_half            (cap_half),
       .cap_done            (cap_done),
       .cap_drop            (cap_drop),
       .m_mem_req           (m_mem_req),

@@ -27,6 +27,7 @@ module tb_xt_ingress;
   reg cap_abort = 1'b0;
   wire cap_start;
   wire [TW-1:0] cap_time;
+  wire cap_half;
   wire cap_done;
   wire cap_drop;
   wire slot_start;
@@ -63,6 +64,7 @@ module tb_xt_ingress;
       .cap_abort           (cap_abort),
       .cap_start           (cap_start),
       .cap_time            (cap_time),
+      .cap_half            (cap_half),
       .cap_done            (cap_done),
       .cap_drop            (cap_drop),
       .slot_start          (slot_start),
@@ -94,6 +96,7 @@ module tb_xt_ingress;
     bit sat;
     bit cap_start;
     bit [TW-1:0] cap_time;
+    bit cap_half;
     bit cap_done;
     bit cap_drop;
     bit mem_req;
@@ -142,6 +145,10 @@ module tb_xt_ingress;
   int errors = 0;
   int starts_seen = 0;
   int dones_seen = 0;
+  int halves_seen = 0;
+  int late_ends = 0;
+  bit half_open = 0;
+  int late_abort_index = -1;
   int drops_seen = 0;
   int aborts_sent = 0;
   int resets_sent = 0;
@@ -177,6 +184,7 @@ module tb_xt_ingress;
   function automatic void cancel_capture(longint from_cycle);
     for (longint c = from_cycle; c < from_cycle + RING - 1; c++) begin
       expected[c%RING].cap_start = 0;
+      expected[c%RING].cap_half  = 0;
       expected[c%RING].cap_done  = 0;
       expected[c%RING].cap_drop  = 0;
       expected[c%RING].mem_req   = 0;
@@ -205,6 +213,7 @@ module tb_xt_ingress;
     check_equal("cap_start", cap_start, expected[slot].cap_start);
     if (expected[slot].cap_start) held_cap_time = expected[slot].cap_time;
     check_equal("cap_time", cap_time, held_cap_time);
+    check_equal("cap_half", cap_half, expected[slot].cap_half);
     check_equal("cap_done", cap_done, expected[slot].cap_done);
     check_equal("cap_drop", cap_drop, expected[slot].cap_drop);
     check_equal("m_mem_req", m_mem_req, expected[slot].mem_req);
@@ -215,6 +224,7 @@ module tb_xt_ingress;
     sat_expected += expected[slot].sat;
     starts_seen += cap_start;
     dones_seen += cap_done;
+    halves_seen += cap_half;
     drops_seen += cap_drop;
     scoreboard();
     clear_slot(slot);
@@ -226,6 +236,12 @@ module tb_xt_ingress;
       image.delete();
       image_writes = 0;
       image_open   = 1;
+      half_open    = 0;
+    end
+    if (cap_half) begin
+      checks++;
+      if (!image_open || half_open || !m_mem_req) fail("cap_half outside a capture write or twice");
+      half_open = 1;
     end
     if (m_mem_req) begin
       writes_seen++;
@@ -235,9 +251,15 @@ module tb_xt_ingress;
       if (image.exists(m_mem_addr)) fail($sformatf("word %h written twice", m_mem_addr));
       image[m_mem_addr] = m_mem_wdata;
     end
-    if (cap_drop) image_open = 0;
+    if (cap_drop) begin
+      image_open = 0;
+      late_ends += half_open;
+      half_open = 0;
+    end
     if (cap_done) begin
       image_open = 0;
+      check_equal("cap_half before cap_done", half_open, 1);
+      half_open = 0;
       check_image();
     end
   endtask
@@ -362,6 +384,9 @@ module tb_xt_ingress;
       run_samples.delete();
       start_cycle = cycle;
       abort_delay = ($urandom_range(3) != 0) ? $urandom_range(1, 6) : 0;
+      // Abort some captures near or after the end of channel 1
+      late_abort_index = ($urandom_range(2) == 0) ? 2 * run_n * run_k + $urandom_range(8) - 4 +
+          (($urandom_range(1) == 0) ? 0 : $urandom_range(run_n * run_k)) : -1;
       expected[slot].cap_start = 1;
       expected[slot].cap_time = model_time;
       in_capture = 1;
@@ -393,6 +418,8 @@ module tb_xt_ingress;
       end else if (tlast) begin
         expected[slot].cap_drop = 1;
         running = 0;
+      end else if (run_index == 2 * run_n * run_k - 1) begin
+        expected[slot].cap_half = 1;
       end
       run_index++;
     end
@@ -407,6 +434,7 @@ module tb_xt_ingress;
   task automatic sequencer();
     bit random_abort;
     bit early_abort;
+    bit late_abort;
     cap_abort = 1'b0;
     if (cap_start) begin
       cap_arm = 1'b0;
@@ -429,7 +457,10 @@ module tb_xt_ingress;
     // Abort now and then while a capture is armed or running
     random_abort = ($urandom_range(7999) == 0);
     early_abort  = (abort_delay > 0) && (cycle - start_cycle == abort_delay);
-    if (mode == MODE_ABORT && seq_busy && (random_abort || early_abort)) begin
+    late_abort   = running && (run_index == late_abort_index);
+    if (mode == MODE_ABORT && seq_busy && (random_abort || early_abort || late_abort)) begin
+      late_ends += half_open;
+      half_open = 0;
       cap_abort = 1'b1;
       cap_arm = 1'b0;
       seq_busy = 0;
@@ -516,6 +547,8 @@ module tb_xt_ingress;
       if (short_slots) length = $urandom_range(1, length - 1);
       else length = length + $urandom_range(0, 50);
       if (short_slots && $urandom_range(3) == 0) length = $urandom_range(1, 8);
+      // End some slots on the last sample of channel 1 or just after it
+      if (short_slots && $urandom_range(3) == 0) length = capture_length() / 2 + $urandom_range(1);
       kind = $urandom_range(2);
       requant_shift = $urandom_range(7);
       send_slot(cap_link, length, kind == 0);
@@ -575,11 +608,15 @@ module tb_xt_ingress;
     $display("%0d beats, %0d checks, %0d starts, %0d done, %0d dropped, %0d aborts, %0d resets",
              beats_sent, checks, starts_seen, dones_seen, drops_seen, aborts_sent, resets_sent);
     $display("%0d words written, %0d saturated samples", writes_seen, sat_seen);
+    $display("%0d captures with channel 1 complete, %0d of them ended by a drop or an abort",
+             halves_seen, late_ends);
     if (mode == MODE_REQUANT && sat_seen == 0) fail("no saturation seen");
     check_equal("saturated sample count", sat_seen, sat_expected);
     if ((mode == MODE_CAPTURE || mode == MODE_RESET) && dones_seen == 0) fail("no capture done");
     if (mode == MODE_DROP && drops_seen == 0) fail("no capture dropped");
     if (mode == MODE_ABORT && aborts_sent == 0) fail("no abort sent");
+    if ((mode == MODE_DROP || mode == MODE_ABORT) && late_ends == 0)
+      fail("no capture ended after channel 1 was complete");
     if (mode == MODE_RESET && resets_sent == 0) fail("no reset sent");
     watchdog_armed = 0;
     if (errors == 0 && checks > 0) $display("TEST PASSED");
