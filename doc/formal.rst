@@ -266,6 +266,12 @@ size it also follows one arbitrary word address and asserts that a capture
 writes it at most once, and exactly once by ``cap_done`` when it lies inside
 the region.
 
+``cap_half`` must come with a write inside an open capture, at most once per
+capture, never with ``cap_done`` or ``cap_drop``, and before every
+``cap_done``. After it every write goes to lane bank 1 (channel 2), and at
+the reduced size every word of channel 1 inside the region has been written
+exactly once by ``cap_half``.
+
 Tracker sample FIFO
 ~~~~~~~~~~~~~~~~~~~
 
@@ -303,7 +309,21 @@ frame base addresses which banks hold each X buffer and each replica slot,
 follows the write and the readers of every buffer, and asserts that the two
 lanes of a bank have the same owner, that the capture banks belong to the
 port of the capture, the banks of a buffer in use to the engine or the
-product and every other bank to no port. It asserts that the engine owns a
+product and every other bank to no port.
+
+The two capture banks of a lane have their own owner inputs, one for
+channel 1 (lane bank 0) and one for channel 2 (lane bank 1). Their rules are
+the sequencer's moves: an owner is none out of reset and then moves only
+from none to the ingress, between the ingress and the wipe, from the wipe
+to the tracker, or back to none, and channel 1 differs from channel 2 only
+by being at the wipe while channel 2 is at the ingress. The checker asserts
+that each capture bank belongs to the port of its own input, that every
+owner change of a capture bank is one of those moves, and that channel 2
+is never ahead of channel 1. The same three owner checks are asserted on
+the sequencer's ``bank_owner`` in every simulation (``dv/sva/xt_seq_sva.sv``),
+which also asserts that lane bank 0 goes to the wipe only after
+``cap_half``, lane bank 1 only after ``cap_done``, and that the two move
+together for a job without excision. It asserts that the engine owns a
 bank only while the write of its buffer is open and no reader is in
 flight, that it keeps the bank until the write has ended, that it gets the
 bank two cycles after the last reader has left, and that a buffer offered
@@ -324,7 +344,9 @@ banks above the capture. The stage's own moves are checked in simulation by
 ``dv/sva/xt_seq_excise_sva.sv``: a scan, an inverse frame or a pack pass
 reads only buffers that the writer does not own, the writer owns a buffer
 only while a frame of it is issued and not yet written, and the capture
-passes to the ingress port only after every forward frame has been written.
+passes to the ingress port only after every forward frame has been written,
+and no forward frame ``f >= 1`` or its prepare request comes before
+``cap_complete``.
 
 The two job proofs run only jobs without excision, and assert that the
 excision stage stays idle, so the induction can use it.

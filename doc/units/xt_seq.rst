@@ -106,6 +106,10 @@ and 2 for xt_xmul. Descriptor vectors hold source ``k`` at
      - in
      - 1, 48
      - Capture started, and the timestamp of its sample 0
+   * - ``cap_half``
+     - in
+     - 1
+     - Channel 1 of the capture complete (lane bank 0 written)
    * - ``cap_done``, ``cap_drop``
      - in
      - 1, 1
@@ -472,8 +476,8 @@ xt_seq computes them while the capture fills (see Frames). If ``cap_drop``
 follows, xt_seq stops issuing frames, waits until the engine has drained,
 releases every bank, and the job stays queued with its cursor unchanged. The
 next queued link is then armed. At ``cap_done`` the capture banks pass to the
-wipe port and the search starts, or the excision stage when the job asks for
-excision (see Excision).
+wipe port and the search starts. A job that asks for excision starts its
+excision stage earlier, at ``cap_half`` (see Excision).
 
 At ``cap_start`` the window start is moved to the capture:
 
@@ -490,17 +494,22 @@ offset ``N`` are reduced modulo ``L`` at arming the same way.
 Excision
 --------
 
-A job with ``JOB_EXCISE[0]`` set cleans its capture between ``cap_done`` and
-the first cell, in state ``S_EXCISE``. The stage ``xt_seq_excise`` runs the
-passes of the excision unit in the order of its specification, and the
-state machine waits for its ``done``. Its replicas are not computed while
-the capture fills, because the frame buffers of excision take their banks,
-so they are computed when the search starts.
+A job with ``JOB_EXCISE[0]`` set cleans its capture before the first cell.
+At ``cap_half`` channel 1 (lane bank 0 of each lane) passes to the wipe port
+and the stage ``xt_seq_excise`` starts while channel 2 is still captured. At
+``cap_done`` channel 2 passes to the wipe as well, the stage sees
+``cap_complete`` high, and the state machine moves to ``S_EXCISE`` and waits
+for the stage's ``done``. The stage runs the passes of the excision unit in
+the order of its specification. Its replicas are not computed while the
+capture fills, because the frame buffers of excision take their banks, so
+they are computed when the search starts.
 
 The stage sends one start command with the job's ``N``, ``K`` and threshold,
 then issues the ``3K`` forward frames through the wipe (prepare, then ``go``
 at least ``N`` cycles apart) in the order ``(0..K-1, 0)``, ``(0..K-1, 1)``,
-``(0..K-1, 2)``. Each frame carries kind ``XT_KIND_E``, no carrier word, the
+``(0..K-1, 2)``. The frames 0 read channel 1 only and are issued from the
+start. The frames 1 and 2, and their prepare requests, wait for
+``cap_complete``. Each frame carries kind ``XT_KIND_E``, no carrier word, the
 phase, the frame number in ``step[1:0]`` and its buffer base
 ``0x2000 + (3i + f)*max(N, 4096)`` in ``wbase``. The scan of a frame is
 commanded once xt_specwr reports its spectrum written. When every scan has
@@ -509,9 +518,11 @@ ended, the inverse frames are commanded in the order ``(i, 0..2)`` for
 written. One command is offered at a time, a pack pass ahead of an inverse
 frame ahead of a scan. The stage is done with the ``K``-th pack pass.
 
-The capture banks belong to the wipe until every scan has ended, then to
+Channel 1 belongs to the wipe from ``cap_half`` and channel 2 from
+``cap_done``. Both then stay with the wipe until every scan has ended, go to
 the ingress port, whose write channel the pack pass uses, until the stage is
-done, and then to the wipe again. Bank ``2 + t`` of each lane (banks
+done, and then to the wipe again. Without excision the two capture banks
+always move together. Bank ``2 + t`` of each lane (banks
 ``2 + 2t`` and ``3 + 2t`` when N is 8,192) holds frame ``t = 3i + f``. It
 belongs to the engine from the ``go`` of its forward frame until xt_specwr
 reports the frame written, to the product port until the last input beat of
@@ -527,9 +538,13 @@ at cell boundaries only, so no budget stop falls inside it. An abort or a
 memory error in ``S_EXCISE`` stops the stage: no further frame or command is
 issued, the stage waits until no frame is half way into the engine, flushes
 the wipe and the excision unit, waits until every issued frame has been
-written, and the job then ends through ``S_STOP`` with state 5 or 6. A
-capture that is dropped never reaches the stage. A resumed job takes a new
-capture and cleans it again.
+written, and the job then ends through ``S_STOP`` with state 5 or 6. The
+stage can also be running during the capture, after ``cap_half``. An abort
+or a memory error there raises ``cap_abort`` and stops the stage in the same
+way, and so does ``cap_drop``, which then ends the activation as a drop
+exactly as without excision (the job stays queued with its cursor
+unchanged). A capture dropped before ``cap_half`` never reaches the stage. A
+resumed job takes a new capture and cleans it again.
 
 The result of a job whose last activation completed the stage carries
 ``XT_RES_EXC_ON``, the shift and the largest zeroed count of that
@@ -656,9 +671,12 @@ the bank after ``X(1, K-1) + N``. Each lane-0 bank ``b`` and its lane-1 twin
 
    * - Banks
      - Owner
-   * - capture
+   * - capture, channel 1 (lane bank 0)
      - ingress from arming to ``cap_done``, then wipe until the job leaves
-       the engine
+       the engine. With excision the wipe takes it at ``cap_half``, and the
+       ingress has it back for the pack writes (see Excision).
+   * - capture, channel 2 (lane bank 1)
+     - ingress from arming to ``cap_done``, then as channel 1
    * - spectrum or slot
      - engine output while a frame that writes it is issued and not yet
        written and no issued frame still reads it, product otherwise while

@@ -16,7 +16,8 @@ module xt_seq_banks_formal_sva (
     input logic [         `XT_LOG2K_W-1:0] log2k,
     input logic                            kept,
     input logic [                     2:0] slots,
-    input logic [                     1:0] capture_use,
+    input logic [                     1:0] capture_use0,
+    input logic [                     1:0] capture_use1,
     input logic                            buffers_on,
     input logic                            clear,
     input logic                            go_valid,
@@ -43,6 +44,7 @@ module xt_seq_banks_formal_sva (
   localparam int NBUF = 15;
   localparam int LANE_BANKS = `XT_LANE_BANKS;
   localparam int PW = `XT_PORT_W;
+  localparam logic [1:0] USE_NONE = 2'd0;
   localparam logic [1:0] USE_INGRESS = 2'd1;
   localparam logic [1:0] USE_WIPE = 2'd2;
   localparam logic [1:0] USE_TRACKER = 2'd3;
@@ -66,6 +68,30 @@ module xt_seq_banks_formal_sva (
           (16'(index / 4) << (5'd14 - 5'(k_log2)));
     else base = 16'hE000 - (16'(index - XBUF + 1) << (is_wide ? 4'd13 : 4'd12));
     return base[15:12];
+  endfunction
+
+  function automatic logic [PW-1:0] port_of(input logic [1:0] use_code);
+    case (use_code)
+      USE_INGRESS: return `XT_PORT_INGRESS;
+      USE_WIPE: return `XT_PORT_WIPE;
+      USE_TRACKER: return `XT_PORT_TRACKER;
+      default: return `XT_PORT_NONE;
+    endcase
+  endfunction
+
+  // Capture bank moves: armed, passed to the wipe, back to the ingress for the pack writes, to the
+  // tracker for a handoff, and released from any owner
+  function automatic logic legal_move(input logic [PW-1:0] from, input logic [PW-1:0] to);
+    return from == to || to == `XT_PORT_NONE ||
+        (from == `XT_PORT_NONE && to == `XT_PORT_INGRESS) ||
+        (from == `XT_PORT_INGRESS && to == `XT_PORT_WIPE) ||
+        (from == `XT_PORT_WIPE && to == `XT_PORT_INGRESS) ||
+        (from == `XT_PORT_WIPE && to == `XT_PORT_TRACKER);
+  endfunction
+
+  // Channel 1 may be ahead of channel 2 by one move only: at the wipe while channel 2 is captured
+  function automatic logic legal_split(input logic [PW-1:0] first, input logic [PW-1:0] second);
+    return first == second || (first == `XT_PORT_WIPE && second == `XT_PORT_INGRESS);
   endfunction
 
   function automatic logic in_use(input int index, input logic [2:0] phases, input logic [2:0] used);
@@ -135,7 +161,8 @@ module xt_seq_banks_formal_sva (
   logic [`XT_LOG2K_W-1:0] log2k_reg;
   logic kept_reg;
   logic [2:0] slots_reg;
-  logic [1:0] use_reg;
+  logic [1:0] use0_reg;
+  logic [1:0] use1_reg;
   logic on_reg;
   logic live_reg;
   logic excise_reg;
@@ -148,7 +175,8 @@ module xt_seq_banks_formal_sva (
     log2k_reg <= log2k;
     kept_reg  <= kept;
     slots_reg <= slots;
-    use_reg   <= capture_use;
+    use0_reg  <= capture_use0;
+    use1_reg  <= capture_use1;
     on_reg    <= buffers_on;
     live_reg  <= rst_n;
   end
@@ -157,7 +185,7 @@ module xt_seq_banks_formal_sva (
   logic [LANE_BANKS-1:0] capture_bank;
   logic [LANE_BANKS-1:0] buffer_bank;
   logic [LANE_BANKS-1:0][3:0] bank_buffer;
-  logic [PW-1:0] capture_port;
+  logic [1:0][PW-1:0] capture_port;
 
   always_comb begin
     capture_bank = '0;
@@ -177,12 +205,8 @@ module xt_seq_banks_formal_sva (
         end
       end
     end
-    case (use_reg)
-      USE_INGRESS: capture_port = `XT_PORT_INGRESS;
-      USE_WIPE: capture_port = `XT_PORT_WIPE;
-      USE_TRACKER: capture_port = `XT_PORT_TRACKER;
-      default: capture_port = `XT_PORT_NONE;
-    endcase
+    capture_port[0] = port_of(use0_reg);
+    capture_port[1] = port_of(use1_reg);
   end
 
   // Keep the owners of the last cycle and the buffer state two cycles back
@@ -299,6 +323,19 @@ module xt_seq_banks_formal_sva (
   r_clear_off :
   `XT_BANKS_RULE property (@(posedge clk) !rst_n || !clear || !buffers_on);
 
+  // Capture banks move one step at a time, channel 1 first
+  r_capture_split :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n ||
+                           legal_split(port_of(capture_use0), port_of(capture_use1)));
+  r_capture0_move :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || (live_reg ?
+                           legal_move(port_of(use0_reg), port_of(capture_use0)) :
+                           capture_use0 == USE_NONE));
+  r_capture1_move :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || (live_reg ?
+                           legal_move(port_of(use1_reg), port_of(capture_use1)) :
+                           capture_use1 == USE_NONE));
+
   // ---------------------------------------------------------------------------
   // Owners of the capture banks, the buffer banks and the rest
   generate
@@ -306,9 +343,14 @@ module xt_seq_banks_formal_sva (
       a_lanes_agree :
       assert property (@(posedge clk) !rst_n || bank_owner[m*PW+:PW] ==
                        bank_owner[(m+LANE_BANKS)*PW+:PW]);
-      a_capture_owner :
-      assert property (@(posedge clk) !rst_n || !live_reg || !capture_bank[m] ||
-                       bank_owner[m*PW+:PW] == capture_port);
+      if (m < 2) begin : g_capture
+        a_capture_owner :
+        assert property (@(posedge clk) !rst_n || !live_reg ||
+                         bank_owner[m*PW+:PW] == capture_port[m]);
+        a_capture_move :
+        assert property (@(posedge clk) !rst_n || !live_reg ||
+                         legal_move(owner_reg[m*PW+:PW], bank_owner[m*PW+:PW]));
+      end
       a_buffer_owner :
       assert property (@(posedge clk) !rst_n || !live_reg || excise_reg || capture_bank[m] ||
                        !buffer_bank[m] ||
@@ -356,6 +398,11 @@ module xt_seq_banks_formal_sva (
                                                 `XT_PORT_PRODUCT));
     end
   endgenerate
+
+  // Channel 2 never passes to a reader ahead of channel 1, in both lanes
+  a_capture_split :
+  assert property (@(posedge clk) !rst_n || !live_reg ||
+                   legal_split(bank_owner[0+:PW], bank_owner[PW+:PW]));
 
   // Every frame buffer of every legal job size fits the banks above the capture
   a_excise_fit :

@@ -8,8 +8,10 @@ module xt_seq_excise_sva #(
     input logic                   rst_n,
     input logic                   start,
     input logic                   stop,
+    input logic                   cap_complete,
     input logic [`XT_LOG2K_W-1:0] log2k,
     input logic                   m_prep_valid,
+    input logic [ `XT_DESC_W-1:0] m_prep_desc,
     input logic                   m_go,
     input logic                   m_flush,
     input logic                   m_cmd_valid,
@@ -71,6 +73,14 @@ module xt_seq_excise_sva #(
   a_capture_ingress :
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture_ingress |-> forward_written_reg == frames && scan_done_reg == frames);
+
+  // Only the frames 0 before channel 2 is captured, requests and starts alike
+  a_prep_channel2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_prep_valid && m_prep_desc[`XT_DESC_STEP] != '0 |-> cap_complete);
+  a_go_channel2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_go && !cap_complete |-> forward_reg <= (4'd1 << log2k));
 
   // Forward frames within the job, and no frame or command while idle
   a_forward_count :

@@ -15,6 +15,8 @@ module xt_seq_sva (
     input logic                            input_idle,
     input logic [`XT_BANKS*`XT_PORT_W-1:0] bank_owner,
     input logic                            cap_start,
+    input logic                            cap_half,
+    input logic                            cap_done,
     input logic                            cap_arm,
     input logic                            res_valid,
     input logic [           `XT_RES_W-1:0] res,
@@ -77,6 +79,56 @@ module xt_seq_sva (
       assert property (@(posedge clk) disable iff (!rst_n) bank_owner[b*3+:3] <= `XT_PORT_TRACKER);
     end
   endgenerate
+
+  // A capture bank passes to the wipe only once its channel is complete, and the two move
+  // together without excision
+  logic half_seen_reg;
+  logic done_seen_reg;
+  always @(posedge clk) begin
+    if (!rst_n || cap_start) begin
+      half_seen_reg <= 1'b0;
+      done_seen_reg <= 1'b0;
+    end else begin
+      if (cap_half) half_seen_reg <= 1'b1;
+      if (cap_done) done_seen_reg <= 1'b1;
+    end
+  end
+  a_channel1_wipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bank_owner[0+:3] == `XT_PORT_WIPE |-> half_seen_reg);
+  a_channel2_wipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bank_owner[3+:3] == `XT_PORT_WIPE |-> done_seen_reg);
+  a_capture_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !job_reg[`XT_JOB_EXCISE] |-> bank_owner[0+:3] == bank_owner[3+:3]);
+
+  // Capture bank moves, as proved on the bank map: channel 1 at most one move ahead
+  function automatic logic capture_move(input logic [2:0] from, input logic [2:0] to);
+    return from == to || to == `XT_PORT_NONE ||
+        (from == `XT_PORT_NONE && to == `XT_PORT_INGRESS) ||
+        (from == `XT_PORT_INGRESS && to == `XT_PORT_WIPE) ||
+        (from == `XT_PORT_WIPE && to == `XT_PORT_INGRESS) ||
+        (from == `XT_PORT_WIPE && to == `XT_PORT_TRACKER);
+  endfunction
+  a_capture_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bank_owner[0+:3] == bank_owner[3+:3] ||
+                   (bank_owner[0+:3] == `XT_PORT_WIPE && bank_owner[3+:3] == `XT_PORT_INGRESS));
+  logic [5:0] capture_owner_reg;
+  logic live_reg;
+  always @(posedge clk) begin
+    capture_owner_reg <= bank_owner[0+:6];
+    live_reg <= rst_n;
+  end
+  a_channel1_move :
+  assert property (@(posedge clk) disable iff (!rst_n) live_reg |-> capture_move(
+      capture_owner_reg[0+:3], bank_owner[0+:3]
+  ));
+  a_channel2_move :
+  assert property (@(posedge clk) disable iff (!rst_n) live_reg |-> capture_move(
+      capture_owner_reg[3+:3], bank_owner[3+:3]
+  ));
 
   // Capture request drops after the start
   a_arm_drops :

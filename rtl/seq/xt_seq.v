@@ -29,6 +29,7 @@ module xt_seq (
     output wire                                cap_abort,
     input  wire                                cap_start,
     input  wire [              `XT_TIME_W-1:0] cap_time,
+    input  wire                                cap_half,
     input  wire                                cap_done,
     input  wire                                cap_drop,
     // memory
@@ -97,7 +98,9 @@ module xt_seq (
   wire [`XT_JOB_W-1:0] job_reg;
   wire [`XT_CODE_CFG_W-1:0] cfg_reg;
   wire [CELL_W-1:0] saved_cell_reg;
-  wire [1:0] capture_use_reg;
+  wire [1:0] capture_use0_reg;
+  wire [1:0] capture_use1_reg;
+  wire cap_complete_reg;
   wire buffers_on_reg;
   wire flush_reg;
   wire ho_hold_reg;
@@ -337,6 +340,7 @@ module xt_seq (
       .rst_n(rst_n),
       .start(excise_start),
       .stop(excise_stop),
+      .cap_complete(cap_complete_reg),
       .log2n(log2n),
       .log2k(log2k),
       .m_prep_valid(excise_prep_valid),
@@ -376,8 +380,12 @@ module xt_seq (
   assign m_flush = sched_flush | {2'b00, excise_flush};
   assign m_exc_flush = excise_flush;
 
-  wire [1:0] capture_use = ho_hold_reg ? USE_TRACKER :
-      (excise_active && excise_ingress) ? USE_INGRESS : capture_use_reg;
+  // Capture banks: channel 1 and channel 2
+  wire pack_writes = excise_active && excise_ingress;
+  wire [1:0] capture_use0 = ho_hold_reg ? USE_TRACKER :
+      pack_writes ? USE_INGRESS : capture_use0_reg;
+  wire [1:0] capture_use1 = ho_hold_reg ? USE_TRACKER :
+      pack_writes ? USE_INGRESS : capture_use1_reg;
 
   // Bank owners
   xt_seq_banks #(
@@ -389,7 +397,8 @@ module xt_seq (
       .log2k(log2k),
       .kept(kept),
       .slots(slots),
-      .capture_use(capture_use),
+      .capture_use0(capture_use0),
+      .capture_use1(capture_use1),
       .buffers_on(buffers_on_reg),
       .clear(state_reg == S_ARM),
       .excise_on(excise_active),
@@ -434,6 +443,7 @@ module xt_seq (
       .rd_cursor(rd_cursor),
       .cap_start(cap_start),
       .cap_time(cap_time),
+      .cap_half(cap_half),
       .cap_done(cap_done),
       .cap_drop(cap_drop),
       .mem_error(mem_err_pulse[4:1]),
@@ -466,7 +476,9 @@ module xt_seq (
       .job_reg(job_reg),
       .cfg_reg(cfg_reg),
       .saved_cell_reg(saved_cell_reg),
-      .capture_use_reg(capture_use_reg),
+      .capture_use0_reg(capture_use0_reg),
+      .capture_use1_reg(capture_use1_reg),
+      .cap_complete_reg(cap_complete_reg),
       .buffers_on_reg(buffers_on_reg),
       .flush_reg(flush_reg),
       .ho_hold_reg(ho_hold_reg),

@@ -10,7 +10,8 @@ module xt_seq_banks #(
     input  wire [         `XT_LOG2K_W-1:0] log2k,
     input  wire                            kept,
     input  wire [                     2:0] slots,
-    input  wire [                     1:0] capture_use,
+    input  wire [                     1:0] capture_use0,
+    input  wire [                     1:0] capture_use1,
     input  wire                            buffers_on,
     input  wire                            clear,
     // excision frame buffers
@@ -177,12 +178,15 @@ module xt_seq_banks #(
   reg [`XT_PORT_W-1:0] owner[0:LANE_BANKS-1];
   reg [3:0] above_capture;
   reg [3:0] excise_index;
+  reg [1:0] capture_use;
   integer o;
   always @(*) begin
     for (o = 0; o < LANE_BANKS; o = o + 1) begin
       owner[o] = `XT_PORT_NONE;
       above_capture = o[3:0] - 4'd2;
       excise_index = wide ? {1'b0, above_capture[3:1]} : above_capture;
+      // Channel 1 in lane bank 0, channel 2 in lane bank 1
+      capture_use = (o == 0) ? capture_use0 : capture_use1;
       if (map_kind[o] == MAP_CAPTURE) begin
         if (capture_use == USE_INGRESS) owner[o] = `XT_PORT_INGRESS;
         else if (capture_use == USE_WIPE) owner[o] = `XT_PORT_WIPE;

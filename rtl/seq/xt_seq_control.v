@@ -21,6 +21,7 @@ module xt_seq_control #(
     // capture
     input  wire                              cap_start,
     input  wire [            `XT_TIME_W-1:0] cap_time,
+    input  wire                              cap_half,
     input  wire                              cap_done,
     input  wire                              cap_drop,
     input  wire [                       3:0] mem_error,
@@ -56,7 +57,9 @@ module xt_seq_control #(
     output reg  [             `XT_JOB_W-1:0] job_reg,
     output reg  [        `XT_CODE_CFG_W-1:0] cfg_reg,
     output reg  [                CELL_W-1:0] saved_cell_reg,
-    output reg  [                       1:0] capture_use_reg,
+    output reg  [                       1:0] capture_use0_reg,
+    output reg  [                       1:0] capture_use1_reg,
+    output reg                               cap_complete_reg,
     output reg                               buffers_on_reg,
     output reg                               flush_reg,
     output reg                               ho_hold_reg,
@@ -125,6 +128,7 @@ module xt_seq_control #(
   reg cursor_set_reg;
   reg prefill_reg;
   reg excise_stop_reg;
+  reg half_reg;
   reg cleaned_reg;
   reg [`XT_EXC_SHIFT_W-1:0] cleaned_shift_reg;
   reg [`XT_EXC_COUNT_W-1:0] cleaned_zeroed_reg;
@@ -185,7 +189,10 @@ module xt_seq_control #(
       job_reg <= {`XT_JOB_W{1'b0}};
       cfg_reg <= {`XT_CODE_CFG_W{1'b0}};
       saved_reg <= 1'b0;
-      capture_use_reg <= USE_NONE;
+      capture_use0_reg <= USE_NONE;
+      capture_use1_reg <= USE_NONE;
+      cap_complete_reg <= 1'b0;
+      half_reg <= 1'b0;
       buffers_on_reg <= 1'b0;
       started_reg <= 1'b0;
       time_reg <= {`XT_TIME_W{1'b0}};
@@ -272,6 +279,8 @@ module xt_seq_control #(
             saved_reg <= rd_saved;
             started_reg <= 1'b0;
             cleaned_reg <= 1'b0;
+            half_reg <= 1'b0;
+            cap_complete_reg <= 1'b0;
             outcome_reg <= OUT_PARK;
             state_reg <= S_ARM;
           end
@@ -286,7 +295,8 @@ module xt_seq_control #(
             state_reg   <= S_QUIESCE;
             quiet_reg   <= 6'd63;
           end else if (state_reg == S_ARM) begin
-            capture_use_reg <= USE_INGRESS;
+            capture_use0_reg <= USE_INGRESS;
+            capture_use1_reg <= USE_INGRESS;
             state_reg <= S_ARMED;
           end else if (cap_start) begin
             cursor_set_reg <= 1'b0;
@@ -301,23 +311,35 @@ module xt_seq_control #(
           end
         end
         S_CAPTURE: begin
+          // An excision job past cap_half stops its stage and drains it in S_EXCISE
           if (abort_here || error_here) begin
-            cap_abort   <= 1'b1;
+            cap_abort <= 1'b1;
             outcome_reg <= stop_outcome;
-            sched_stop  <= 1'b1;
-            state_reg   <= S_STOP;
-            quiet_reg   <= 6'd63;
+            quiet_reg <= 6'd63;
+            sched_stop <= !half_reg;
+            excise_stop <= half_reg;
+            excise_stop_reg <= half_reg;
+            state_reg <= half_reg ? S_EXCISE : S_STOP;
           end else if (cap_drop) begin
             outcome_reg <= OUT_DROP;
-            sched_stop  <= 1'b1;
-            state_reg   <= S_STOP;
+            sched_stop <= !half_reg;
+            excise_stop <= half_reg;
+            excise_stop_reg <= half_reg;
+            state_reg <= half_reg ? S_EXCISE : S_STOP;
           end else if (cap_done) begin
             // Clear the verifier before the search. A job that ended between a candidate and
             // its grant leaves the candidate held there, and it would drop every cell result.
             verify_clear <= 1'b1;
-            capture_use_reg <= USE_WIPE;
-            excise_start <= excise_job;
+            capture_use0_reg <= USE_WIPE;
+            capture_use1_reg <= USE_WIPE;
+            cap_complete_reg <= 1'b1;
+            excise_start <= excise_job && !half_reg;
             state_reg <= excise_job ? S_EXCISE : S_PREP;
+          end else if (cap_half && excise_job) begin
+            // Clean the frames 0 while channel 2 is captured
+            capture_use0_reg <= USE_WIPE;
+            half_reg <= 1'b1;
+            excise_start <= 1'b1;
           end else if (setup_ready && !cursor_set_reg) begin
             cursor_init <= !saved_reg;
             cursor_load <= saved_reg;
@@ -330,20 +352,20 @@ module xt_seq_control #(
         end
         S_EXCISE: begin
           // Stop the excision frames and wait until the stage has drained
-          if ((abort_here || error_here) && !excise_stop_reg) begin
-            outcome_reg <= stop_outcome;
+          if ((abort_here || error_here) && overridable) outcome_reg <= stop_outcome;
+          if (excise_stop_reg) begin
+            if (excise_idle && !excise_stop) begin
+              excise_stop_reg <= 1'b0;
+              sched_stop <= 1'b1;
+              state_reg <= S_STOP;
+            end
+          end else if (abort_here || error_here) begin
             if (excise_done) begin
               sched_stop <= 1'b1;
               state_reg  <= S_STOP;
             end else begin
               excise_stop <= 1'b1;
               excise_stop_reg <= 1'b1;
-            end
-          end else if (excise_stop_reg) begin
-            if (excise_idle && !excise_stop) begin
-              excise_stop_reg <= 1'b0;
-              sched_stop <= 1'b1;
-              state_reg <= S_STOP;
             end
           end else if (excise_done) begin
             cleaned_reg <= 1'b1;
@@ -460,7 +482,8 @@ module xt_seq_control #(
         S_END: begin
           // Wait out the result of an abort emitted in the cycle before
           if (!cursor_busy && !cursor_advance && !res_valid) begin
-            capture_use_reg <= USE_NONE;
+            capture_use0_reg <= USE_NONE;
+            capture_use1_reg <= USE_NONE;
             buffers_on_reg <= 1'b0;
             set_state <= 1'b1;
             set_link <= link;

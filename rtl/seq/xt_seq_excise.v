@@ -8,6 +8,7 @@ module xt_seq_excise #(
     input  wire                   rst_n,
     input  wire                   start,
     input  wire                   stop,
+    input  wire                   cap_complete,
     input  wire [`XT_LOG2N_W-1:0] log2n,
     input  wire [`XT_LOG2K_W-1:0] log2k,
     // wipe
@@ -123,6 +124,7 @@ module xt_seq_excise #(
   // Pass issue decisions
   wire running = (state_reg == X_RUN);
   wire forward_left = (forward_reg != frames);
+  wire forward_open = cap_complete || (forward_frame == 2'd0);
   wire go_fire = running && forward_left && prep_sent_reg && s_prep_done && (gap_reg == 0);
   wire scans_left = (scan_issued_reg != frames);
   wire scan_ready = scans_left && (forward_written_reg > scan_issued_reg);
@@ -186,7 +188,8 @@ module xt_seq_excise #(
       if (m_prep_valid && (s_prep_ready || !running)) begin
         m_prep_valid  <= 1'b0;
         prep_sent_reg <= running;
-      end else if (running && !stop && forward_left && !prep_sent_reg && !m_prep_valid) begin
+      end else if (running && !stop && forward_left && forward_open && !prep_sent_reg &&
+                   !m_prep_valid) begin
         m_prep_valid <= 1'b1;
       end
       if (go_fire && !stop) begin

@@ -73,6 +73,7 @@ module xt_top (
   wire                                       cap_abort;
   wire                                       cap_start;
   wire [                     `XT_TIME_W-1:0] cap_time;
+  wire                                       cap_half;
   wire                                       cap_done;
   wire                                       cap_drop;
   wire                                       slot_start;
@@ -273,6 +274,7 @@ module xt_top (
       .cap_abort(cap_abort),
       .cap_start(cap_start),
       .cap_time(cap_time),
+      .cap_half(cap_half),
       .cap_done(cap_done),
       .cap_drop(cap_drop),
       .slot_start(slot_start),
@@ -432,6 +434,7 @@ module xt_top (
       .cap_abort(cap_abort),
       .cap_start(cap_start),
       .cap_time(cap_time),
+      .cap_half(cap_half),
       .cap_done(cap_done),
       .cap_drop(cap_drop),
       .bank_owner(bank_owner),

@@ -112,6 +112,7 @@ module seq_job_formal (
       .cap_abort        (cap_abort),
       .cap_start        (cap_start),
       .cap_time         (48'd0),
+      .cap_half         (1'b0),
       .cap_done         (cap_done),
       .cap_drop         (cap_drop),
       .bank_owner       (bank_owner),

@@ -47,7 +47,7 @@ module tb_xt_seq;
   wire [3:0] cap_log2n;
   wire [1:0] cap_log2k;
   wire cap_abort;
-  logic cap_start = 0, cap_done = 0, cap_drop = 0;
+  logic cap_start = 0, cap_half = 0, cap_done = 0, cap_drop = 0;
   logic [47:0] cap_time = 0;
   wire [`XT_BANKS*3-1:0] bank_owner;
   logic [5:0] mem_err_pulse = 0;
@@ -107,6 +107,7 @@ module tb_xt_seq;
       .cap_abort(cap_abort),
       .cap_start(cap_start),
       .cap_time(cap_time),
+      .cap_half(cap_half),
       .cap_done(cap_done),
       .cap_drop(cap_drop),
       .bank_owner(bank_owner),
@@ -348,9 +349,11 @@ module tb_xt_seq;
   longint last_cap_time = 0;
   int arm_other_link = 0;
   longint cap_done_time = 0;
+  bit half_sent = 0;
 
   always @(posedge clk) begin
     cap_start <= 0;
+    cap_half  <= 0;
     cap_done  <= 0;
     cap_drop  <= 0;
     if (rst_n && slot_links.size() > 0) begin
@@ -363,6 +366,7 @@ module tb_xt_seq;
           cap_length <= (cap_cycles > 0) ? cap_cycles :
               4 * (longint'(1) << cap_log2n) * (longint'(1) << cap_log2k);
           cap_start <= 1;
+          half_sent <= 0;
           cap_time <= now[47:0] + 48'h1000;
           last_cap_time <= now + 'h1000;
           activations <= activations + 1;
@@ -383,6 +387,10 @@ module tb_xt_seq;
           capturing <= 0;
           cap_done <= 1;
           cap_done_time <= now + 1;
+        end else if (!half_sent && now >= cap_begin + cap_length / 2) begin
+          // Channel 1 complete
+          cap_half  <= 1;
+          half_sent <= 1;
         end else if (now > cap_begin + 1) begin
           checks++;
           if (!owner_is(0, (4 << (cap_log2n + cap_log2k)) / 8, `XT_PORT_INGRESS))
