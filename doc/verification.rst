@@ -314,7 +314,9 @@ With excision on (``thr = 0x60``, noise only) the same jobs give the
 figures below, in cycles from the capture end (``top_exc_search_rate_*``,
 each run with excision off and then on in one test). Excision adds
 nothing to the later bins, and the one-bin job is the same at 40 MS/s as
-at one sample per cycle.
+at one sample per cycle. The frames 0 run while channel 2 is captured, and
+the tests at 40 MS/s check the added cycles against the bound given in the
+xt_excise page (58,204 at Nth = 2 and 66,524 at Nth = 4).
 
 .. list-table::
    :header-rows: 1
@@ -327,28 +329,28 @@ at one sample per cycle.
      - Mean over 11 bins, on
    * - 2, 40 MS/s
      - 45,409
-     - 107,162
-     - 61,753
+     - 103,045
+     - 57,636
      - 41,058
-     - 47,067
+     - 46,693
    * - 4, 40 MS/s
      - 61,793
-     - 131,738
-     - 69,945
+     - 127,621
+     - 65,828
      - 57,442
-     - 64,196
+     - 63,821
    * - 2, one per cycle
      - 45,641
-     - 107,162
-     - 61,521
+     - 103,045
+     - 57,404
      - 41,058
-     - 47,067
+     - 46,693
    * - 4, one per cycle
      - 70,217
-     - 131,738
-     - 61,521
+     - 127,621
+     - 57,404
      - 57,442
-     - 64,196
+     - 63,821
 
 The implementation loss study (1,000 trials per point, -19 to -13 dB in
 0.5 dB steps, whole-chip delays) gives Pd = 0.9 at -15.55 dB for the
@@ -581,7 +583,10 @@ through.
    * - ``top_exc_abort_*``, ``top_exc_memerr_*``, ``top_exc_reset_*``
      - An abort, a memory error at the port of the pass, or a reset at a
        time after the capture end meant to fall in the forward, scan,
-       inverse or pack pass. The cover points of
+       inverse or pack pass. ``top_exc_abort_capture`` and
+       ``top_exc_memerr_capture`` strike 1,000 samples before the capture
+       end, while frame 0 is in the engine and channel 2 is still
+       captured. The cover points of
        ``dv/sva/xt_excise_cover.sv`` show which pass each one hit. An
        abort written during an inverse read reaches the excision unit as a
        flush two cycles after that read's done pulse, so
@@ -597,7 +602,9 @@ through.
        ``top_exc_search_rate_nth2_fast``, ``top_exc_search_rate_nth4_fast``
      - The search-rate jobs with excision off and then on, at 40 MS/s and
        at one sample per cycle. They print the cycles that excision adds
-       and the cycles per bin beside those without it.
+       and the cycles per bin beside those without it, and the two at
+       40 MS/s check the added cycles against the bound of the xt_excise
+       page.
 
 Tracking tests
 --------------

@@ -222,6 +222,81 @@ When the job keeps its replica, the H frames are not computed during the
 capture as without excision, because the excision frames use those banks.
 They are issued after the last pack write, ahead of the first bin.
 
+Cycles after the capture end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At 40 MS/s channel 2 takes far longer to arrive than the ``K`` frames 0 and
+their scans, so everything of them is hidden behind the capture. The work
+left after ``cap_done`` follows one path, with ``L = log2(2N)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Frames 1 and 2, ``go`` of the last one
+     - ``(2K - 1) * N``
+   * - Last forward frame written (engine latency and output beats)
+     - ``2N + 6L``
+   * - Its scan
+     - ``N``
+   * - ``3K`` inverse frames, the last one written
+     - ``(3K - 1) * N + 2N + 6L``
+   * - Last pack pass
+     - ``2N``
+   * - Replica frames of the ``S`` kept steps, after the last pack write
+     - ``S * N``
+
+Each of the ``5K + 2 + S`` frames and passes on the path is allowed 64
+cycles of command, prepare and write latency on top. The cycles that
+excision adds to a one-bin job after the capture end are therefore at
+most::
+
+    (5K + 5 + S) * N + 12L + 64 * (5K + 2 + S)
+
+The replica frames count because a job without excision computes them
+during the capture. The search-rate tests of ``make test`` check this bound
+at 40 MS/s (``top_exc_search_rate_nth2_slow`` and
+``top_exc_search_rate_nth4_slow``, N = 4,096, K = 1) and print it in all
+four ``top_exc_search_rate_*`` tests.
+
+.. list-table:: Cycles added by excision to a one-bin job after the capture end (``make test FILTER=top_exc_search_rate``)
+   :header-rows: 1
+
+   * - Test
+     - Input rate
+     - ``S``
+     - Added cycles
+     - Bound
+   * - ``top_exc_search_rate_nth2_slow``
+     - 40 MS/s
+     - 4
+     - 57,636
+     - 58,204
+   * - ``top_exc_search_rate_nth4_slow``
+     - 40 MS/s
+     - 6
+     - 65,828
+     - 66,524
+   * - ``top_exc_search_rate_nth2_fast``
+     - one sample a cycle
+     - 4
+     - 57,404
+     - not checked
+   * - ``top_exc_search_rate_nth4_fast``
+     - one sample a cycle
+     - 6
+     - 57,404
+     - not checked
+
+With ``K = 1`` only one of the three forward frames hides, about ``N``
+cycles. With ``K = 4`` the four frames 0 and their scans hide, a third of
+the forward pass. The fast tests capture one sample a cycle, so their
+channel 2 arrives in ``2NK`` cycles and frame 0 ends just after
+``cap_done``. Their jobs without excision also compute only part of the
+replica frames during the capture, which is why the bound is not checked
+there.
+
 Frame descriptors
 ~~~~~~~~~~~~~~~~~
 

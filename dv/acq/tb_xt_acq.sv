@@ -20,6 +20,8 @@ xt_env env;
   longint job_bins[$];
   longint job_nth[$];
   longint job_capture[$];
+  longint job_n[$];
+  longint job_steps[$];
   longint capture_len;
   longint capture_cycles;
   longint slot_beats;
@@ -287,16 +289,28 @@ xt_env env;
     job_cycles.push_back(rec[3][63:32]);
     job_bins.push_back(field(exp, "bins"));
     job_capture.push_back(capture_cycles);
+    job_n.push_back(field(exp, "n"));
+    job_steps.push_back(field(exp, "steps"));
     $display(
         "%s capture of %0d samples took %0d cycles; %0d cycles from the capture end to the result",
         $sformatf("job %0d", index), capture_len, capture_cycles,
         longint'(rec[3][63:32]) - capture_cycles);
   endtask
 
+  // Excision cycles that cannot hide behind a 40 MS/s capture: frames 1 and 2, the last scan,
+  // the inverse frames and the last pack pass, then the kept replica frames that wait for the
+  // last pack write, with 64 cycles of command and write latency per frame or pass
+  function automatic longint excision_bound(longint n, int log2k, longint steps);
+    longint k = longint'(1) << log2k;
+    longint log2m = $clog2(2 * n);
+    return (5 * k + 5 + steps) * n + 12 * log2m + 64 * (5 * k + 2 + steps);
+  endfunction
+
   // Search rate from a one-bin job and a several-bin job
   task automatic check_rate();
     longint first, steady, mean11;
     longint first_on, steady_on;
+    longint bound;
     if (job_cycles.size() == 4) begin
       // Jobs 0 and 1 without excision, 2 and 3 the same jobs with it
       first = job_cycles[0] - job_capture[0];
@@ -312,6 +326,14 @@ xt_env env;
       $display(
           "excision: %0d cycles added to the one-bin job after the capture end (%0d with the capture), %0d per later bin",
           first_on - first, job_cycles[2] - job_cycles[0], steady_on - steady);
+      // The rate jobs capture 4N samples, so K = 1
+      bound = excision_bound(job_n[2], 0, job_steps[2]);
+      $display(
+          "excision: %0d cycles added after the capture end, bound %0d with the frames 0 hidden (N %0d, K 1, %0d replica frames)",
+          first_on - first, bound, job_n[2], job_steps[2]);
+      if (sample_gap >= 92)
+        env.sb.check(first_on - first <= bound,
+                     "excision cycles added after a 40 MS/s capture end within the bound");
       env.sb.check(steady <= RATE_TARGET, "steady-state cycles per bin without excision within the target");
       env.sb.check(steady_on - steady <= 64 && steady - steady_on <= 64,
                    "excision adds nothing per later bin");
