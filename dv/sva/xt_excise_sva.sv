@@ -108,9 +108,11 @@ module xt_excise_sva (
   a_capture_region :
   assert property (@(posedge clk) disable iff (!rst_n) m_cap_req |-> m_cap_addr[15:0] < 16'h2000);
 
+  // A flush in the cycle of the lane 0 write cancels lane 1. The flush is part of the
+  // antecedent, because simulators sample a disable condition at different times.
   a_lane_pair :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      m_cap_req && !m_cap_addr[16] |=> m_cap_req && m_cap_addr[16] &&
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cap_req && !m_cap_addr[16] && !flush |=> m_cap_req && m_cap_addr[16] &&
           m_cap_addr[15:0] == $past(
       m_cap_addr[15:0]
   ));

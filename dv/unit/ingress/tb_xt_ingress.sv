@@ -149,6 +149,7 @@ module tb_xt_ingress;
   int late_ends = 0;
   bit half_open = 0;
   int late_abort_index = -1;
+  int late_only;
   int drops_seen = 0;
   int aborts_sent = 0;
   int resets_sent = 0;
@@ -384,9 +385,13 @@ module tb_xt_ingress;
       run_samples.delete();
       start_cycle = cycle;
       abort_delay = ($urandom_range(3) != 0) ? $urandom_range(1, 6) : 0;
-      // Abort some captures near or after the end of channel 1
-      late_abort_index = ($urandom_range(2) == 0) ? 2 * run_n * run_k + $urandom_range(8) - 4 +
-          (($urandom_range(1) == 0) ? 0 : $urandom_range(run_n * run_k)) : -1;
+      if (late_only) abort_delay = 0;
+      // Abort some captures near or after the end of channel 1, every one with +late_abort=1
+      late_abort_index = -1;
+      if ($urandom_range(2) == 0 || late_only) begin
+        late_abort_index = 2 * run_n * run_k + $urandom_range(8) - 4;
+        if ($urandom_range(1) != 0) late_abort_index += $urandom_range(run_n * run_k);
+      end
       expected[slot].cap_start = 1;
       expected[slot].cap_time = model_time;
       in_capture = 1;
@@ -455,7 +460,7 @@ module tb_xt_ingress;
       end
     end
     // Abort now and then while a capture is armed or running
-    random_abort = ($urandom_range(7999) == 0);
+    random_abort = ($urandom_range(7999) == 0) && !late_only;
     early_abort  = (abort_delay > 0) && (cycle - start_cycle == abort_delay);
     late_abort   = running && (run_index == late_abort_index);
     if (mode == MODE_ABORT && seq_busy && (random_abort || early_abort || late_abort)) begin
@@ -580,6 +585,7 @@ module tb_xt_ingress;
     if (!$value$plusargs("log2n=%d", fixed_log2n)) fixed_log2n = 0;
     if (!$value$plusargs("log2k=%d", fixed_log2k)) fixed_log2k = -1;
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
+    if (!$value$plusargs("late_abort=%d", late_only)) late_only = 0;
     void'($urandom(seed));
     if (mode == MODE_REQUANT) captures_wanted = 0;
     $display("ingress test, mode %0d, seed %0d, gap %0d%%, %0d captures", mode, seed, gap_pct,
