@@ -532,8 +532,9 @@ the spectrum writer.
 Excision tests
 --------------
 
-The excision tests run in ``dv/tb`` (``+test=exc`` and
-``+test=exc_interrupt``), ``dv/acq`` and ``dv/trk``, and their names start
+The excision tests run in ``dv/tb`` (``+test=exc``, ``+test=exc_interrupt``,
+``+test=exc_rate``, ``+test=exc_capture_interrupt`` and
+``+test=exc_slot_drop``), ``dv/acq`` and ``dv/trk``, and their names start
 with ``top_exc_``. The case generator (``dv/tb/gen_excise.py``) adds the
 interferers to the slot at a stated level above the noise, keeps the
 slot's total level at 24 LSB rms per 8-bit component, and runs the
@@ -593,6 +594,34 @@ through.
    * - ``top_exc_boundary_k2``, ``top_exc_boundary_k4``
      - A level at which the frames of one activation ask for different
        scales. Refinement must stay within 1/4 chip.
+   * - ``top_exc_slow_clean_n1024_k1``, ``top_exc_slow_clean_n1024_k4``,
+       ``top_exc_slow_clean_n4096_k1``, ``top_exc_slow_clean_n4096_k4``
+     - A carrier halfway between bins 20 dB above the noise, with samples
+       at about 40 MS/s (``+sample_gap=92``, a beat in 8 % of the cycles,
+       12.5 cycles a sample on average). The cleaned capture is compared
+       word for word. The log gives the cycle at which channel 1 of the
+       capture is complete (``2*N*K`` samples, about ``25*N*K`` cycles
+       after the capture start) and the owners of the capture banks then
+       and halfway through channel 2.
+   * - ``top_exc_slow_abort_half_*``, ``top_exc_slow_abort_scan_k1``,
+       ``top_exc_slow_memerr_wipe_half_*``,
+       ``top_exc_slow_memerr_engine_half_*``, ``top_exc_slow_reset_half_*``
+     - At the same rate and N = 1,024, an abort, a memory error of the wipe
+       or the engine-output port, or a reset ``+after_half`` samples after
+       channel 1 is complete (40, 120 or 220 at K = 1, 150 or 300 at K = 4),
+       while the frames 0 are in the engine or being scanned when they
+       start at the first half (they leave the engine about
+       ``(K + 1)*N + 6*log2(2N)`` cycles after it). The job ends aborted
+       (5), with the error state (6) or in reset, with the excision fields
+       zero and channel 2 still owned by the ingress port. A new job on the
+       same link then takes the next slot, and its result and cleaned
+       capture must equal the model's for that slot.
+   * - ``top_exc_slow_slot_end_half_k1``, ``top_exc_slow_slot_end_half_k4``
+     - At the same rate, the first slot ends 40 or 150 samples after
+       channel 1 is complete. Before the next slot the job is queued again
+       with no record, ``CAPTURE_DROPS`` is 1 and ``BANK_ERROR`` is 0. The
+       next slot is captured and cleaned, and the result and cleaned
+       capture must equal the model's.
    * - ``top_exc_search_rate_nth2_slow``, ``top_exc_search_rate_nth4_slow``,
        ``top_exc_search_rate_nth2_fast``, ``top_exc_search_rate_nth4_fast``
      - The search-rate jobs with excision off and then on, at 40 MS/s and

@@ -1,5 +1,6 @@
 """Stimulus and expected results of the top-level excision tests"""
 import os
+import re
 
 import numpy as np
 
@@ -14,6 +15,10 @@ THR = 0x60
 LEVEL_DB = 20.0
 # Cycles between the slots of a job that needs more than one activation
 SLOT_GAP = 60000
+# Samples between the slots of the slow-rate cases, enough to end one activation and arm the next
+SLOW_SLOT_GAP = 2000
+# Driver gap share of the slow-rate tests, about 40 MS/s at 533 MHz as in the search-rate tests
+SLOW_GAP_PERCENT = 92
 
 
 def interferer(kind, count, start, n, k, power, rng, position=None):
@@ -40,6 +45,9 @@ class ExcCase:
 
     def __init__(self, case, jams=(), on=1, thr=THR, budget=0, slots=1, first_slot=None, level=None):
         self.case = case
+        # Slot gap in samples, and whether the test interrupts the first full activation
+        self.slot_gap = SLOT_GAP
+        self.skip_first = False
         # Slot level: None as generated, 0 for zeros, -1 for full-scale random samples
         self.level = level
         self.boundary = False
@@ -113,11 +121,58 @@ def build(name, seed, args):
         return exc
     if name.startswith("exc_interrupt"):
         return size_case(name, 10, 0, 6, half, seed)
+    if name.startswith("exc_slow_"):
+        return slow_case(name, seed, args)
     if name.startswith("exc_handoff"):
         case = size_case(name, 10, 0, 6, half, seed)
         case.case.job["handoff"] = 1
         return case
     raise SystemExit("unknown case " + name)
+
+
+def slow_case(name, seed, args):
+    """Cases of the slow-rate tests, named exc_slow_<kind>_n<N>_k<K>."""
+    found = re.fullmatch(r"exc_slow_(clean|interrupt|slot_end)_n(1024|4096)_k(1|4)", name)
+    if not found:
+        raise SystemExit("unknown case " + name)
+    kind = found.group(1)
+    log2n = int(found.group(2)).bit_length() - 1
+    log2k = int(found.group(3)).bit_length() - 1
+    exc = size_case(name, log2n, log2k, 6 if log2n == 10 else 4, [("carrier_half", LEVEL_DB)], seed)
+    exc.slot_gap = SLOW_SLOT_GAP
+    if kind == "interrupt":
+        # Two full slots: the test interrupts the first activation, and a new job takes the second slot
+        exc.slots = 2
+        exc.skip_first = True
+    elif kind == "slot_end":
+        # The first slot ends the given number of samples after channel 1 is complete
+        after_half = int(args.get("after_half", "0"))
+        n, k = 1 << log2n, 1 << log2k
+        if not 0 < after_half < 2 * n * k:
+            raise SystemExit("slot end needs +after_half between 1 and %d" % (2 * n * k - 1))
+        exc.slots = 2
+        exc.first_slot = 2 * n * k + after_half
+    return exc
+
+
+def print_schedule(n, k, start, gap_percent, after_half):
+    """Print where the first half of the first capture ends in samples and in cycles at the test's rate."""
+    per_sample = 100.0 / (100 - gap_percent)
+    log2 = (2 * n).bit_length() - 1
+    half = 2 * n * k
+    # K forward frames of 2N points at two points a cycle, N cycles apart, then the engine latency
+    frames = k * n + (n + 6 * log2 - 3)
+    print("rate: %d %% gaps, %.1f cycles a sample on average (%.1f MS/s at 533 MHz)" % (
+        gap_percent, per_sample, 533.0 / per_sample))
+    print("first capture: samples %d to %d of the stream, channel 1 complete at sample %d (%d samples, about "
+          "%.0f cycles after the capture start), cap_done at sample %d (about %.0f cycles)" % (
+              start, start + 4 * n * k - 1, start + half - 1, half, half * per_sample, start + 4 * n * k - 1,
+              4 * n * k * per_sample))
+    print("frames 0 started at the first half leave the engine about %d cycles (%.0f samples) later, "
+          "the second half lasts about %.0f cycles" % (frames, frames / per_sample, half * per_sample))
+    if after_half:
+        print("the test acts %d samples after the first half, about %.0f cycles, %.0f cycles before cap_done" % (
+            after_half, after_half * per_sample, (half - after_half) * per_sample))
 
 
 def slot_signal(case, cap_time, k):
@@ -183,7 +238,7 @@ def main(name, seed, args, out):
         starts.append(time)
         segments.append(Segment(length, job["link"], True, True))
         time += length
-        gap = SLOT_GAP if index + 1 < exc.slots else 32
+        gap = exc.slot_gap if index + 1 < exc.slots else 32
         segments.append(Segment(gap, 0, False))
         time += gap
     job["ref_time"] = case.ref_time
@@ -211,7 +266,7 @@ def main(name, seed, args, out):
         scale_to_boundary(exc, beats, starts[0], capture_len, n, k)
 
     # Confirmation threshold from the first full capture, cleaned when excision is on
-    full = [s for index, s in enumerate(starts) if not (index == 0 and exc.first_slot)]
+    full = [s for index, s in enumerate(starts) if not (index == 0 and (exc.first_slot or exc.skip_first))]
     first = full[0]
     qi, _ = requantize(beats["i8"][first:first + capture_len], gen.REQUANT)
     qq, _ = requantize(beats["q8"][first:first + capture_len], gen.REQUANT)
@@ -226,6 +281,10 @@ def main(name, seed, args, out):
           "interferers %s, budget %d, %d slots, reason %d" % (
               name, seed, n, job["folds"], k, job["nth"], job["step"], job["span"], job["bins"], case.phase,
               exc.on, exc.thr, list(exc.jams), exc.budget, exc.slots, reason))
+
+    if name.startswith("exc_slow_"):
+        print_schedule(n, k, starts[0], int(args.get("sample_gap", SLOW_GAP_PERCENT)),
+                       int(args.get("after_half", "0")))
 
     # Activations: one per full slot, each on its own capture, until the job ends
     result = None
@@ -287,7 +346,10 @@ def main(name, seed, args, out):
               "capture_end": (full[0] if full else 0) + capture_len, "true_phase256": true256, "length": length,
               "offset": result.get("offset", 0), "exc_on": result["exc_on"], "exc_shift": result["exc_shift"],
               "exc_zeroed": result["exc_zeroed"], "exc_words": 0, "activations": activations,
-              "nk": n * k}
+              "nk": n * k, "first_start": starts[0], "first_half": starts[0] + capture_len // 2,
+              "first_done": starts[0] + capture_len,
+              "first_end": starts[0] + (exc.first_slot if exc.first_slot else capture_len + 64),
+              "next_start": starts[1] if len(starts) > 1 else 0}
     if case.phase_tol is not None:
         fields["phase_tol256"] = int(case.phase_tol * 256)
     if cleaned is not None:

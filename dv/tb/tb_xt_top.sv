@@ -592,13 +592,10 @@ xt_env env;
     $fclose(fd);
   endfunction
 
-  // Write the job registers and queue the stimulus of the generated case
-  task automatic load_case(ref longint expected[string]);
+  // Write the job registers of the generated case
+  task automatic load_job();
     int fd;
     bit [31:0] addr, data;
-    bit [15:0] tdata;
-    bit [3:0] tuser;
-    bit tlast;
     fd = $fopen({cases, "/job.txt"}, "r");
     if (fd == 0) begin
       env.sb.check(0, {"cannot open ", cases, "/job.txt"});
@@ -606,6 +603,15 @@ xt_env env;
     end
     while ($fscanf(fd, "%h %h", addr, data) == 2) env.write(12'(addr), data);
     $fclose(fd);
+  endtask
+
+  // Write the job registers and queue the stimulus of the generated case
+  task automatic load_case(ref longint expected[string]);
+    int fd;
+    bit [15:0] tdata;
+    bit [3:0] tuser;
+    bit tlast;
+    load_job();
     fd = $fopen({cases, "/stream.hex"}, "r");
     if (fd == 0) begin
       env.sb.check(0, {"cannot open ", cases, "/stream.hex"});
@@ -628,10 +634,8 @@ xt_env env;
   // Acquisition from generated stimulus against the bit-exact model
   task automatic test_acq();
     longint expected[string];
-    bit [31:0] data, result;
-    bit [63:0] rec[4];
-    bit [31:0] res_base;
-    longint wait_cycles;
+    bit [31:0] result;
+    int sample_gap;
     read_expected({cases, "/expected.txt"}, expected);
     if (!expected.exists("state")) return;
     load_case(expected);
@@ -644,8 +648,17 @@ xt_env env;
     end
     env.sb.check_eq(result, 32'h101, "JOB_RESULT accepted");
     env.samples.gap_percent = expected.exists("cycle_limit") ? 0 : 5;
+    if ($value$plusargs("sample_gap=%d", sample_gap)) env.samples.gap_percent = sample_gap;
     start_stream();
-    // Wait for the acquisition record
+    check_acq(expected);
+  endtask
+
+  // Wait for the acquisition record and check it and the result registers against the model
+  task automatic check_acq(ref longint expected[string]);
+    bit [31:0] data, result;
+    bit [63:0] rec[4];
+    bit [31:0] res_base;
+    longint wait_cycles;
     wait_cycles = 0;
     while (env.records.records.size() == 0 && wait_cycles < max_cycles - 4000) begin
       @(posedge clk);
@@ -821,6 +834,9 @@ xt_env env;
       "acq_reset": test_acq_reset();
       "exc": test_exc();
       "exc_interrupt": test_exc_interrupt();
+      "exc_capture_interrupt": test_exc_capture_interrupt();
+      "exc_slot_drop": test_exc_slot_drop();
+      "exc_rate": test_exc_rate();
       default: env.sb.check(0, {"unknown test ", test_name});
     endcase
     env.wait_cycles(10);

@@ -169,3 +169,236 @@ task automatic test_exc_interrupt();
     env.sb.check_eq(data, 0, "BANK_ERROR zero after the abort");
   end
 endtask
+
+// Owner codes of the capture banks and of the first frame buffer, lane 0 and lane 1
+function automatic string bank_owners();
+  return $sformatf(
+      "owners: channel 1 banks %0d/%0d, channel 2 banks %0d/%0d, frame buffer (0, 0) %0d/%0d",
+      `XT_TB_MEM.bank_owner[0+:3], `XT_TB_MEM.bank_owner[42+:3], `XT_TB_MEM.bank_owner[3+:3],
+      `XT_TB_MEM.bank_owner[45+:3], `XT_TB_MEM.bank_owner[6+:3], `XT_TB_MEM.bank_owner[48+:3]);
+endfunction
+
+// Cycles a sample takes on average at the driver's gap share, times ten
+function automatic longint tenth_cycles(longint samples, int gap_percent);
+  return samples * 1000 / (100 - gap_percent);
+endfunction
+
+// Wait for the first half of the first capture and for a number of samples after it, and log both
+task automatic wait_after_half(input longint expected[string], input longint after_half,
+                               input int gap, output longint half_cycle);
+  longint start_cycle;
+  longint half = expected["nk"] * 2;
+  longint frames;
+  $display("rate: %0d %% gaps, %0d.%0d cycles a sample on average", gap, tenth_cycles(1, gap) / 10,
+           tenth_cycles(1, gap) % 10);
+
+  // Estimate K forward frames of 2N points at two a cycle, N cycles apart, and the engine latency
+  frames = (expected["nk"] / expected["n"] + 1) * expected["n"] + 6 * ($clog2(expected["n"]) + 1) - 3;
+  $display("first half: %0d samples, about %0d cycles; frames 0 leave the engine about %0d cycles later",
+           half, tenth_cycles(half, gap) / 10, frames);
+  while (env.sample_mon.accepted <= expected["first_start"]) @(posedge clk);
+  start_cycle = vif.cycle;
+  while (env.sample_mon.accepted < expected["first_half"]) @(posedge clk);
+  half_cycle = vif.cycle;
+  $display("[cycle %0d] channel 1 complete at sample %0d, %0d cycles after the capture start; %s",
+           vif.cycle, expected["first_half"] - 1, half_cycle - start_cycle, bank_owners());
+  while (env.sample_mon.accepted < expected["first_half"] + after_half) @(posedge clk);
+  $display("[cycle %0d] %0d samples after the first half, %0d cycles; %0d before cap_done; %s",
+           vif.cycle, after_half, vif.cycle - half_cycle,
+           tenth_cycles(expected["first_done"] - expected["first_half"] - after_half, gap) / 10,
+           bank_owners());
+  // Channel 2 belongs to the ingress port until cap_done, whatever the excision does
+  env.sb.check_eq(`XT_TB_MEM.bank_owner[3+:3], 1, "channel 2 lane 0 bank owned by the ingress");
+  env.sb.check_eq(`XT_TB_MEM.bank_owner[45+:3], 1, "channel 2 lane 1 bank owned by the ingress");
+endtask
+
+// Excision fields and the cleaned capture of the job that ends in the last record
+task automatic check_exc_job(ref longint expected[string]);
+  if (env.records.records.size() != 1) return;
+  check_excision_result(expected, env.records.records[0]);
+  if (expected["exc_words"] != 0) check_capture(expected);
+  else env.sb.check(0, "the case gives the cleaned capture");
+endtask
+
+// A new job on the same link after the first slot, checked against the model's second activation
+task automatic run_next_job(ref longint expected[string], input int sample_gap);
+  bit [31:0] result;
+  while (env.sample_mon.accepted < expected["first_end"]) @(posedge clk);
+  env.samples.gap_percent = sample_gap;
+  env.records.records.delete();
+  capture_shadow.delete();
+  env.write(REG_IRQ_STATUS, 32'h1FF);
+  env.write(REG_BANK_ERROR, 32'h3E);
+  load_job();
+  submit(result);
+  env.sb.check_eq(result, 32'h101, "JOB_RESULT of the next job accepted");
+  env.sb.check(env.sample_mon.accepted < expected["next_start"], $sformatf(
+               "next job submitted at sample %0d, before the next slot at %0d",
+               env.sample_mon.accepted, expected["next_start"]));
+  $display("[cycle %0d] next job submitted at sample %0d, next slot at sample %0d", vif.cycle,
+           env.sample_mon.accepted, expected["next_start"]);
+  check_acq(expected);
+  check_exc_job(expected);
+endtask
+
+// Abort, memory error or reset after channel 1 is complete and before cap_done, then a new job
+task automatic test_exc_capture_interrupt();
+  longint expected[string];
+  string kind;
+  int after_half;
+  int port;
+  int sample_gap;
+  int state;
+  bit [31:0] result, data;
+  bit [63:0] rec[4];
+  longint half_cycle, act_cycle, waited;
+  if (!$value$plusargs("kind=%s", kind)) kind = "abort";
+  if (!$value$plusargs("after_half=%d", after_half)) after_half = 0;
+  if (!$value$plusargs("port=%d", port)) port = 2;
+  if (!$value$plusargs("sample_gap=%d", sample_gap)) sample_gap = 92;
+  read_expected({cases, "/expected.txt"}, expected);
+  if (!expected.exists("next_start") || expected["next_start"] == 0 || expected["state"] == 0) begin
+    env.sb.check(0, "case gives a second slot and a result");
+    return;
+  end
+  env.sb.check(after_half > 0 && expected["first_half"] + after_half < expected["first_done"],
+               "the test acts between the first half and the end of the capture");
+  load_case(expected);
+  env.write(REG_IRQ_ENABLE, 32'h47);
+  submit(result);
+  env.sb.check_eq(result, 32'h101, "JOB_RESULT accepted");
+  env.samples.gap_percent = sample_gap;
+  start_stream();
+
+  // Act during the second half of the capture
+  wait_after_half(expected, after_half, sample_gap, half_cycle);
+  env.read(REG_RES_BASE + 12'(expected["link"] * 32), data);
+  env.sb.check_eq(data[2:0], 2, "link active before the interruption");
+  env.sb.check(env.records.records.size() == 0, "no record before the interruption");
+  act_cycle = vif.cycle;
+  $display("[cycle %0d] %s %0d cycles after the first half", vif.cycle, kind,
+           act_cycle - half_cycle);
+
+  if (kind == "reset") begin
+    vif.rst_n <= 1'b0;
+    env.samples.stop = 1;
+    env.samples.beats.delete();
+    env.wait_cycles($urandom_range(8, 2));
+    env.samples.idle();
+    vif.rst_n <= 1'b1;
+    env.regs.reset();
+    env.sample_mon.requant = 0;
+    env.wait_cycles(2);
+    env.read(REG_STATUS, data);
+    env.sb.check_eq(data, 0, "STATUS after the reset");
+    env.read(REG_RES_BASE + 12'(expected["link"] * 32), data);
+    env.sb.check_eq(data, 0, "RES_STATE after the reset");
+    env.read(REG_RES_EXCISE + 12'(expected["link"] * 4), data);
+    env.sb.check_eq(data, 0, "RES_EXCISE after the reset");
+    env.read(REG_BANK_ERROR, data);
+    env.sb.check_eq(data, 0, "BANK_ERROR after the reset");
+    env.sb.check(env.records.records.size() == 0, "no record from the interrupted job");
+    // Replay the stream from its start at full rate up to the second slot
+    load_case(expected);
+    env.write(REG_IRQ_ENABLE, 32'h47);
+    env.samples.gap_percent = 0;
+    start_stream();
+    run_next_job(expected, sample_gap);
+    return;
+  end
+
+  if (kind == "abort") env.write(REG_JOB_CMD, 32'h2 | ((expected["link"] & 7) << 4));
+  else begin
+    forced_mem_error = 6'(1 << port);
+    force dut.mem_err_pulse = forced_mem_error;
+    @(negedge clk);
+    release dut.mem_err_pulse;
+  end
+  state = kind == "abort" ? 5 : 6;
+  waited = 0;
+  while (env.records.records.size() == 0 && waited < 200000) begin
+    @(posedge clk);
+    waited++;
+  end
+  env.sb.check(env.records.records.size() == 1, "one record after the interruption");
+  if (env.records.records.size() == 0) return;
+  $display("[cycle %0d] record %0d cycles after the %s; %s", vif.cycle, vif.cycle - act_cycle, kind,
+           bank_owners());
+  rec = env.records.records[0];
+  env.sb.check_eq(rec[0][63:56], 8'h41, "record type");
+  env.sb.check_eq(rec[0][55:53], expected["link"], "record link");
+  env.sb.check_eq(rec[0][50:48], state, {"record state after ", kind});
+  env.sb.check_eq({rec[2][63:48], rec[2][44:40]}, 0, "record excision fields zero");
+  env.read(REG_RES_BASE + 12'(expected["link"] * 32), data);
+  env.sb.check_eq(data[2:0], state, {"RES_STATE after ", kind});
+  env.read(REG_RES_EXCISE + 12'(expected["link"] * 4), data);
+  env.sb.check_eq(data, 0, {"RES_EXCISE after ", kind, " during the capture"});
+  env.wait_cycles(200);
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data[8:0], 0, {"no job and an idle engine after ", kind});
+  env.read(REG_BANK_ERROR, data);
+  if (kind == "abort") env.sb.check_eq(data, 0, "BANK_ERROR zero after the abort");
+  else $display("BANK_ERROR 0x%02h after the forced error of port %0d", data, port);
+  run_next_job(expected, sample_gap);
+endtask
+
+// A slot that ends during the second half of the capture, then the next slot of the link
+task automatic test_exc_slot_drop();
+  longint expected[string];
+  int sample_gap;
+  bit [31:0] result, data;
+  longint half_cycle;
+  if (!$value$plusargs("sample_gap=%d", sample_gap)) sample_gap = 92;
+  read_expected({cases, "/expected.txt"}, expected);
+  if (!expected.exists("next_start") || expected["first_end"] >= expected["first_done"] ||
+      expected["state"] == 0) begin
+    env.sb.check(0, "case gives a first slot that ends inside the capture, and a result");
+    return;
+  end
+  load_case(expected);
+  env.write(REG_IRQ_ENABLE, 32'h47);
+  capture_shadow.delete();
+  submit(result);
+  env.sb.check_eq(result, 32'h101, "JOB_RESULT accepted");
+  env.samples.gap_percent = sample_gap;
+  start_stream();
+
+  // The last beat of the slot has tlast high, which drops the capture
+  wait_after_half(expected, expected["first_end"] - expected["first_half"], sample_gap, half_cycle);
+  $display("[cycle %0d] slot ended at sample %0d, %0d cycles after the first half", vif.cycle,
+           expected["first_end"] - 1, vif.cycle - half_cycle);
+
+  // Just before the next slot the job is queued again with nothing reported
+  while (env.sample_mon.accepted < expected["next_start"] - 100) @(posedge clk);
+  $display("[cycle %0d] before the next slot; %s", vif.cycle, bank_owners());
+  env.read(REG_RES_BASE + 12'(expected["link"] * 32), data);
+  env.sb.check_eq(data[2:0], 1, "job queued again after the slot end");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data[7:0], 1 << expected["link"], "STATUS shows the job of the link");
+  env.read(REG_CAPTURE_DROPS, data);
+  env.sb.check_eq(data, 1, "CAPTURE_DROPS after the slot end");
+  env.read(REG_RES_EXCISE + 12'(expected["link"] * 4), data);
+  env.sb.check_eq(data, 0, "RES_EXCISE while the job is queued");
+  env.read(REG_BANK_ERROR, data);
+  env.sb.check_eq(data, 0, "BANK_ERROR after the slot end");
+  env.sb.check(env.records.records.size() == 0, "no record after the slot end");
+  env.sb.check(env.sample_mon.accepted < expected["next_start"],
+               "checks done before the next slot");
+
+  // The next slot is captured and cleaned again
+  check_acq(expected);
+  check_exc_job(expected);
+endtask
+
+// Acquisition with excision at the given sample rate, with the capture's timing in the log
+task automatic test_exc_rate();
+  longint expected[string];
+  longint half_cycle;
+  int sample_gap;
+  if (!$value$plusargs("sample_gap=%d", sample_gap)) sample_gap = 92;
+  read_expected({cases, "/expected.txt"}, expected);
+  fork
+    wait_after_half(expected, expected["nk"], sample_gap, half_cycle);
+  join_none
+  test_exc();
+endtask
