@@ -616,12 +616,19 @@ through.
        zero and channel 2 still owned by the ingress port. A new job on the
        same link then takes the next slot, and its result and cleaned
        capture must equal the model's for that slot.
-   * - ``top_exc_slow_slot_end_half_k1``, ``top_exc_slow_slot_end_half_k4``
-     - At the same rate, the first slot ends 40 or 150 samples after
-       channel 1 is complete. Before the next slot the job is queued again
-       with no record, ``CAPTURE_DROPS`` is 1 and ``BANK_ERROR`` is 0. The
-       next slot is captured and cleaned, and the result and cleaned
-       capture must equal the model's.
+   * - ``top_exc_slow_abort_edge_k1``, ``top_exc_slow_memerr_engine_edge_k1``,
+       ``top_exc_slow_memerr_wipe_edge_k4``
+     - The same, but ``+delay`` cycles (7, 11 and 10) after the last sample
+       of channel 1 is taken, about where the excision stage issues its
+       first frame when it starts at the first half.
+   * - ``top_exc_slow_slot_end_half_k1``, ``top_exc_slow_slot_end_half_k4``,
+       ``top_exc_slow_slot_end_edge_k1``, ``top_exc_slow_slot_end_edge_k4``
+     - At the same rate, the first slot ends 40, 150, 0 or 1 samples after
+       channel 1 is complete (at 0 its last sample has ``tlast`` high).
+       Before the next slot the job is queued again with no record,
+       ``CAPTURE_DROPS`` is 1 and ``BANK_ERROR`` is 0. The next slot is
+       captured and cleaned, and the result and cleaned capture must equal
+       the model's.
    * - ``top_exc_search_rate_nth2_slow``, ``top_exc_search_rate_nth4_slow``,
        ``top_exc_search_rate_nth2_fast``, ``top_exc_search_rate_nth4_fast``
      - The search-rate jobs with excision off and then on, at 40 MS/s and

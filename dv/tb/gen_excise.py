@@ -145,11 +145,11 @@ def slow_case(name, seed, args):
         exc.slots = 2
         exc.skip_first = True
     elif kind == "slot_end":
-        # The first slot ends the given number of samples after channel 1 is complete
+        # The first slot ends the given number of samples after channel 1 is complete, or with it at 0
         after_half = int(args.get("after_half", "0"))
         n, k = 1 << log2n, 1 << log2k
-        if not 0 < after_half < 2 * n * k:
-            raise SystemExit("slot end needs +after_half between 1 and %d" % (2 * n * k - 1))
+        if not 0 <= after_half < 2 * n * k:
+            raise SystemExit("slot end needs +after_half between 0 and %d" % (2 * n * k - 1))
         exc.slots = 2
         exc.first_slot = 2 * n * k + after_half
     return exc

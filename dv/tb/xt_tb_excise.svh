@@ -246,6 +246,7 @@ task automatic test_exc_capture_interrupt();
   longint expected[string];
   string kind;
   int after_half;
+  int delay;
   int port;
   int sample_gap;
   int state;
@@ -254,6 +255,7 @@ task automatic test_exc_capture_interrupt();
   longint half_cycle, act_cycle, waited;
   if (!$value$plusargs("kind=%s", kind)) kind = "abort";
   if (!$value$plusargs("after_half=%d", after_half)) after_half = 0;
+  if (!$value$plusargs("delay=%d", delay)) delay = 0;
   if (!$value$plusargs("port=%d", port)) port = 2;
   if (!$value$plusargs("sample_gap=%d", sample_gap)) sample_gap = 92;
   read_expected({cases, "/expected.txt"}, expected);
@@ -261,7 +263,7 @@ task automatic test_exc_capture_interrupt();
     env.sb.check(0, "case gives a second slot and a result");
     return;
   end
-  env.sb.check(after_half > 0 && expected["first_half"] + after_half < expected["first_done"],
+  env.sb.check(after_half >= 0 && expected["first_half"] + after_half < expected["first_done"],
                "the test acts between the first half and the end of the capture");
   load_case(expected);
   env.write(REG_IRQ_ENABLE, 32'h47);
@@ -272,6 +274,7 @@ task automatic test_exc_capture_interrupt();
 
   // Act during the second half of the capture
   wait_after_half(expected, after_half, sample_gap, half_cycle);
+  env.wait_cycles(delay);
   env.read(REG_RES_BASE + 12'(expected["link"] * 32), data);
   env.sb.check_eq(data[2:0], 2, "link active before the interruption");
   env.sb.check(env.records.records.size() == 0, "no record before the interruption");
