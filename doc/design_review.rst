@@ -398,14 +398,24 @@ performance only.
      - Excision is not free in the search-rate figures, about 24,800 cycles
        per activation at N = 4,096, F = 10, K = 1.
      - low
-     - The channels are in separate capture banks, and the search-rate
-       target is measured with excision off. Cleaning frame 0 of every
-       phase once channel 1 is in is not built yet, so no excision is
-       hidden behind the capture (known issues).
-     - ``top_exc_search_rate_nth2_slow``, ``top_exc_search_rate_nth4_slow``
-       (40 MS/s), ``top_exc_search_rate_nth2_fast`` and
-       ``top_exc_search_rate_nth4_fast`` (one sample per cycle) print the
-       cycles of excision and per bin beside the figures without it.
+     - The channels are in separate capture banks with an owner each.
+       Channel 1 passes to the wipe at ``cap_half`` and the frames 0 of
+       every phase, with their scans, run while channel 2 is captured.
+       Frames 1 and 2 wait for ``cap_done``. A slot end, abort or memory
+       error after ``cap_half`` stops and drains the stage. The search-rate
+       target is measured with excision off.
+     - ``top_exc_search_rate_nth2_slow`` and
+       ``top_exc_search_rate_nth4_slow`` (40 MS/s) check the cycles added
+       after the capture end against the bound of the remaining frames and
+       passes; ``top_exc_search_rate_nth2_fast`` and
+       ``top_exc_search_rate_nth4_fast`` (one sample per cycle) print them.
+       ``top_exc_abort_capture``, ``top_exc_memerr_capture``,
+       ``top_exc_slot_end`` and the ``top_exc_slow_*`` interruption tests
+       abort, reset, force a memory error or end the slot 0 to 300 samples
+       after ``cap_half`` at 40 MS/s, and ``top_exc_slow_clean_*`` compare
+       the cleaned capture at that rate word for word. The ``seq_banks``
+       and ``seq_excise`` proofs cover the two capture owners and the frame
+       order.
    * - E5
      - Each block requantized with its own shift skews fusion and
        refinement (K = 2, N = 1,024, phase 1 at twice the scale of phase 0).
