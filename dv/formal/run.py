@@ -43,6 +43,8 @@ def proof_kind(mode, depth, engine):
     """Describe what a pass of this proof means."""
     if mode == "bmc":
         return f"bounded, depth {depth}"
+    if mode == "cover":
+        return f"cover, depth {depth}"
     if engine.startswith("abc") and engine.split()[-1] == "pdr":
         return "unbounded (pdr)"
     return f"unbounded (k-induction, depth {depth})"
