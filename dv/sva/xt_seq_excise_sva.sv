@@ -16,6 +16,7 @@ module xt_seq_excise_sva #(
     input logic                   rst_n,
     input logic                   start,
     input logic                   stop,
+    input logic                   cap_complete,
     input logic [`XT_LOG2N_W-1:0] log2n,
     input logic [`XT_LOG2K_W-1:0] log2k,
     input logic                   m_prep_valid,
@@ -223,6 +224,7 @@ module xt_seq_excise_sva #(
   logic done_d1_reg;
   logic inverse_beat_d1_reg;
   logic ingress_d1_reg;
+  logic complete_d1_reg;
   logic prep_valid_d1_reg;
   logic cmd_wait_d1_reg;
   logic [1:0] cmd_pass_d1_reg;
@@ -239,6 +241,7 @@ module xt_seq_excise_sva #(
     done_d1_reg <= done_excise;
     inverse_beat_d1_reg <= inverse_beat;
     ingress_d1_reg <= capture_ingress;
+    complete_d1_reg <= cap_complete;
     prep_valid_d1_reg <= m_prep_valid;
     cmd_wait_d1_reg <= m_cmd_valid && !s_cmd_ready && !stop;
     cmd_pass_d1_reg <= m_cmd_pass;
@@ -324,6 +327,7 @@ module xt_seq_excise_sva #(
   a_state_prep :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state_reg != X_RUN || !prep_sent_reg || (held_reg && !m_prep_valid)) &&
+                   (state_reg != X_RUN || !held_reg || prep_sent_reg || m_go) &&
                    (!m_prep_valid || (!held_reg && (state_reg == X_RUN || state_reg == X_STOP))) &&
                    (!held_reg || (active && issued_forward_reg < frames)) &&
                    (!held_reg || state_reg != X_DRAIN || m_flush));
@@ -343,6 +347,11 @@ module xt_seq_excise_sva #(
                    !(start || active) || (log2n >= 4'd10 && log2n <= 4'd13 && log2k <= 2'd2 &&
                                           5'(log2n) + 5'(log2k) <= 5'd14));
 `endif
+
+  // Channel 2 stays captured from its end until the stage is idle again
+  r_complete_held :
+  `XT_EXCISE_RULE property (@(posedge clk) disable iff (!rst_n)
+                            !live_reg || !complete_d1_reg || cap_complete || (!active && !start));
 
   // The wipe takes a preparation only when it holds none, and has one ready only when it holds it
   r_prep_ready :
@@ -485,6 +494,16 @@ module xt_seq_excise_sva #(
   a_capture_ingress :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !capture_ingress || (forward_written_reg == frames && scan_done_reg == frames));
+
+  // ---------------------------------------------------------------------------
+  // Channel 2 of the capture
+  // Only the frames 0 before channel 2 is captured, requests, preparations and starts alike
+  a_prep_channel2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !m_prep_valid || m_prep_desc[`XT_DESC_STEP] == '0 || cap_complete);
+  a_go_channel2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(m_go || held_reg) || cap_complete || issued_forward_reg < 4'(phases));
 
   // ---------------------------------------------------------------------------
   // Stop

@@ -6,6 +6,7 @@ module seq_excise_formal (
     input logic                   rst_in,
     input logic                   start,
     input logic                   stop,
+    input logic                   cap_complete,
     input logic [`XT_LOG2N_W-1:0] log2n,
     input logic [`XT_LOG2K_W-1:0] log2k,
     input logic                   s_prep_ready,
@@ -51,6 +52,7 @@ module seq_excise_formal (
       .rst_n          (rst_n),
       .start          (start),
       .stop           (stop),
+      .cap_complete   (cap_complete),
       .log2n          (log2n),
       .log2k          (log2k),
       .m_prep_valid   (m_prep_valid),
@@ -110,6 +112,8 @@ module seq_excise_formal (
   cover property (@(posedge clk) rst_n && m_cmd_valid && s_cmd_ready && m_cmd_pass == 2'd3);
   c_ingress :
   cover property (@(posedge clk) rst_n && capture_ingress);
+  c_go_channel1 :
+  cover property (@(posedge clk) rst_n && m_go && !cap_complete);
   c_done :
   cover property (@(posedge clk) rst_n && done);
   c_done_two_phases :
