@@ -6,7 +6,8 @@ rare alignment of requests, owners, resets or counters. They are proved with
 SymbiYosys on the RTL, at the full size where the proof closes and at a
 reduced size where it does not. Each property is written once, as a
 concurrent assertion of one clocked expression in a checker under
-``dv/sva/xt_*_formal_sva.sv``. The same checker is read by the proof and
+``dv/sva/xt_*_formal_sva.sv``, or for the excision stage in its own checker
+``dv/sva/xt_seq_excise_sva.sv``. The same checker is read by the proof and
 can be bound into a simulation, so a property that the proof relies on is
 also checked in every test that adds the checker to its file list.
 
@@ -57,7 +58,9 @@ checkers follow every buffer and every link in simulation. The rules that a
 proof assumes of the unit's neighbours (named ``r_*``) are assertions in
 simulation, so every test checks that the real neighbours keep them. The
 sequencer's unit tests and the tracker's unit tests list the three newer
-checkers.
+checkers. The excision stage's checker is bound by
+``dv/sva/xt_seq_excise_bind.sv``, which its proof reads too, and the
+sequencer's unit tests and every top-level test list both files.
 
 .. list-table::
    :header-rows: 1
@@ -76,6 +79,8 @@ checkers.
      - ``xt_trk_fifo``
    * - ``dv/sva/xt_seq_banks_formal_sva.sv``
      - ``xt_seq_banks``
+   * - ``dv/sva/xt_seq_excise_sva.sv``
+     - ``xt_seq_excise``
    * - ``dv/sva/xt_seq_formal_sva.sv``
      - ``xt_seq``
    * - ``dv/sva/xt_trk_gen_formal_sva.sv``
@@ -139,6 +144,16 @@ time varies by a factor of a few from run to run.
      - abc pdr
      - unbounded
      - 44 s
+   * - ``seq_excise``
+     - ``xt_seq_excise``, full size, every job size and ``N`` = 4
+     - smtbmc yices
+     - unbounded, k-induction at depth 6
+     - 4 s (alone, 2 cores)
+   * - ``seq_excise_cover``
+     - As ``seq_excise``, every pass, the end and a stop reached
+     - smtbmc yices
+     - cover, depth 64
+     - 73 s (alone)
    * - ``seq_states``
      - ``xt_seq`` with free walker, arithmetic and budget flag, jobs of
        one to three steps and bins on two links
@@ -340,13 +355,9 @@ capture, that the bank (or the two banks at N = 8,192) of every frame
 buffer in use belongs to the engine exactly while the stage hands it the
 buffer and to the product port otherwise, that the other banks belong to no
 port, and that the frame buffers of every legal job size fit the twelve
-banks above the capture. The stage's own moves are checked in simulation by
-``dv/sva/xt_seq_excise_sva.sv``: a scan, an inverse frame or a pack pass
-reads only buffers that the writer does not own, the writer owns a buffer
-only while a frame of it is issued and not yet written, and the capture
-passes to the ingress port only after every forward frame has been written,
-and no forward frame ``f >= 1`` or its prepare request comes before
-``cap_complete``.
+banks above the capture. The moves of the stage that drives ``excise_engine``
+and the capture's return to the ingress port are proved on their own
+(``seq_excise``, below).
 
 The two job proofs run only jobs without excision, and assert that the
 excision stage stays idle, so the induction can use it.
@@ -463,6 +474,171 @@ specification: a capture of ``4NK`` samples at one in 16 cycles, a cell of
 at most 16 frames ``N`` cycles apart plus 4,096 cycles, four frames in
 flight, eight verifier passes and 208 cycles of activation arithmetic.
 
+Sequencer excision stage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``seq_excise`` proves ``xt_seq_excise`` alone at full size, for every legal
+job size and also at ``N`` = 4. The stage uses ``N`` only for the spacing of
+its forward frames and for the two-bank buffers of ``N`` = 8,192, so the
+small size adds traces and removes none, and it lets the cover run reach the
+end of an activation within 64 cycles. Every other input is free, within
+these rules of the stage's neighbours:
+
+- ``start`` comes only while the stage reports ``idle``, and the job size
+  is held from ``start`` until the stage is idle again.
+- ``cap_complete`` never falls while the stage is active or starting.
+- The wipe takes a preparation (``s_prep_ready``) only when it holds none of
+  the stage's, and raises ``s_prep_done`` only while it holds one. A
+  preparation is held from its handshake to the next ``m_go`` or
+  ``m_flush``.
+- The engine reports excision frames written in the order they entered it,
+  each after its last input beat, with the frame's phase, frame number and
+  ``inverse`` bit in the descriptor.
+- While the stage is active, a scan or pack pass ends (``s_done[1]``,
+  ``s_done[3]``) only after it was issued.
+
+Command readiness, the last input beats, ``stop`` and ``s_done[0]`` and
+``s_done[2]`` are free in every cycle. The checker follows the activation
+from the ports alone: it counts the forward frames sent, past the engine
+input and written, the scans issued and ended, the inverse frames issued,
+past the engine input and written, and the pack passes issued and ended,
+each in the order of issue. The frame of each count follows from the order
+of the unit page (forward frame ``j`` is ``(j mod K, j / K)``, inverse frame
+``j`` is ``(j / 3, j mod 3)``). From these counts it asserts:
+
+- The writer owns buffer ``(i, f)`` (``engine_owner``) exactly from the
+  ``m_go`` of its forward frame to that frame's done pulse and from the last
+  input beat of its inverse frame to that frame's done pulse, and never while
+  a scan, an inverse read (issue to last input beat) or a pack pass of the
+  buffer is in progress. An owner changes only in the cycle of a ``m_go``,
+  after a last input beat of an inverse frame, after a done pulse or after
+  ``start``.
+- The forward frames are prepared in the order of the unit page, with the
+  descriptor and buffer address of their frame, and each ``m_go`` follows a
+  preparation that the wipe took. A scan is offered only for a written
+  forward frame, in the order the frames were written. Inverse frames are
+  offered only after all ``3K`` scans have ended, in the order ``(i, 0)``,
+  ``(i, 1)``, ``(i, 2)``, with their descriptor. The pack pass of phase
+  ``i`` is offered only after the three inverse frames of the phase were
+  written, with their three buffer addresses. ``done`` comes only after
+  every pack pass has ended.
+- ``capture_ingress`` is set only after every forward frame has passed the
+  engine input, stays set until the stage is idle, and is never set with a
+  forward frame or a preparation outstanding.
+- After ``stop`` no ``m_go``, no command and no new preparation request is
+  issued, and the stage is idle, with every owner clear and
+  ``capture_ingress`` low, within 5 cycles of the done pulse of its last
+  frame in flight.
+- No preparation request, held preparation or ``m_go`` of a forward frame
+  with ``f >= 1`` comes while ``cap_complete`` is low.
+
+Induction at depth 6 needs the checker to state how the stage's own
+registers follow the ports, and these are assertions of the same proof:
+each counter of the stage equals the checker's count, the frames in flight
+and the unwritten frames equal the differences of the counts, the counts
+keep their order, the next inverse frame matches the inverse count, and the
+stage's state agrees with the preparation held by the wipe, the start and a
+stop. The cover run (``seq_excise_cover``) reaches the start command, a scan,
+a scan at ``N`` = 8,192 and ``K`` = 2, an inverse frame with a buffer owned
+by the writer, a pack pass, ``capture_ingress``, a forward frame 0 sent
+before ``cap_complete``, ``done``, also at ``K`` = 2, and a stopped
+stage that is idle with every owner clear, so the rules leave every pass
+reachable. The rules are assertions in every simulation that binds the
+checker, which the sequencer's unit tests and the top-level tests do.
+
+Each assertion was shown to fail on a copy of the stage with a planted fault,
+by a bounded run of 40 cycles that reports every failed assertion, or by the
+proof (marked below) where the fault needs more cycles than that, because
+``N`` = 8,192 or ``K`` = 2 spaces the frames further apart. The proof then
+fails its induction step at the named assertion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Assertions that failed
+   * - Writer takes an inverse buffer at the command, not at the last input beat
+     - ``a_owner_exact``, ``a_owner_not_read``, ``a_owner_rise``
+   * - Writer keeps an inverse buffer after its done pulse
+     - ``a_idle_clear``, ``a_owner_exact``, ``a_owner_not_read``,
+       ``a_owner_written``, ``a_pack_owned``
+   * - Owners cleared by ``stop``
+     - ``a_owner_exact``, ``a_owner_fall``
+   * - Owner of frame ``(i, f)`` at buffer ``4i + f``
+     - ``a_idle_clear``, ``a_owner_exact``, ``a_owner_in_use``,
+       ``a_owner_not_read``, ``a_owner_written``
+   * - Scan after the ``m_go`` of its frame, not its done pulse
+     - ``a_capture_ingress``, ``a_count_inverse``, ``a_count_job``,
+       ``a_ingress_entered``, ``a_owner_exact``, ``a_owner_not_read``,
+       ``a_read_owned``, ``a_scan_written``
+   * - Inverse frames after the scans were issued, not ended
+     - ``a_count_job``, ``a_inverse_scanned``, ``a_owner_not_read``
+   * - Pack pass one inverse frame early
+     - ``a_count_job``, ``a_done_drained``, ``a_done_packed``,
+       ``a_idle_clear``, ``a_idle_drained``, ``a_owner_not_read``,
+       ``a_pack_owned``, ``a_pack_written``
+   * - Frame number taken from the phase bits
+     - ``a_forward_order``, ``a_go_channel2``, ``a_owner_exact``,
+       ``a_owner_not_read``, ``a_owner_written``, ``a_read_owned``
+   * - ``m_go`` without a preparation
+     - ``a_forward_order``, ``a_go_channel2``, ``a_go_prepared``,
+       ``a_prep_channel2``, ``a_state_prep``
+   * - One forward frame too many
+     - ``a_count_flying``, ``a_count_inverse``, ``a_count_job``,
+       ``a_forward_count``, ``a_forward_order``, ``a_idle_clear``,
+       ``a_idle_drained``, ``a_ingress_entered``, ``a_owner_exact``,
+       ``a_state_prep``
+   * - Forward counter stepping by two
+     - ``a_count_forward``, ``a_count_job``, ``a_forward_count``,
+       ``a_forward_order``, ``a_ingress_entered``, ``a_owner_exact``
+   * - Scan end also counted on the power done pulse
+     - ``a_capture_ingress``, ``a_count_flying``, ``a_count_inverse``,
+       ``a_count_job``, ``a_count_scan``, ``a_idle_clear``,
+       ``a_idle_drained``, ``a_ingress_entered``, ``a_ingress_no_forward``,
+       ``a_owner_exact``, ``a_owner_in_use``, ``a_owner_written``
+   * - Pack end also counted on the inverse done pulse
+     - ``a_command_withdrawn``, ``a_count_flying``, ``a_count_pack``,
+       ``a_done_packed``, ``a_idle_clear``, ``a_idle_quiet``,
+       ``a_owner_exact``, ``a_owner_in_use``, ``a_owner_written``,
+       ``a_state_prep``, ``a_state_start``, ``a_stop_settles``
+   * - Inverse phase stepping by two (proof)
+     - ``a_count_next_inverse``
+   * - Inverse buffer address of ``N`` < 8,192 at every ``N`` (proof)
+     - ``a_inverse_order``
+   * - Scan buffer address of ``N`` < 8,192 at every ``N`` (proof)
+     - ``a_scan_order``
+   * - ``capture_ingress`` at the last forward frame counted
+     - ``a_capture_ingress``, ``a_ingress_entered``, ``a_ingress_no_forward``
+   * - ``capture_ingress`` dropped in the stop states
+     - ``a_ingress_held``
+   * - ``capture_ingress`` kept while idle
+     - ``a_capture_ingress``, ``a_idle_clear``, ``a_ingress_active``,
+       ``a_ingress_entered``
+   * - ``m_go`` in the cycle of ``stop``
+     - ``a_owner_exact``, ``a_stop_no_go``
+   * - Command not withdrawn at ``stop``
+     - ``a_command_withdrawn``, ``a_count_flying``, ``a_idle_quiet``,
+       ``a_pack_buffers``, ``a_start_first``, ``a_stop_no_command``,
+       ``a_stop_settles``
+   * - Preparation requested in the cycle of ``stop``
+     - ``a_stop_no_prep``
+   * - ``stop`` ignored in the start state
+     - ``a_state_stopped``, ``a_stop_no_command``, ``a_stop_no_go``,
+       ``a_stop_no_prep``, ``a_stop_settles``
+   * - Drain that waits for a flush that has passed
+     - ``a_stop_settles``
+   * - Drain that leaves to an unknown state
+     - ``a_state_known``, ``a_state_stopped``, ``a_stop_settles``
+   * - Flush with a frame in the engine input
+     - ``a_flush_between``
+   * - Waiting command withdrawn without ``stop``
+     - ``a_command_withdrawn``
+   * - Frames 1 and 2 not held for ``cap_complete``
+     - ``a_go_channel2``, ``a_prep_channel2``
+
+``a_count_order`` relates the checker's own counts, which only the rules
+drive, so no fault of the stage can break it.
+
 Tracker generations
 ~~~~~~~~~~~~~~~~~~~
 
@@ -509,6 +685,11 @@ What is not proved
   other sizes in the job proofs. The visit order depends only on the step
   count, the bin count and the link, which the proofs take at small values.
 - The full 58 entries of ``xt_trk_fifo``, which only simulation checks.
+- That the excision stage's neighbours answer. The excision proof takes
+  done pulses, last input beats and the end of the stop as free, so it
+  bounds the end of a stop only from the last done pulse, and asserts no
+  bound on a whole activation. A cover at ``N`` = 8,192 reaches only the
+  first scan within its depth.
 - The fairness of the jump engine. The tracker has fixed priority, so a
   client of a higher index can wait for as long as lower clients keep
   asking.

@@ -551,6 +551,22 @@ The result of a job whose last activation completed the stage carries
 activation, latched when the stage is done. Every other result carries
 zeros there.
 
+The stage's moves are proved on ``xt_seq_excise`` alone by the formal proof
+``seq_excise`` (``make formal``, ``doc/formal.rst``). It shows for every job
+size that a frame buffer belongs to the engine exactly between the frame
+boundaries above and never while a scan, inverse read or pack pass reads it,
+that the passes come in the order above, that the capture goes to the ingress
+port only after every forward frame has passed the engine input and stays
+there until the stage is idle, that the frames 1 and 2 wait for
+``cap_complete``, and that after a stop no frame or command is issued and the
+stage becomes idle with every owner clear. It assumes only what the
+neighbours guarantee: a start with the stage idle and a job size held
+during the activation, ``cap_complete`` held once it is high, the wipe's
+prepare protocol, written frames reported in order after their last input
+beat, and scan and pack ends only for issued passes. The checker
+``dv/sva/xt_seq_excise_sva.sv`` holds the properties and asserts the same
+assumptions in every simulation that binds it.
+
 Search grid
 -----------
 
