@@ -637,7 +637,9 @@ fails its induction step at the named assertion:
      - ``a_go_channel2``, ``a_prep_channel2``
 
 ``a_count_order`` relates the checker's own counts, which only the rules
-drive, so no fault of the stage can break it.
+drive, so no fault of the stage can break it. It fails at cycle 3 when the
+rule ``r_done_order`` no longer requires a forward frame's last input beat
+before its done pulse.
 
 Tracker generations
 ~~~~~~~~~~~~~~~~~~~
