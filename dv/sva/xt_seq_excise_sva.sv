@@ -112,7 +112,8 @@ module xt_seq_excise_sva #(
                                    input logic inverse, input logic [`XT_LOG2N_W-1:0] size_log2n,
                                    input logic [`XT_LOG2K_W-1:0] size_log2k);
     return desc[`XT_DESC_KIND] == `XT_KIND_E && desc[`XT_DESC_INVERSE] == inverse &&
-        desc[`XT_DESC_PHASE] == index_phase(index) && desc[`XT_DESC_STEP] == 16'(index_frame(index)) &&
+        desc[`XT_DESC_PHASE] == index_phase(index) &&
+        desc[`XT_DESC_STEP] == 16'(index_frame(index)) &&
         desc[`XT_DESC_LOG2N] == size_log2n && desc[`XT_DESC_LOG2K] == size_log2k &&
         desc[`XT_DESC_WBASE] == buffer_base(index, size_log2n == 4'd13) &&
         desc[`XT_DESC_CHAN] == 1'b0 && desc[`XT_DESC_BIN] == '0;
@@ -280,19 +281,23 @@ module xt_seq_excise_sva #(
                    forward_reg == forward_now && forward_written_reg == written_forward_reg);
   a_count_scan :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   scan_issued_reg == issued_scan_reg && (!active || scan_done_reg == ended_scan_reg));
+                   scan_issued_reg == issued_scan_reg &&
+                   (!active || scan_done_reg == ended_scan_reg));
   a_count_inverse :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   inverse_issued_reg == issued_inverse_reg && inverse_end_reg == entered_inverse_reg &&
+                   inverse_issued_reg == issued_inverse_reg &&
+                   inverse_end_reg == entered_inverse_reg &&
                    inverse_written_reg == written_inverse_reg);
   a_count_pack :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pack_issued_reg == issued_pack_reg && (!active || pack_done_reg == ended_pack_reg));
+                   pack_issued_reg == issued_pack_reg &&
+                   (!active || pack_done_reg == ended_pack_reg));
   a_count_flying :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fly_reg == issued_forward_reg - entered_forward_reg + issued_inverse_reg -
-                   entered_inverse_reg && unwritten_reg == issued_forward_reg - written_forward_reg +
-                   issued_inverse_reg - written_inverse_reg);
+                   entered_inverse_reg &&
+                   unwritten_reg == issued_forward_reg - written_forward_reg + issued_inverse_reg -
+                   written_inverse_reg);
   a_count_next_inverse :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !active || (inverse_frame_reg != 2'd3 && (issued_inverse_reg == frames ||
@@ -357,7 +362,8 @@ module xt_seq_excise_sva #(
   r_prep_ready :
   `XT_EXCISE_RULE property (@(posedge clk) disable iff (!rst_n) !s_prep_ready || !held_reg);
   r_prep_done :
-  `XT_EXCISE_RULE property (@(posedge clk) disable iff (!rst_n) !active || !s_prep_done || held_reg);
+  `XT_EXCISE_RULE property (@(posedge clk) disable iff (!rst_n)
+                            !active || !s_prep_done || held_reg);
 
   // The engine writes frames in the order they entered it, each after its last input beat
   r_done_order :
@@ -410,10 +416,12 @@ module xt_seq_excise_sva #(
   // Owners change only at a go, a last input beat of an inverse frame, a done pulse or a start
   a_owner_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !live_reg || (engine_owner & ~owner_d1_reg) == '0 || m_go || inverse_beat_d1_reg);
+                   !live_reg || (engine_owner & ~owner_d1_reg) == '0 || m_go ||
+                   inverse_beat_d1_reg);
   a_owner_fall :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !live_reg || (~engine_owner & owner_d1_reg) == '0 || done_d1_reg || start_d1_reg);
+                   !live_reg || (~engine_owner & owner_d1_reg) == '0 || done_d1_reg ||
+                   start_d1_reg);
 
   // ---------------------------------------------------------------------------
   // Order of frames and passes
@@ -434,7 +442,8 @@ module xt_seq_excise_sva #(
                                   forward_order(cmd_index, log2k) < written_forward_reg));
   a_scan_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !scan_offer || (issued_scan_reg < frames && cmd_index == order_index(issued_scan_reg, log2k) &&
+                   !scan_offer || (issued_scan_reg < frames &&
+                                   cmd_index == order_index(issued_scan_reg, log2k) &&
                                   m_cmd_base0 == buffer_base(cmd_index, wide)));
 
   // Inverse frames offered after every scan has ended, in the order (i, 0), (i, 1), (i, 2)
@@ -448,7 +457,8 @@ module xt_seq_excise_sva #(
                                      m_cmd_base0 == buffer_base(cmd_index, wide) &&
                                      desc_ok(m_cmd_desc, cmd_index, 1'b1, log2n, log2k)));
 
-  // The pack pass of phase i offered after its three inverse frames were written, one per phase in order
+  // The pack pass of phase i offered after its three inverse frames were written, one per phase in
+  // order
   a_pack_written :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !pack_offer || (written_inverse_reg >= pack_first + 4'd3 &&
