@@ -218,9 +218,17 @@ catches a line number left behind by an edit of the file.
    * - ``xt_seq_budget.v:18`` else
      - Hold of the activation cycle counter at 2^32 - 1, which takes
        2^32 cycles to reach.
-   * - ``xt_seq.v:664`` default
+   * - ``xt_seq_control.v:524`` default
      - Default arm of the sequencer state case. Encodings 12 to 15 are
        never loaded.
+   * - ``xt_seq_excise.v:172`` default
+     - Default arm of the excision stage's state case. Encodings 5 to 7
+       are never loaded.
+   * - ``xt_trk_strobe.v:135`` default
+     - Default arm of the record phase case. Code 7 is never loaded.
+   * - ``xt_excise_window_rom.v:522`` default
+     - Default arm of the generated window table, which has an item for
+       every one of the 512 index values.
 
 Results
 -------
@@ -291,35 +299,36 @@ and 404 s without on three jobs, within the noise of the shared machine.
 Uncovered points
 ----------------
 
+The points below are every point that the ``make ci`` run of this version
+left uncovered (``build/coverage/uncovered.txt``).
+
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Meaning and the test that would reach it
-   * - ``xt_seq.v:523``, ``:529``, ``:537``
+   * - ``xt_seq_control.v:378``, ``:384``, ``:392``
      - Abort or memory error while the sequencer is in ``S_PREP`` or
        ``S_PREP_WAIT``, and ``S_PREP`` entered before the cursor is set.
        The aborts of ``queue_abort_stages`` fall in other states, so a
        test needs an abort a few cycles after the capture ends.
-   * - ``xt_seq.v:573``, ``:581``
-     - An abort or error that overrides the outcome in ``S_STOP`` or
-       ``S_DRAIN``. Same test, with the abort timed to a stop.
-   * - ``xt_csr_trk.v:131`` cond_then
-     - ``TRK_LOCK_COUNT`` written as 0, which acts as 1. No test writes 0.
+   * - ``xt_seq_control.v:363``
+     - Abort or memory error in ``S_EXCISE`` in the cycle in which the
+       excision stage reports that it is done.
+   * - ``xt_seq_excise.v:151``
+     - Stop of the excision stage before its start command is taken, in
+       the cycle or two after ``cap_half``.
    * - ``xt_fold.v:207``
      - Flush in the same cycle as a segment start request is accepted.
-   * - ``xt_peak.v:234``
-     - Flush of the peak search, which is tied low at the top level and in
-       the unit testbench.
-   * - ``xt_trk_loop.v:558`` else
-     - The indicator step waiting for its operand in its second phase.
-   * - ``xt_trk_prop.v:131``, ``xt_trk_strobe.v:132``
-     - Default arms of phase state cases whose unused encodings are never
-       loaded. They are candidates for exclusions.
+   * - ``xt_trk_loop.v:657`` else
+     - The indicator step waiting for its operand in its first phase.
+   * - ``xt_trk_prop.v:131``
+     - Default arm of a phase state case whose unused encodings are never
+       loaded. It is a candidate for an exclusion.
    * - ``xt_verify_corr.v:235`` cond_then
      - Saturation of the sub-block magnitude sum, which needs a sum past the
        accumulator width.
-   * - ``xt_verify_decide.v:203``, ``:204``
+   * - ``xt_verify_decide.v:204``
      - Comparison of a group key with a zero mantissa. A cell where a
        candidate position has zero power reaches it.
 
