@@ -12,8 +12,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_trk_float import phase_error  # noqa: E402
-from xt_trk_model import (LOST, MASK32, PULL, RESET_FREQ_THR, RESET_GAINS, RESET_PERIODS, TRACK, Settings,  # noqa: E402
-                          Tracker, handoff_context, signed, steady_rate)
+from xt_trk_model import (LOST, MASK32, PULL, RESET_FREQ_THR, RESET_GAINS, RESET_LOCK_COUNT,  # noqa: E402
+                          RESET_PERIODS, RESET_PLL_THR, TRACK, Settings, Tracker, handoff_context, signed,
+                          steady_rate)
 from xt_trk_signal import TrackSignal, generate  # noqa: E402
 
 FRAME = 36000
@@ -28,6 +29,9 @@ CODES = ((3, 17), (7, 18), (3, 20), (5, 17), (1, 18), (3, 17), (7, 18), (3, 20))
 # Slots a link holds track before its dumps count as settled
 SETTLE_SLOTS = 4
 HOLD_SLOTS = 20
+# Settings of one long slot: code lock after 2 dumps, carrier lock after one agreeing block, gate from block 2
+LONG_LOCK_COUNT = 0x1102
+LONG_FREQ_THR = (RESET_FREQ_THR & ~0x0F000000) | (2 << 24)
 
 
 def link_code(link):
@@ -46,8 +50,8 @@ class Link:
         self.slots = []
 
 
-def make_settings(periods=RESET_PERIODS, gains=RESET_GAINS, cn0_thr=RESET_CN0_THR, pll_thr=0x0800, lock_count=8,
-                  freq_thr=RESET_FREQ_THR):
+def make_settings(periods=RESET_PERIODS, gains=RESET_GAINS, cn0_thr=RESET_CN0_THR, pll_thr=RESET_PLL_THR,
+                  lock_count=RESET_LOCK_COUNT, freq_thr=RESET_FREQ_THR):
     return Settings(periods, gains, int(round(AID_RATIO * 2 ** 32)), pll_thr, cn0_thr, lock_count, freq_thr)
 
 
@@ -118,7 +122,7 @@ def serve(tracker, link, count, t0, r, present=True):
         dump["error"] = code_error_256(link, dump)
     link.slots.append({"round": r, "t0": t0, "count": count, "state": tracker.state[link.number], "dumps": dumps,
                        "carrier_lock": ctx.carrier_lock, "code_lock": ctx.code_lock, "cn0": signed(ctx.cn0, 16),
-                       "ind": ctx.ind, "pll_int": ctx.pll_int, "freq": signed(ctx.freq, 32), "skipped": ctx.skipped,
+                       "gate": ctx.gate, "slots": ctx.slots, "pll_int": ctx.pll_int, "freq": signed(ctx.freq, 32), "skipped": ctx.skipped,
                        "present": present})
 
 
@@ -356,9 +360,11 @@ def study_long(args, gains=RESET_GAINS, t_pull=12, slot=400_000, gap=0):
                 continue
             step = (1 << 32) >> (1 + log2n + log2k)
             for sign in (1, -1):
-                # Commit the lower code lock threshold that the longer period needs
+                # Commit the lower code lock threshold that the longer period needs, and lock decisions that
+                # fit the six blocks of 16 pairs of the slot
                 settings = make_settings(periods=(2 << 16) | (t_pull << 8) | 10, gains=gains,
-                                         cn0_thr=RESET_CN0_THR - 16 * (t_pull - 10), lock_count=2)
+                                         cn0_thr=RESET_CN0_THR - 16 * (t_pull - 10), lock_count=LONG_LOCK_COUNT,
+                                         freq_thr=LONG_FREQ_THR)
                 link = make_links(1, 96.0, log2k=log2k, seed=args.seed + log2n + 4 * log2k, settings=settings)[0]
                 tracker = Tracker()
                 cap_time = 1_000_000
@@ -407,7 +413,7 @@ def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
                 time += count
                 ctx = tracker.ctx[0]
                 values.append(signed(ctx.cn0, 16))
-                inds.append(ctx.ind)
+                inds.append(ctx.gate)
                 freqs.append(abs(signed(ctx.freq, 32)))
             values = values[20:]
             worst = max(worst, max(values))
@@ -424,10 +430,10 @@ def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
 DISAPPEAR_CASES = ((None, 8.0), (None, 30.0), (None, 90.0), (-10.0, None), (None, 0.0), (-10.0, None))
 
 
-def study_disappear(args, cn0_thr, lock_count=8, gains=RESET_GAINS):
+def study_disappear(args, cn0_thr, lock_count=RESET_LOCK_COUNT, gains=RESET_GAINS):
     """Dumps from the last slot with signal to code lock loss, eight links in turn, at the reset settings."""
     print("signal disappears: dumps to code lock loss, TRK_CN0_THR %d, TRK_LOCK_COUNT %d" % (
-        signed(cn0_thr, 16), lock_count))
+        signed(cn0_thr, 16), lock_count & 0xFF))
     worst = 0
     for trial, (snr, sigma) in enumerate(DISAPPEAR_CASES):
         amplitude = 96.0 if snr is None else 32.0
@@ -594,7 +600,7 @@ def study_settings(args):
                           "" if g else "  MISS"), flush=True)
     results = {"eight links, -10 dB, seeds": ok}
     # Give a long lock count the slots it needs to set carrier lock, and the held slots after it
-    rounds = 60 + args.lock_count // 2
+    rounds = 60 + (args.lock_count & 0xFF) // 2
     results["eight links, noise-free"] = study_eight(args, settings=settings, rounds=rounds)
     results["two links, noise-free"] = study_two(args, None, 96.0, args.gains, settings=settings, rounds=rounds)
     return results
@@ -614,8 +620,8 @@ def main():
     parser.add_argument("--frame", type=int, default=FRAME, help="live slot period of the pull-in study")
     parser.add_argument("--gap", type=int, default=0, help="samples from the pass to the slot of the long study")
     parser.add_argument("--periods", type=lambda v: int(v, 0), default=RESET_PERIODS, help="TRK_PERIODS of settings")
-    parser.add_argument("--pll-thr", type=lambda v: int(v, 0), default=0x0800, help="TRK_PLL_THR of settings")
-    parser.add_argument("--lock-count", type=int, default=8, help="TRK_LOCK_COUNT of settings")
+    parser.add_argument("--pll-thr", type=lambda v: int(v, 0), default=RESET_PLL_THR, help="TRK_PLL_THR of settings")
+    parser.add_argument("--lock-count", type=lambda v: int(v, 0), default=RESET_LOCK_COUNT, help="TRK_LOCK_COUNT of settings")
     parser.add_argument("--freq-thr", type=lambda v: int(v, 0), default=RESET_FREQ_THR,
                         help="TRK_FREQ_THR of settings")
     parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=[1, 2, 3],

@@ -25,10 +25,17 @@ OFF, HANDOFF, PULL, TRACK, LOST = 0, 1, 2, 3, 4
 GEN_MASK = 15
 RECORD_TYPE = 0x54
 
-# Reset values of TRK_PERIODS, TRK_GAINS and TRK_FREQ_THR
+# Reset values of TRK_PERIODS, TRK_GAINS, TRK_PLL_THR, TRK_LOCK_COUNT and TRK_FREQ_THR
 RESET_PERIODS = 0x00020A0A
-RESET_GAINS = 0x32540202
-RESET_FREQ_THR = 29826
+RESET_GAINS = 0x12340202
+RESET_PLL_THR = 0x1000
+RESET_LOCK_COUNT = 0x3308
+RESET_FREQ_THR = 0xF6007482
+
+# floor(2^32 / c) for the pair counts and indicator gains of 2 to 16
+RECIP = [0, 0] + [(1 << 32) // c for c in range(2, 17)]
+# A block of a live slot closes after this many pairs
+BLOCK_PAIRS = 16
 
 
 def signed(value, width):
@@ -41,8 +48,8 @@ def signed(value, width):
 class Settings:
     """Committed tracking settings of one link, decoded from the register words."""
 
-    def __init__(self, periods=RESET_PERIODS, gains=RESET_GAINS, aid=0, pll_thr=0x0800, cn0_thr=0xFFA0, lock_count=8,
-                 freq_thr=RESET_FREQ_THR):
+    def __init__(self, periods=RESET_PERIODS, gains=RESET_GAINS, aid=0, pll_thr=RESET_PLL_THR, cn0_thr=0xFFA0,
+                 lock_count=RESET_LOCK_COUNT, freq_thr=RESET_FREQ_THR):
         self.periods = periods
         self.gains = gains
         self.t = max(10, periods & 15)
@@ -54,13 +61,17 @@ class Settings:
         self.kf = (gains >> 24) & 15
         # A live gain of 0 gives the live lane the pass gain
         self.kf_live = (gains >> 28) & 15 or self.kf
-        # A track gain of 0 stops the live FLL inside the first-dump gate and in track
-        self.kf_track = (gains >> 20) & 15
+        # Floor of the slot-rate gain, which halves from 1 in every gated slot
+        self.ks = (gains >> 20) & 15
         self.aid = aid & MASK32
         self.pll_thr = pll_thr & MASK16
         self.cn0_thr = signed(cn0_thr, 16)
         self.lock_count = max(1, lock_count & 0xFF)
+        self.gain_run = max(1, (lock_count >> 8) & 15)
+        self.lose_run = max(1, (lock_count >> 12) & 15)
         self.freq_thr = freq_thr & MASK24
+        self.n_min = (freq_thr >> 24) & 15
+        self.n_floor = max(1, (freq_thr >> 28) & 15)
 
     def period_log2(self, state, t_pass=None):
         if state == HANDOFF and t_pass is not None:
@@ -68,11 +79,11 @@ class Settings:
         return self.t if state == TRACK else self.t_pull
 
     def __repr__(self):
-        return ("Settings(t=%d, t_pull=%d, min_shift=%d, kd=%d, kp=%d, ki=%d, kf=%d, kf_live=%d, kf_track=%d, aid=%d, "
-                "pll_thr=%d, cn0_thr=%d, count=%d, freq_thr=%d)" % (
+        return ("Settings(t=%d, t_pull=%d, min_shift=%d, kd=%d, kp=%d, ki=%d, kf=%d, kf_live=%d, ks=%d, aid=%d, "
+                "pll_thr=%d, cn0_thr=%d, count=%d, runs=%d/%d, freq_thr=%d, n_min=%d, n_floor=%d)" % (
                     self.t, self.t_pull, self.min_shift, self.kd, self.kp, self.ki, self.kf, self.kf_live,
-                    self.kf_track, self.aid,
-                    self.pll_thr, self.cn0_thr, self.lock_count, self.freq_thr))
+                    self.ks, self.aid, self.pll_thr, self.cn0_thr, self.lock_count, self.gain_run, self.lose_run,
+                    self.freq_thr, self.n_min, self.n_floor))
 
 
 # Context
@@ -80,9 +91,9 @@ class Settings:
 class Context:
     """Context of one link; every field is an integer as stored."""
 
-    FIELDS = ("chip", "frac", "rate0", "cphase", "time", "pll_int", "freq", "angle", "angle_valid", "ind", "sig",
-              "dev", "sig_valid", "cn0", "carrier_lock", "carrier_count", "code_lock", "code_count", "coarse", "state",
-              "log2k", "gen", "skipped")
+    FIELDS = ("chip", "frac", "rate0", "cphase", "time", "pll_int", "freq", "slots", "gate", "sched", "angle",
+              "angle_valid", "sig", "dev", "sig_valid", "cn0", "carrier_lock", "carrier_count", "code_lock",
+              "code_count", "coarse", "state", "log2k", "gen", "skipped")
 
     def __init__(self, code, log2k=0, **fields):
         self.code = code
@@ -126,7 +137,8 @@ def handoff_context(code, log2k, chips, frac256, fcw, cap_time, settings):
     fcw &= MASK32
     rate = steady_rate(fcw, log2k, settings.aid)
     return Context(code, log2k, chip=chips % code.length, frac=(frac256 & 0xFF) << 24, rate0=rate, cphase=0,
-                   time=cap_time & MASK48, pll_int=fcw, freq=0, angle=0, angle_valid=0, ind=0, sig=0, dev=0,
+                   time=cap_time & MASK48, pll_int=fcw, freq=0, slots=0, gate=0, sched=0, angle=0, angle_valid=0, sig=0,
+                   dev=0,
                    sig_valid=0, cn0=0, carrier_lock=0, carrier_count=0, code_lock=1, code_count=0, coarse=1,
                    state=HANDOFF)
 
@@ -290,12 +302,11 @@ def left_out(count, log2t, min_shift):
 def discriminators(ctx, dump):
     """Angle, magnitude and error terms of a dump that the loops take."""
     a, mp = cordic(dump["means"][2], dump["means"][3])
-    phi = fold(a)
-    # Pair two full dumps of one run, whatever the state
+    # Pair two full dumps of one run, whatever the state, adding back the phase step applied between them
     fll = ctx.angle_valid == 1 and not dump["first"] and dump["full"]
-    dphi = fold(a - ctx.angle) if fll else 0
+    dphi = fold(a - ctx.angle + dump["step"]) if fll else 0
     q = code_error(dump["means"])
-    return {"a": a, "mp": mp, "phi": phi, "dphi": dphi, "fll": fll, "q": q}
+    return {"a": a, "mp": mp, "dphi": dphi, "fll": fll, "q": q}
 
 
 def frequency_error(dphi, log2t, fcw_before, fcw_used, pll_int):
@@ -310,86 +321,155 @@ def frequency_error(dphi, log2t, fcw_before, fcw_used, pll_int):
     return ((dphi << 16) >> log2t) + (words >> 1)
 
 
+def scale(value, count):
+    """value / count for a count of 1 to 16, as the high word of the product with floor(2^32 / count)."""
+    value = signed(value, 32)
+    return value if count <= 1 else (value * RECIP[count]) >> 32
+
+
 # A slot's first dump feeds the PLL integrator only with a phase error below 3/16 cycle
 GATE_PHI = 12288
 # A live slot is settled from this dump on, later by the gap shift of its first dump
 SETTLE_ANSWERS = 2
-# Gain of the frequency indicator per pair of dumps, a right shift
-FREQ_SHIFT = 4
+# Indicator schedule count at which it stops
+SLOTS_MAX = 15
 
 
-def in_gate(freq, settings, shift=1):
-    """The frequency indicator lies within TRK_FREQ_THR >> shift: the first-dump gate at a shift of 1, about
-    1/(8G) at the reset settings, and the FLL's track gate at 2."""
-    return abs(signed(freq, 32)) < (settings.freq_thr >> shift)
+class LiveBlock:
+    """Loop processor registers of the live lane's running block: the sum and count of its pairs, the
+    phase step not yet applied by the lane, and the phase error that opens the block."""
+
+    def __init__(self):
+        self.total = 0
+        self.pairs = 0
+        self.pending = 0
+        self.phase = 0
 
 
-def loop(ctx, dump, settings):
-    """Loop processor answer to a dump; returns (new context, lost, terms or None for a dump left out)."""
+def block_update(out, block, settings, terms):
+    """Close a block of a live slot: indicator, gate, FLL and carrier lock, once per block with a pair."""
+    pll_before = signed(out.pll_int, 32)
+    freq = signed(out.freq, 32)
+    measured = scale(block.total, block.pairs)
+    slots = min(SLOTS_MAX, out.slots + 1)
+    freq = signed(freq + scale(measured - freq, min(slots, settings.n_floor)), 32)
+
+    # Gate with hysteresis, shut until the indicator has enough slots
+    magnitude = abs(freq)
+    if slots < settings.n_min:
+        gate = 0
+    elif out.gate:
+        gate = int(magnitude < settings.freq_thr)
+    else:
+        gate = int(magnitude < (settings.freq_thr >> 1))
+    if out.gate and not gate:
+        out.sched = 0
+
+    # Step the FLL once per block outside the gate
+    pll_int = pll_before
+    if not gate:
+        pll_int = signed(pll_int + (measured >> settings.kf_live), 32)
+    out.pll_int = pll_int & MASK32
+    out.freq = (freq - (pll_int - pll_before)) & MASK32
+    out.slots = slots
+    out.gate = gate
+
+    # Decide carrier lock on the block
+    agrees = bool(gate) and abs(block.phase) < settings.pll_thr
+    limit = settings.lose_run if out.carrier_lock else settings.gain_run
+    out.carrier_lock, out.carrier_count, _ = update_lock(out.carrier_lock, out.carrier_count, agrees, limit)
+    terms.update({"block": True, "measured": measured, "agrees": agrees, "pairs": block.pairs})
+    block.total = 0
+    block.pairs = 0
+
+
+def loop(ctx, dump, settings, block=None):
+    """Loop processor answer to a dump; returns (new context, lost, terms or None for a dump left out).
+
+    block holds the live lane's block registers, which the first dump of every live slot clears.
+    """
     out = ctx.copy()
-    out.chip, out.frac, out.cphase, out.time = dump["chip"], dump["frac"], dump["cphase"], dump["time"]
+    live = dump["lane"] == "live"
+    if live and dump["first"]:
+        block.__init__()
+    if live:
+        block.pending = signed(block.pending - dump["step"], 16)
+    out.chip, out.frac, out.time = dump["chip"], dump["frac"], dump["time"]
     t = dump["log2t"]
     count = dump["count"]
     if left_out(count, t, settings.min_shift):
         out.angle_valid = 0
         out.skipped = min(255, ctx.skipped + 1)
+        # A left-out slot end still closes the block
+        if live and dump["last"] and block.pairs:
+            block_update(out, block, settings, {})
+            out = follow_locks(ctx, out, False)
+        out.cphase = (dump["cphase"] + ((block.pending if live else 0) << 16)) & MASK32
         return out, False, None
 
     # Weight of the dump and gap of a slot's first dump
     w = t - nearest_log2(count)
     elapsed = (dump["time"] - ctx.time) & MASK48
     d = discriminators(ctx, dump)
-    phi, dphi, q = d["phi"], d["dphi"], d["q"]
+    dphi, q = d["dphi"], d["q"]
     mp = d["mp"]
-    handoff = dump["lane"] == "handoff"
+    # Refer the phase error to the phase step that the lane has not applied yet
+    phi = fold(d["a"] - (block.pending if live else 0))
     gap = max(0, nearest_log2(elapsed) - t) if dump["first"] else 0
-    gated = in_gate(ctx.freq, settings)
-    if handoff:
+    first = live and dump["first"]
+    # A gap makes the first dump the slot-rate measurement, inside the gate and within 3/16 cycle
+    slot_rate = first and gap > 0
+    if not live:
         take = True
+    elif first:
+        take = gap == 0 or (bool(ctx.gate) and abs(phi) < GATE_PHI)
     else:
-        take = (dump["first"] and (gap == 0 or (abs(phi) < GATE_PHI and gated))) or dump["settled"]
+        take = dump["settled"]
 
-    # Frequency measurement and indicator
+    # Frequency measurement: the pass moves the indicator per pair, a live slot sums its pairs
     pll_old = signed(ctx.pll_int, 32)
     freq = signed(ctx.freq, 32)
     meas = 0
     if d["fll"]:
         meas = frequency_error(dphi, t, dump["fcw_before"], dump["fcw_used"], pll_old)
-        # A pass has no gap, so its indicator follows at the pass's own FLL gain
-        freq = signed(freq + ((meas - freq) >> (settings.kf if handoff else FREQ_SHIFT)), 32)
-    if handoff:
-        kf = settings.kf
-    elif ctx.state != PULL:
-        kf = None
-    elif not in_gate(ctx.freq, settings, 2):
-        kf = settings.kf_live
-    else:
-        kf = settings.kf_track or None
-    step = d["fll"] and kf is not None
+        if live:
+            block.total = signed(block.total + meas, 32)
+            block.pairs += 1
+        else:
+            freq = signed(freq + ((meas - freq) >> settings.kf), 32)
 
     # Filters
     dll = (q << 17) >> (t + settings.kd + w)
     pll_int = pll_old
     if take:
-        pll_int = signed(pll_int + ((phi << 16) >> (t + settings.ki + w + gap)), 32)
-    if step:
-        pll_int = signed(pll_int + (meas >> kf), 32)
-    fcw = signed(pll_int + ((phi << 16) >> (t + settings.kp + w)), 32)
+        shift = t + w + gap + ctx.sched if slot_rate else t + settings.ki + w
+        pll_int = signed(pll_int + ((phi << 16) >> shift), 32)
+    if slot_rate and take:
+        out.sched = min(settings.ks, ctx.sched + 1)
+    # A carried phase past 3/16 cycle inside the gate means an indicator near the threshold that misjudges
+    # the integrator, so the gate closes and the FLL takes over
+    if slot_rate and ctx.gate and not take:
+        out.gate = 0
+        out.sched = 0
+    if not live and d["fll"]:
+        pll_int = signed(pll_int + (meas >> settings.kf), 32)
+    # The first dump of a live slot answers with a phase step instead of a proportional term
+    if first:
+        step = phi
+        fcw = pll_int
+        block.pending = phi
+        block.phase = phi
+    else:
+        step = 0
+        fcw = signed(pll_int + ((phi << 16) >> (t + settings.kp + w)), 32)
     out.pll_int = pll_int & MASK32
     out.freq = (freq - (pll_int - pll_old)) & MASK32
-    rate = (nominal_rate(ctx.log2k) + aid_term(fcw, settings.aid) + dll) & MASK34
-    out.rate0 = steady_rate(pll_int, ctx.log2k, settings.aid)
     out.angle = d["a"]
     out.angle_valid = 1
 
     # Lock detectors
-    # Restart the indicator and the C/N0 filters on the first live dump after a handoff: its samples have
-    # another scale, and its phase error is the first one carried over a slot gap
-    restart = not ctx.sig_valid or (dump["lane"] == "live" and ctx.coarse)
-    if dump["lane"] == "live" and ctx.coarse:
-        out.ind = abs(phi) & MASK16
-    else:
-        out.ind = (ctx.ind + ((abs(phi) - ctx.ind) >> (3 + w))) & MASK16
+    # Restart the C/N0 filters on the first live dump after a handoff: its samples have another scale
+    restart = not ctx.sig_valid or (live and ctx.coarse)
     # A short dump's magnitude is off by up to 1.5 times, so only full dumps reach the C/N0 estimate
     if dump["full"]:
         if restart:
@@ -406,24 +486,36 @@ def loop(ctx, dump, settings):
         out.cn0 = signed(2 * lg(out.sig) - 2 * lg(out.dev) - 16 * t, 16)
         out.code_lock, out.code_count, _ = update_lock(ctx.code_lock, ctx.code_count,
                                                        out.cn0 >= settings.cn0_thr, settings.lock_count)
-    carrier_agrees = out.ind < settings.pll_thr and abs(signed(out.freq, 32)) < settings.freq_thr
-    out.carrier_lock, out.carrier_count, _ = update_lock(ctx.carrier_lock, ctx.carrier_count, carrier_agrees,
-                                                         settings.lock_count)
+    terms = {"block": False}
+    # Close the block at the slot end or at its sixteenth pair, and open the next one at this dump
+    if live and (dump["last"] or block.pairs == BLOCK_PAIRS) and block.pairs:
+        block_update(out, block, settings, terms)
+        block.phase = phi
     fell = ctx.code_lock == 1 and out.code_lock == 0
+    out = follow_locks(ctx, out, fell)
+    lost = fell and ctx.state != HANDOFF
 
-    # State
-    lost = False
+    # Answer with the steady rate of the final integrator
+    fcw = signed(signed(out.pll_int, 32) - pll_int + fcw, 32)
+    rate = (nominal_rate(ctx.log2k) + aid_term(fcw, settings.aid) + dll) & MASK34
+    out.rate0 = steady_rate(signed(out.pll_int, 32), ctx.log2k, settings.aid)
+    out.cphase = (dump["cphase"] + ((block.pending if live else 0) << 16)) & MASK32
+    terms.update({"a": d["a"], "mp": mp, "phi": phi, "dphi": dphi, "fll": d["fll"], "q": q, "dll": dll,
+                  "fell": fell, "restart": restart, "weight": w, "gap": gap, "take": take, "elapsed": elapsed,
+                  "meas": meas, "slot_rate": slot_rate, "fcw": fcw, "rate": rate, "step": step})
+    return out, lost, terms
+
+
+def follow_locks(ctx, out, fell):
+    """Move the state after the lock detectors; a pass keeps state 1."""
     if ctx.state != HANDOFF:
         if fell:
             out.state = LOST
-            lost = True
         elif ctx.state == PULL and out.carrier_lock:
             out.state = TRACK
         elif ctx.state == TRACK and not out.carrier_lock:
             out.state = PULL
-    d.update({"dll": dll, "fell": fell, "restart": restart, "weight": w, "gap": gap, "take": take,
-              "elapsed": elapsed, "meas": meas, "step": step, "gated": gated, "fcw": fcw, "rate": rate})
-    return out, lost, d
+    return out
 
 
 # Measurement record
@@ -470,6 +562,7 @@ class Tracker:
         self.log2n = [10] * 8
         self.trace = []
         self.order = 0
+        self.block = LiveBlock()
 
     def set_settings(self, link, settings):
         self.settings[link] = settings
@@ -525,8 +618,10 @@ class Tracker:
         period = 0
         total = len(xi)
         while position < total:
+            step = 0
             if period >= 2 and (period - 2) in answers:
-                rate, fcw, log2t = answers[period - 2]
+                rate, fcw, log2t, step = answers[period - 2]
+                theta = (theta + (step << 16)) & MASK32
             else:
                 log2t = log2t_start
             size = 1 << log2t
@@ -541,11 +636,11 @@ class Tracker:
                     "gen": gen, "count": count, "log2t": log2t, "sums": sums,
                     "means": means(sums, log2t), "chip": (after >> 32) % length, "frac": after & MASK32,
                     "cphase": theta_after, "time": (t0 + position + count) & MASK48, "rate_used": rate,
-                    "fcw_used": fcw, "fcw_before": fcw_before}
+                    "fcw_used": fcw, "fcw_before": fcw_before, "step": step}
             if stop_at is not None and period == stop_at:
                 self.stop(link, dump["time"])
             current = self.ctx[link]
-            new, lost, terms = loop(current, dump, settings)
+            new, lost, terms = loop(current, dump, settings, self.block if live else None)
             if stop_in is not None and period == stop_in:
                 self.stop(link, dump["time"])
             new.gen = gen
@@ -556,7 +651,7 @@ class Tracker:
             if full:
                 # A pass keeps its own period even after a stop
                 period_next = t_pass if not live else settings.period_log2(new.state)
-                answers[period] = (terms["rate"], terms["fcw"], period_next)
+                answers[period] = (terms["rate"], terms["fcw"], period_next, terms["step"])
             if live:
                 new.coarse = 0
             elif final:

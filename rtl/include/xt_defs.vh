@@ -232,6 +232,9 @@
 `define XT_TRK_COUNT_W    17
 `define XT_TRK_REP_ONE    4096
 `define XT_TRK_WEIGHT_W   12
+`define XT_TRK_STEP_W     16
+`define XT_TRK_BLOCK_PAIRS 16
+`define XT_TRK_SLOTS_MAX  15
 
 // Link tracking states
 `define XT_TSTATE_W       3
@@ -242,7 +245,7 @@
 `define XT_TSTATE_LOST    3'd4
 
 // Link context
-`define XT_CTX_W          473
+`define XT_CTX_W          466
 `define XT_CTX_CHIP         24:0
 `define XT_CTX_FRAC         56:25
 `define XT_CTX_CPHASE       88:57
@@ -251,22 +254,24 @@
 `define XT_CTX_FREQ         200:169
 `define XT_CTX_ANGLE        216:201
 `define XT_CTX_ANGLE_VALID  217
-`define XT_CTX_IND          233:218
-`define XT_CTX_SIG          269:234
-`define XT_CTX_DEV          305:270
-`define XT_CTX_SIG_VALID    306
-`define XT_CTX_CN0          322:307
-`define XT_CTX_CLOCK        323
-`define XT_CTX_CCOUNT       331:324
-`define XT_CTX_KLOCK        332
-`define XT_CTX_KCOUNT       340:333
-`define XT_CTX_COARSE       341
-`define XT_CTX_STATE        344:342
-`define XT_CTX_CFG          424:345
-`define XT_CTX_LOG2K        426:425
-`define XT_CTX_RATE0        460:427
-`define XT_CTX_GEN          464:461
-`define XT_CTX_SKIPPED      472:465
+`define XT_CTX_SLOTS        221:218
+`define XT_CTX_GATE         222
+`define XT_CTX_SCHED        226:223
+`define XT_CTX_SIG          262:227
+`define XT_CTX_DEV          298:263
+`define XT_CTX_SIG_VALID    299
+`define XT_CTX_CN0          315:300
+`define XT_CTX_CLOCK        316
+`define XT_CTX_CCOUNT       324:317
+`define XT_CTX_KLOCK        325
+`define XT_CTX_KCOUNT       333:326
+`define XT_CTX_COARSE       334
+`define XT_CTX_STATE        337:335
+`define XT_CTX_CFG          417:338
+`define XT_CTX_LOG2K        419:418
+`define XT_CTX_RATE0        453:420
+`define XT_CTX_GEN          457:454
+`define XT_CTX_SKIPPED      465:458
 
 // Handoff command
 `define XT_HO_W           202
@@ -280,7 +285,7 @@
 `define XT_HO_CFG          201:122
 
 // Committed tracking settings of one link
-`define XT_TRK_CFG_W      132
+`define XT_TRK_CFG_W      148
 `define XT_TCFG_LOG2T        3:0
 `define XT_TCFG_LOG2TP       7:4
 `define XT_TCFG_KD           11:8
@@ -293,8 +298,12 @@
 `define XT_TCFG_LOCK_COUNT   95:88
 `define XT_TCFG_MIN_SHIFT    99:96
 `define XT_TCFG_KF_LIVE      103:100
-`define XT_TCFG_KF_TRACK     107:104
+`define XT_TCFG_KS           107:104
 `define XT_TCFG_FREQ_THR     131:108
+`define XT_TCFG_GAIN_RUN     135:132
+`define XT_TCFG_LOSE_RUN     139:136
+`define XT_TCFG_N_MIN        143:140
+`define XT_TCFG_N_FLOOR      147:144
 
 // Tracking status of one link
 `define XT_TRK_STATUS_W   27
@@ -305,7 +314,7 @@
 `define XT_TST_SKIPPED      26:19
 
 // Lane dump
-`define XT_DUMP_W         425
+`define XT_DUMP_W         441
 `define XT_DUMP_LINK         2:0
 `define XT_DUMP_LANE         3
 `define XT_DUMP_FULL         4
@@ -326,13 +335,15 @@
 `define XT_DUMP_FIRST        360
 `define XT_DUMP_FCW_USED     392:361
 `define XT_DUMP_FCW_BEFORE   424:393
+`define XT_DUMP_STEP         440:425
 
 // Loop answer to a lane
-`define XT_UPD_W          73
+`define XT_UPD_W          89
 `define XT_UPD_LINK         2:0
 `define XT_UPD_RATE         36:3
 `define XT_UPD_FCW          68:37
 `define XT_UPD_LOG2T        72:69
+`define XT_UPD_STEP         88:73
 
 // Measurement record
 `define XT_REC_TRK        8'h54
