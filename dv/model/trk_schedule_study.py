@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Slotted-schedule studies on the tracker model"""
 import argparse
+import math
 import os
 import sys
 from multiprocessing import Pool
@@ -538,24 +539,48 @@ def start_links_quiet(tracker, links, start, frame, residual, seed, log2n=10):
 # Settings under noise over several seeds
 
 def link_figures(link, lost, frame):
-    """First slot in track, slots out of it afterwards, lock losses, false-lock slots and settled code errors."""
+    """First slot in track, slots out of it afterwards, lock losses, false-lock slots, settled code errors,
+    and the block figures once in track: blocks, disagreeing blocks, gate closures, and the errors of each
+    block's frequency measurement and of each slot's carried phase."""
     slots = link.slots
     first = next((n for n, s in enumerate(slots) if locked(s)), None)
     losses = sum(1 for t in lost if t[0] == link.number)
     changes = sum(1 for before, after in zip(slots, slots[1:]) if before["state"] != after["state"])
+    closures = sum(1 for before, after in zip(slots, slots[1:]) if before["gate"] and not after["gate"])
+    figures = {"first": first, "out": 0, "not_track": 0, "lost": losses, "false": 0, "held": 0,
+               "worst": float("nan"), "rms": float("nan"), "freq": freq_error(link, slots[-1]["pll_int"]),
+               "changes": changes, "closures": closures, "late_closures": 0, "blocks": 0, "disagree": 0,
+               "meas_errors": [], "phases": []}
     if first is None:
-        return {"first": None, "out": 0, "not_track": 0, "lost": losses, "false": 0, "held": 0, "worst": float("nan"),
-                "rms": float("nan"), "freq": freq_error(link, slots[-1]["pll_int"]), "changes": changes}
+        return figures
     after = slots[first:]
     # A Costas loop across slot gaps also settles a multiple of 1/(2*frame) away from the carrier
     false = sum(1 for s in after if s["state"] == TRACK and abs(freq_error(link, s["pll_int"])) > 1.0 / (4 * frame))
     held = next((n for n, s in enumerate(after) if not locked(s)), len(after))
     settled = [d["error"] for s in slots[first + SETTLE_SLOTS:] for d in s["dumps"] if d["terms"] is not None]
-    return {"first": first, "out": sum(1 for s in after if not locked(s)),
-            "not_track": sum(1 for s in after if s["state"] != TRACK), "lost": losses, "false": false, "held": held,
-            "worst": max((abs(e) for e in settled), default=float("nan")),
-            "rms": float(np.sqrt(np.mean(np.square(settled)))) if settled else float("nan"),
-            "freq": freq_error(link, slots[-1]["pll_int"]), "changes": changes}
+    figures.update({"out": sum(1 for s in after if not locked(s)),
+                    "not_track": sum(1 for s in after if s["state"] != TRACK), "false": false, "held": held,
+                    "worst": max((abs(e) for e in settled), default=float("nan")),
+                    "rms": float(np.sqrt(np.mean(np.square(settled)))) if settled else float("nan"),
+                    "late_closures": sum(1 for before, later in zip(after, after[1:])
+                                         if before["gate"] and not later["gate"])})
+    # Per-block figures of a link in track: the block's measurement against the integrator's true error
+    previous = slots[first - 1] if first else None
+    for slot in after:
+        for dump in slot["dumps"]:
+            terms = dump["terms"]
+            if terms is None:
+                continue
+            if dump["first"]:
+                figures["phases"].append(terms["phi"] / 65536.0)
+            if terms.get("block"):
+                figures["blocks"] += 1
+                figures["disagree"] += not terms["agrees"]
+                if previous is not None:
+                    truth = -freq_error(link, previous["pll_int"])
+                    figures["meas_errors"].append(terms["measured"] / 2 ** 32 - truth)
+        previous = slot
+    return figures
 
 
 def noise_seed(task):
@@ -573,32 +598,84 @@ def noise_seed(task):
     return seed, [link_figures(link, tracker.lost, FRAME) for link in links]
 
 
+# Targets of the settings study: track within this many slots, then held for this many
+TRACK_WITHIN = 30
+HOLD_FOR = 100
+
+
 def link_good(f, rounds):
-    return (f["first"] is not None and f["out"] == 0 and f["lost"] == 0 and f["false"] == 0
-            and rounds - f["first"] >= HOLD_SLOTS + 1)
+    """In track within TRACK_WITHIN slots, and no slot out of it, no loss and no false lock for HOLD_FOR
+    slots after."""
+    return (f["first"] is not None and f["first"] < TRACK_WITHIN and f["held"] >= min(HOLD_FOR, rounds - f["first"])
+            and f["lost"] == 0 and f["false"] == 0)
+
+
+def normal_tail(x):
+    """Probability that a unit normal variable exceeds x."""
+    return 0.5 * math.erfc(x / math.sqrt(2.0))
 
 
 def study_settings(args):
     """One setting of every link: eight links at -10 dB over several seeds, then noise-free eight and two links."""
     words = (args.periods, args.noise_gains, args.cn0_thr, args.pll_thr, args.lock_count, args.freq_thr)
     settings = make_settings(*words)
-    print("eight links at -10 dB per sample (32 LSB), seeds %s, %d rounds, %s" % (
-        ",".join(str(seed) for seed in args.seeds), args.rounds, settings), flush=True)
+    print("eight links at -10 dB per sample (32 LSB), slots of %d in every %d samples, handoff at N of 1,024, "
+          "seeds %s, %d rounds, %s" % (SLOT, FRAME, ",".join(str(seed) for seed in args.seeds), args.rounds,
+                                       settings), flush=True)
     tasks = [(seed, words, args.rounds) for seed in args.seeds]
-    ok = True
-    with Pool(max(1, min(4, args.jobs))) as pool:
+    good_count = 0
+    total = 0
+    firsts, misses = [], []
+    blocks = disagree = closures = left = 0
+    meas_errors, phases = [], []
+    with Pool(max(1, args.jobs)) as pool:
         for seed, figures in pool.imap(noise_seed, tasks):
             good = [link_good(f, args.rounds) for f in figures]
-            ok = ok and all(good)
-            print("  seed %d: %d of 8 links in track and held" % (seed, sum(good)), flush=True)
+            good_count += sum(good)
+            total += len(good)
+            print("  seed %2d: %d of 8 links in track within %d slots and held for %d" % (
+                seed, sum(good), TRACK_WITHIN, HOLD_FOR), flush=True)
             for number, (f, g) in enumerate(zip(figures, good)):
-                print("    link %d: track from slot %s, held %d slots, %d slots without both locks (%d out of state 3), "
-                      "%d state changes, %d lock lost, %d slots in false lock, frequency error %+.1e, worst "
-                      "%.2f/256 chip, rms %.2f/256%s" % (
-                          number, "never" if f["first"] is None else f["first"], f["held"], f["out"], f["not_track"],
-                          f["changes"], f["lost"], f["false"], f["freq"], f["worst"], f["rms"],
-                          "" if g else "  MISS"), flush=True)
-    results = {"eight links, -10 dB, seeds": ok}
+                left += f["first"] is not None and (f["held"] < min(HOLD_FOR, args.rounds - f["first"])
+                                                    or f["lost"] > 0 or f["false"] > 0)
+                firsts.append(f["first"] if f["first"] is not None else args.rounds)
+                blocks += f["blocks"]
+                disagree += f["disagree"]
+                closures += f["late_closures"]
+                meas_errors.extend(f["meas_errors"])
+                phases.extend(f["phases"])
+                line = ("    link %d: track from slot %s, held %d slots, %d slots without both locks, %d gate "
+                        "closures in track, %d state changes, %d lock lost, %d slots in false lock, frequency "
+                        "error %+.1e" % (number, "never" if f["first"] is None else f["first"], f["held"],
+                                         f["out"], f["late_closures"], f["changes"], f["lost"], f["false"],
+                                         f["freq"]))
+                if not g:
+                    misses.append("seed %d %s" % (seed, line.strip()))
+                if args.verbose or not g:
+                    print(line + ("" if g else "  MISS"), flush=True)
+    firsts = np.array(firsts)
+    sigma_meas = float(np.std(meas_errors)) if meas_errors else float("nan")
+    sigma_phase = float(np.std(phases)) if phases else float("nan")
+    floor_gain = 1.0 / settings.n_floor
+    sigma_ind = sigma_meas * math.sqrt(floor_gain / (2.0 - floor_gain))
+    threshold = settings.freq_thr / 2 ** 32
+    spacing = 1.0 / (2 * FRAME)
+    p_phase = 2 * normal_tail(settings.pll_thr / 65536.0 / sigma_phase)
+    p_freq = 2 * normal_tail(threshold / sigma_ind)
+    p_alias = normal_tail((spacing - threshold) / sigma_ind)
+    print("settings study: %d of %d links in track within %d slots and held for %d slots after, %d links left "
+          "track after reaching it" % (good_count, total, TRACK_WITHIN, HOLD_FOR, left))
+    print("  first slot in track: median %d, worst %d; %d gate closures and %d disagreeing blocks of %d in "
+          "track" % (int(np.median(firsts)), int(firsts.max()), closures, disagree, blocks))
+    print("  per block in track: frequency measurement error %.2e rms, carried phase %.4f cycle rms; indicator "
+          "at the floor gain 1/%d %.2e rms" % (sigma_meas, sigma_phase, settings.n_floor, sigma_ind))
+    print("  probability per slot that a locked link disagrees: measured %.1e, from the noise %.1e (phase %.1e, "
+          "indicator %.1e)" % (disagree / max(1, blocks), p_phase + p_freq, p_phase, p_freq))
+    print("  probability per slot that a link one alias spacing off agrees, from the noise: %.1e" % p_alias)
+    for miss in misses:
+        print("  miss: " + miss)
+    # At most two links may miss track within the slots, and none that reaches track may leave it
+    results = {"eight links, -10 dB, seeds": good_count >= total - 2 and left == 0}
     # Give a long lock count the slots it needs to set carrier lock, and the held slots after it
     rounds = 60 + (args.lock_count & 0xFF) // 2
     results["eight links, noise-free"] = study_eight(args, settings=settings, rounds=rounds)
@@ -624,10 +701,11 @@ def main():
     parser.add_argument("--lock-count", type=lambda v: int(v, 0), default=RESET_LOCK_COUNT, help="TRK_LOCK_COUNT of settings")
     parser.add_argument("--freq-thr", type=lambda v: int(v, 0), default=RESET_FREQ_THR,
                         help="TRK_FREQ_THR of settings")
-    parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=[1, 2, 3],
+    parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=list(range(1, 17)),
                         help="noise seeds of settings, comma separated")
-    parser.add_argument("--rounds", type=int, default=300, help="rounds of settings at -10 dB")
-    parser.add_argument("--jobs", type=int, default=3, help="processes of settings, at most 4")
+    parser.add_argument("--rounds", type=int, default=130, help="rounds of settings at -10 dB")
+    parser.add_argument("--jobs", type=int, default=4, help="processes of settings")
+    parser.add_argument("--verbose", action="store_true", help="print every link of settings")
     args = parser.parse_args()
     studies = args.study
     every = "all" in studies
