@@ -132,9 +132,15 @@ Context
    * - ``angle``, ``angle_valid``
      - 16, 1
      - Prompt angle of the previous dump, and whether the FLL may use it
-   * - ``ind``
-     - 16
-     - Filtered phase-lock indicator, unsigned, cycles times ``2^16``
+   * - ``slots``
+     - 4
+     - Blocks that have moved ``freq`` since the handoff, 0 to 15
+   * - ``gate``
+     - 1
+     - First-dump gate, open or shut (see Slot-rate loop)
+   * - ``sched``
+     - 4
+     - Position in the schedule of the slot-rate gain, 0 to ``ks``
    * - ``sig``, ``dev``
      - 36, 36
      - Signal and deviation filters of the C/N0 estimate, unsigned
@@ -146,7 +152,7 @@ Context
      - C/N0 estimate, signed
    * - ``carrier_lock``, ``carrier_count``
      - 1, 8
-     - Carrier lock state and its disagreement counter
+     - Carrier lock state and its count of disagreeing blocks in a row
    * - ``code_lock``, ``code_count``
      - 1, 8
      - Code lock state and its disagreement counter
@@ -171,7 +177,7 @@ Context
      - Dumps left out of the loops since the handoff, saturating at 255,
        shown in ``TRK_STATUS[15:8]``
 
-A context holds 473 bits, so the eight contexts take 3,784 of the 4,096
+A context holds 466 bits, so the eight contexts take 3,728 of the 4,096
 bits that a flop array may hold outside the RAM wrapper. The nominal code
 rate is ``2^32 >> log2k``. The loop processor answers a full dump with a
 code rate and a carrier word for the lane (see Loop filters)::
@@ -296,18 +302,26 @@ also carries the link, the lane, the number of samples ``count``, ``t``,
 the sample time after its last sample, the phases ``P`` and ``theta`` of
 the sample after its last one, the carrier word ``fcw_used`` of its period
 and ``fcw_before`` of the period before it (the start word in the first
-period), the generation ``gen`` of the context the run started from, and
-``first``, set on the first dump of a slot or pass.
+period), the carrier phase step ``step`` (signed, [16], cycles times
+``2^16``) that the lane applied at the start of its period, or 0, the
+generation ``gen`` of the context the run started from, and ``first``, set
+on the first dump of a slot or pass.
 
 Updates
 ~~~~~~~
 
 The loop processor answers every full dump with new values of ``rate``,
-``fcw`` and the state. A short dump always ends its run and is not
-answered. A lane applies the answer to dump ``k`` when period ``k + 2``
-starts, so periods 0 and 1 of a slot run on the context's values, and
-period ``k + 2`` runs on the answer to dump ``k``. The state decides the
-length of that period. The answer to a dump that the store did not take
+``fcw``, the state and a carrier phase step. A short dump always ends its
+run and is not answered. A lane applies the answer to dump ``k`` when
+period ``k + 2`` starts, so periods 0 and 1 of a slot run on the context's
+values, and period ``k + 2`` runs on the answer to dump ``k``. The state
+decides the length of that period. The step is added to the carrier phase
+of the first sample of period ``k + 2``::
+
+    theta(first sample of k + 2) = theta(sample after k + 1) + (step << 16)
+
+and the dump of period ``k + 2`` reports it. Only the answer to the first
+dump of a live slot carries a step other than 0. The answer to a dump that the store did not take
 (another generation) is applied all the same, and the run's later writes
 are not taken either.
 
@@ -422,106 +436,65 @@ same link has ``g`` of 0.
 Loop filters
 ~~~~~~~~~~~~
 
-The settings are ``kd``, ``kp``, ``ki``, ``kf``, ``kf_live`` and
-``kf_track`` of ``TRK_GAINS`` and ``FT`` of ``TRK_FREQ_THR``. With the
-dump's ``t``, ``w`` and ``g``, the loop processor first measures the
-frequency and then runs the filters, in this order::
+The settings are ``kd``, ``kp``, ``ki``, ``ks``, ``kf`` and ``kf_live`` of
+``TRK_GAINS``, and ``FT``, ``n_min`` and ``n_floor`` of ``TRK_FREQ_THR``.
+A live dump refers its phase error to the phase step of its slot that the
+lane has not applied yet (``pending``, see Slot-rate loop), and a pair adds
+back the step that the lane applied between its two dumps::
 
-    gate    = |freq| < (FT >> 1)                        on freq as read
-    near    = |freq| < (FT >> 2)                        on freq as read
+    pending = pending - step                            live dumps
+    phi     = fold(a - pending)                         (fold(a) on a pass)
+    dphi    = fold(a - angle + step)                    when pair
     words   = fcw_before + fcw_used - 2 * pll_int       (signed, [35])
     meas    = ((dphi << 16) >>> t) + (words >>> 1)      when pair
-    freq    = freq + ((meas - freq) >>> f)              when pair
     dll     = (q << 17) >>> (t + kd + w)
-    pll_int = pll_int + ((phi << 16) >>> (t + ki + w + g))   when int
-    pll_int = pll_int + (meas >>> kf_used)              when fll
+    pll_int = pll_int + ((phi << 16) >>> shift)         when int
     freq    = freq - (pll_int - pll_int as read)
-    fcw     = pll_int + ((phi << 16) >>> (t + kp + w))
+    fcw     = pll_int + ((phi << 16) >>> (t + kp + w))  (pll_int on a
+                                                        live first dump)
     rate    = (2^32 >> log2k) + ((fcw * AID) >>> 32) + dll
     rate0   = (2^32 >> log2k) + ((pll_int * AID) >>> 32)
     angle   = a,  angle_valid = 1
 
-``fcw_used`` and ``fcw_before`` are the carrier words of the dump's
-period and of the period before it. The indicator's shift ``f`` is 4 on
-the live lane and ``kf`` on the handoff lane. ``pll_int``, ``freq`` and
-``fcw`` wrap at 32 bits, and ``meas`` is kept whole. A right shift by 31 or
-more gives 0 or -1. The conditions are:
+with ``shift = t + w + g + sched`` on a live first dump with ``g > 0`` (a
+slot-rate dump) and ``t + ki + w`` otherwise. ``pll_int``, ``freq`` and
+``fcw`` wrap at 32 bits, and ``meas`` is kept whole. A right shift by 31
+or more gives 0 or -1. The conditions are:
 
 * ``pair`` (frequency measurement): ``angle_valid`` set, ``first`` clear
   and the dump full, in every state. ``dphi`` is 0 otherwise.
-* ``fll`` (FLL step): ``pair``, with ``kf_used`` as follows. A handoff
-  dump uses ``kf``. A live dump in state 2 without ``near`` uses
-  ``kf_live``, or ``kf`` when ``kf_live`` is 0, and with ``near`` it uses
-  ``kf_track``, where a ``kf_track`` of 0 takes no step. A live dump in
-  any other state takes no FLL step, so in state 3 the first dump alone
-  moves the integrator.
 * ``int`` (PLL integrator): every handoff dump, the first dump of a live
-  slot when ``g`` is 0 or when ``|phi| < 12288`` (3/16 cycle) inside the
-  gate, and every settled dump. Other live dumps add no integrator term.
+  slot when ``g`` is 0, or when ``gate`` is open and ``|phi| < 12288``
+  (3/16 cycle), and every settled live dump.
+
+A live dump is settled when ``2 + g0`` or more dumps of its slot came
+before it, where ``g0`` is the gap shift of the slot's first dump. A slot
+of 4,500 samples in every 36,000 at the reset period (``g0`` of 5) ends
+before its first settled dump, so in the slot schedule the integrator moves
+only by the slot-rate term and the FLL. A slot that follows its link's
+previous write closely, such as a long slot right after the handoff pass,
+is settled from its third dump and tracks within the slot on ``ki``.
+
+On the handoff lane every pair also moves the indicator and steps the FLL
+at ``kf``, in that order and before the integrator term::
+
+    freq    = freq + ((meas - freq) >>> kf)
+    pll_int = pll_int + (meas >>> kf)
+
+A pass has 15 pairs and no gap, and ``kf`` of 2 leaves about 1 % of its
+residual. A live dump takes neither step. Its pairs are summed over the
+block instead (see Blocks).
 
 The Costas angle of a dump is the carrier phase of the signal against the
 lane's carrier over its period. Between two full dumps of one run it moves
 by the true frequency minus the lane's carrier words, over half of each
-period. Adding back half of each word's excess over the integrator leaves
-the frequency error of the integrator itself, ``meas``. The PLL's own
-corrections within a slot therefore cancel out of it, and every pair of
-dumps of a run can be used in every state. The lane never steps its
-carrier phase, so the words alone describe its carrier. A pair across a
-slot gap is never used, because its range would be only ``1 / (4 G)`` and
-its gain ``G / T`` times too high, so the first dump of every slot or pass
-restarts the reference.
-
-The frequency indicator ``freq`` estimates the true frequency minus the
-integrator as it stands. Each pair of a live slot moves it by 1/16 of the
-difference, and every integrator step, from the FLL, the first dump or a
-settled dump, is taken from it in the same update. Without that
-subtraction it would average the FLL's own steps and read near zero while
-the integrator is still one or two alias spacings off. A handoff pass has
-no gap and only 15 pairs, so it moves the indicator at its own FLL gain,
-and the indicator leaves the pass about as far from the integrator's error
-as the integrator is from the signal. Carrier lock needs ``|freq|`` below
-``TRK_FREQ_THR`` (see Lock detectors), which tells a carrier held at a
-multiple of ``1 / (2 G)`` off the true frequency from the true one.
-
-The FLL has three gains. A handoff pass has 15 pairs and no gap, and its
-``kf`` of 2 leaves about 1 % of the residual. In a live slot the noise of
-the integrator's steps is carried over the whole gap, so the live lane
-pulls in on ``kf_live`` and drops to the slower ``kf_track`` once the
-indicator is within half the first-dump gate (``near``, about
-``1 / (16 G)`` at the reset ``TRK_FREQ_THR``). The first dump then
-finishes the pull-in, and in state 3 it holds the frequency alone, while
-the pairs still move the indicator. The FLL drops inside the first-dump
-gate rather than at its edge because the phase carried over the gap at the
-edge, ``1/8`` cycle plus what the previous slot's end leaves, is close to
-the phase condition, and between the two the integrator would move on
-``kf_track`` alone. At -10 dB per sample a pair measures the integrator's
-error with about 1.9e-5 cycle per sample rms at the reset period, so a
-slot's three steps at the reset ``kf_track`` of 5 add about 1e-6 rms.
-
-The first dump of a live slot follows a gap of ``G`` samples, and the lane
-takes two periods to apply the first answer, so most of the carrier phase
-error carried over the gap stays in every dump of a short slot. An
-integrator fed by those dumps at the gain meant for ``T`` would read it
-about ``G / T`` times too strongly and diverge. The first dump alone
-measures it, and its term is scaled by ``T / G`` (the shift ``g``), which
-makes it a frequency estimate over the gap. Its phase error is unambiguous
-only when the carried frequency is within about ``1 / (8 G)``, hence the
-gate. The phase condition of 3/16 cycle leaves room for the phase that the
-previous slot's end carries as well.
-
-A live dump is settled when ``2 + g0`` or more dumps of its slot came
-before it, where ``g0`` is the gap shift ``g`` of the slot's first dump
-(the third dump of a slot that starts less than half a period after its
-link's previous write). The first answer of a slot takes effect in its third
-period, and at the reset ``kp`` of 2 the answers then remove the phase
-error carried over the gap at about a factor of two per period. By the
-settled dumps it is no larger than the frequency error builds up over a
-period or two, so a settled dump measures the slot's own frequency error
-and feeds the integrator at its normal scale. A slot of 4,500 samples in
-every 36,000 at the reset period (``g0`` of 5) ends before its first
-settled dump. A slot that follows its link's previous write closely, such
-as a long slot right after the handoff pass, is settled from its third
-dump and can pull in within the slot.
+period, less any phase step between them. Adding back half of each word's
+excess over the integrator, and the step, leaves the frequency error of
+the integrator itself, ``meas``. The PLL's own corrections within a slot
+therefore cancel out of it. A pair across a slot gap is never used,
+because its range would be only ``1 / (4 G)`` and its gain ``G / T``
+times too high, so the first dump of every slot or pass restarts the
+reference.
 
 The FLL reads a phase change of more than 1/4 cycle per period as its
 alias, and the Costas error folds at the same point. After a handoff the
@@ -530,15 +503,100 @@ times the period at 1/8 cycle or less for every step the handoff job
 accepts (rejection reason 15), which leaves the FLL a residual of at most
 1/16 cycle per period.
 
+Slot-rate loop
+~~~~~~~~~~~~~~
+
+Across a gap of ``G`` samples the carrier phase drifts by the integrator's
+frequency error times ``G``. The first dump of a live slot measures that
+carried phase, modulo half a cycle, and it is the slot-rate loop's only
+measurement of the frequency to that accuracy (about 0.018 cycle rms at
+-10 dB per sample, which is ``5.6e-7`` cycle per sample over
+``G = 32,768``). Its answer removes the phase and corrects the frequency:
+
+* The answer to the first dump is the phase step ``step = phi`` and ``fcw =
+  pll_int``, with no proportional term. The lane adds the step to its
+  carrier phase when the answer takes effect (period 2), and the
+  processor keeps it as ``pending`` until the dump that reports it. Every
+  live write stores ``cphase = dump cphase + (pending << 16)``, so when
+  the slot ends before period 2 the step still reaches the written phase.
+  The later dumps of the slot are referred to the step through ``pending``
+  and measure only what builds up within the slot.
+* With ``g > 0`` and the gate open, the integrator takes ``phi`` over the
+  gap at the scheduled gain ``2^-sched``: the whole carried phase as a
+  frequency in the first gated slot, then half, a quarter and so on down
+  to ``2^-ks``, one halving per slot that takes it (``sched = min(ks, sched
+  + 1)``). The gap is taken to its nearest power of two, ``2^(t + g)``,
+  so the first term is within a factor of 1.41 of the whole.
+* A slot-rate dump whose gate is open but whose ``|phi|`` is 12,288 or more
+  shuts the gate (``gate = 0, sched = 0``). A carried phase past 3/16
+  cycle inside the gate means that the indicator, near its threshold,
+  misjudges the integrator, and the FLL must take over. Without this a
+  link can sit at an error of nearly ``1/(4 G)``, where the carried phase
+  folds at a quarter cycle, with the gate open and every term refused.
+
+The slot-rate loop is second order: the step sets the phase and the
+scheduled gain the frequency. The floor ``ks`` sets its steady noise. At
+the reset ``ks`` of 3 a slot's carried phase moves the integrator by about
+``5.6e-7 / 8`` rms, 0.003 cycle over the next gap.
+
+Blocks and the frequency indicator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pairs of a live slot are summed into a block. The loop processor keeps
+one block for the live lane, cleared by the first dump of every live
+slot::
+
+    total = total + meas,  pairs = pairs + 1           each pair (wraps at
+                                                        32 bits)
+
+A block closes on the last dump of its slot, full, short or left out, and
+on the dump that brings ``pairs`` to 16, when ``pairs`` is at least 1. A
+long slot is therefore served as blocks of 16 pairs. Closing a block does
+the following, in this order, after the code lock detector::
+
+    measured = scale(total, pairs)
+    slots    = min(15, slots + 1)
+    freq     = freq + scale(measured - freq, min(slots, n_floor))
+
+    gate     = 0                       when slots < n_min
+             = |freq| < FT             when the gate is open
+             = |freq| < (FT >> 1)      when it is shut
+    sched    = 0                       when the gate closes here
+
+    pll_int  = pll_int + (measured >>> kf_live),  freq = freq - that step
+                                       when the gate is shut
+
+    agrees   = gate and |phase| < TRK_PLL_THR
+
+``scale(v, c)`` is ``v`` for ``c`` of 1 and otherwise ``(v * floor(2^32 /
+c)) >>> 32``, the high word of the signed product. ``measured - freq`` is
+taken to 32 bits before the product. ``kf_live`` of 0 takes ``kf``.
+``phase`` is the phase error ``phi`` of the block's first dump (the slot's
+first dump, or the dump that closed the previous block), and ``total`` and
+``pairs`` are cleared after the block closes. The answer and ``rate0`` of
+that dump use ``pll_int`` after the FLL step.
+
+The indicator ``freq`` estimates the true frequency minus the integrator
+as it stands. It moves once per block at gain ``1/slots``, the mean of
+every block since the handoff, down to the floor ``1/n_floor``, so its
+noise does not depend on the period. ``slots`` is 0 in the pass context,
+so the first live block replaces whatever the pass left. Every integrator
+step (pass FLL, slot-rate term, in-slot term and block FLL step) is taken
+from the indicator in the same update. The gate and carrier lock stay off
+until ``slots`` reaches ``n_min``. The gate opens at half ``FT`` and
+shuts only above ``FT``, so a locked link whose indicator wanders does not
+shut it on noise, and the schedule and the FLL restart only when it does.
+
+Outside the gate the live FLL steps once per block by the block's mean
+measurement, so its gain and noise per slot do not depend on ``t_pull``.
+Inside the gate it takes no step, because a slot's measurement carries
+about ``6.6e-6`` cycle per sample rms at -10 dB per sample, which over the
+gap is far more than carrier lock can hold.
+
 Lock detectors
 ~~~~~~~~~~~~~~
 
-::
-
-    ind  = |phi|                                    on a live dump with coarse set
-    ind  = ind + ((|phi| - ind) >>> (3 + w))        otherwise
-
-and on a full dump only::
+On a full dump only::
 
     sig  = mp, dev = 0, sig_valid = 1               when not sig_valid,
                                                     or on a live dump with coarse set
@@ -553,24 +611,27 @@ because its magnitude is smaller by its count over the period and the
 power-of-two weight would leave it off by up to 1.5 times. The handoff pass
 correlates 4-bit samples and the live lane 8-bit ones, so the first live
 dump starts the C/N0 filters again rather than read the change of scale as
-noise (when that dump is short, the filters are not started again). It
-starts ``ind`` again too, because its phase error is the first one carried
-over a slot gap.
+noise (when that dump is short, the filters are not started again).
 
 The level of the correlation depends on the code's fractional delay, most
 at ``K = 1``, and code Doppler moves that delay by up to about half a chip
 over a slot gap. The first dump of a slot therefore only sets ``sig``, and
-``dev`` measures the changes within a slot. ``lg(v)`` is 16 times the position of the leading one of
-``v`` plus the four bits below it (``lg(0) = 0``, ``lg(1) = 0``,
-``lg(3) = 24``). ``cn0`` is the signal-to-noise ratio per sample in units
-of 1/16 of a factor of two, so ``3.0103 * cn0 / 16`` dB plus ``10 log10``
-of the sample rate gives C/N0 in dB-Hz within about 1 dB.
+``dev`` measures the changes within a slot. ``lg(v)`` is 16 times the
+position of the leading one of ``v`` plus the four bits below it
+(``lg(0) = 0``, ``lg(1) = 0``, ``lg(3) = 24``). ``cn0`` is the
+signal-to-noise ratio per sample in units of 1/16 of a factor of two, so
+``3.0103 * cn0 / 16`` dB plus ``10 log10`` of the sample rate gives C/N0 in
+dB-Hz within about 1 dB.
 
-A detector keeps a lock bit and a disagreement count. A dump agrees with
-carrier lock when ``ind < TRK_PLL_THR`` and ``|freq| < TRK_FREQ_THR``, and
-a full dump agrees with code lock when ``cn0 >= TRK_CN0_THR``. A dump that agrees with the lock bit clears the
-count. A dump that disagrees increments it, and when the count reaches
-``TRK_LOCK_COUNT`` the lock bit flips and the count clears.
+A detector keeps a lock bit and a count of disagreements in a row. Code
+lock is decided per full dump: a dump agrees when ``cn0 >= TRK_CN0_THR``,
+and after ``TRK_LOCK_COUNT[7:0]`` disagreeing dumps in a row the bit flips.
+Carrier lock is decided per block of a live slot (``agrees`` above): it is
+set after ``gain_run`` (``TRK_LOCK_COUNT[11:8]``) agreeing blocks in a row
+and cleared after ``lose_run`` (``[15:12]``) disagreeing ones. An
+agreeing block clears the count of a set bit and a disagreeing one the
+count of a clear bit. A count of dumps would let one noisy slot of four
+dumps both grant and revoke lock. The pass does not update carrier lock.
 
 The state then follows the locks, in this order:
 
@@ -578,18 +639,29 @@ The state then follows the locks, in this order:
 * state 2 and carrier lock set: state 3;
 * state 3 and carrier lock clear: state 2 (FLL fallback).
 
-In state 1 the locks are updated but the state stays 1 and no interrupt
+In state 1 code lock is updated but the state stays 1 and no interrupt
 fires. The last dump of the pass, full, short or left out, then moves the
 link to state 4 with interrupt 4 if code lock is clear, and otherwise to
-state 2 with carrier lock and its count cleared. A pass runs without gaps,
-so its carrier lock says nothing about holding the phase across the slot
-gaps, and the link earns carrier lock again in its live slots. The period
-of the next periods follows the new state. The lock comparisons use
-``ind``, ``freq`` and ``cn0`` after this dump's update.
+state 2 with carrier lock and its count cleared. The period of the next
+periods follows the new state.
 
-Because ``ind`` takes the first dumps of the slots, whose phase error is
-the one carried over the gap, carrier lock in a slot schedule also means
-that the carried frequency holds the phase across the gap.
+Programming rules
+~~~~~~~~~~~~~~~~~
+
+A link's pull-in and tracking periods must each fit at least three times
+in its slot. A slot that holds fewer than two full dumps forms no pair:
+its block never closes, so it moves neither ``freq`` nor ``slots``, takes
+no FLL step and makes no carrier lock decision. Its first dump still
+answers with its phase step (written into ``cphase`` if the slot ends
+first) and, inside the gate, the slot-rate term. A link whose every slot
+is like that keeps the frequency that its pass left and never reaches
+carrier lock. With two full dumps the one pair comes from periods that
+both run on the stored state, which is why three are required. A long
+slot with ``g`` of 0 reaches carrier lock after ``n_min + gain_run - 1``
+blocks of 16 pairs at the earliest, so one slot of 400,000 samples on a
+4,096-sample period (six blocks) needs ``n_min`` and ``gain_run`` below
+the reset values (``trk_pullin_limit`` commits ``TRK_LOCK_COUNT`` 0x1102
+and ``n_min`` of 2).
 
 Thresholds and noise
 ~~~~~~~~~~~~~~~~~~~~
@@ -600,56 +672,91 @@ On noise alone ``cn0`` reads about ``30 - 16 * t`` on average (-130 at
 ``t`` of 10, where fewer than 1 % of its readings reach it, and a link at
 -10 dB per sample reads about -54 at ``t`` of 10 (1 % of readings below
 -86). At the reset settings a link whose signal disappears loses code lock
-within 8 full dumps (``TRK_LOCK_COUNT``), about two slots of 4,500 samples
-at the reset period. With a pull-in period of 256 or 512 samples
+within 8 full dumps (``TRK_LOCK_COUNT[7:0]``), about two slots of 4,500
+samples at the reset period. With a pull-in period of 256 or 512 samples
 (``t_pull`` of 8 or 9), noise alone reads 32 or 16 higher, and you must
-raise ``TRK_CN0_THR`` by as much to keep it clear. On noise alone ``ind``
-settles near 8,000 (1/8 cycle) and does not fall below about 4,000, so the
-reset ``TRK_PLL_THR`` of 0x0800 is clear of it too. On noise alone the
-pairs measure anything within ``1 / (4 T)``, so ``|freq|`` stays far above
-``TRK_FREQ_THR`` and carrier lock cannot be reached on the indicator.
+raise ``TRK_CN0_THR`` by as much to keep it clear. On noise alone the pairs
+measure anything within ``1 / (4 T)``, so ``|freq|`` stays far above
+``TRK_FREQ_THR`` and the gate never opens.
 
-The reset ``TRK_FREQ_THR`` of 29,826 is ``1 / (4 G)`` at ``G`` = 36,000, half
-the alias spacing ``1 / (2 G)`` of 1.39e-5 cycle per sample. At -10 dB per
-sample and the reset period a slot's three pairs measure the integrator's
-error with about 1.1e-5 rms, and the indicator filters that down to a few
-times 1e-6, so a false lock at one alias spacing lies several standard
-deviations from a true one.
-
-Slot schedule at the reset settings
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The reset ``TRK_GAINS`` of 0x32540202 (``kd`` 2, ``kp`` 2, ``ki`` 4,
-``kf_track`` 5, ``kf`` 2, ``kf_live`` 3) and ``TRK_FREQ_THR`` of 29,826 were
-picked with the settings study of the bit-exact model,
-``python3 dv/model/trk_schedule_study.py settings --seeds 1,2,3,4 --rounds
-150``, which prints for every link the slot of its first track, the slots
-held and the state changes. Eight links in turn, slots of 4,500 samples in
-every 36,000, 32 LSB at -10 dB per sample, each handed off at ``N`` of
-1,024 with a residual of up to 1e-4 cycle per sample:
+The reset ``FT`` of 29,826 is ``1 / (4 G)`` at ``G`` = 36,000, half the
+alias spacing ``1 / (2 G)`` of 1.39e-5 cycle per sample. The reset
+``TRK_PLL_THR`` of 0x1000 (1/16 cycle) is about 3.4 times the rms carried
+phase of a locked link at -10 dB per sample. The figures below are from
+the settings study (next section) at the reset settings, -10 dB per sample
+and slots of 4,500 samples in every 36,000:
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure (32 links over four noise seeds)
-     - Result
-   * - First slot in state 3 with both locks, median and worst
-     - 30, 70
-   * - Links in state 3 within 30 slots
-     - 17 of 32
-   * - Links that hold both locks from their first track to slot 150
-     - 23 of 32
-   * - Links that drop out again, within 5 slots of their first track
-     - 9 of 32, each back in track and held to slot 150 (one after 76
-       slots)
-   * - Frequency error at slot 150
-     - below 1.3e-7 cycle per sample for every link
+   * - Figure
+     - Value
+   * - Block measurement error, rms (``measured`` against the true error)
+     - 6.61e-6 cycle per sample
+   * - Carried phase of a locked link, rms
+     - 0.0184 cycle
+   * - Indicator at the floor gain 1/15, rms
+     - 1.23e-6 cycle per sample
+   * - Probability per slot that a locked link disagrees
+     - 1.2e-3 measured (18 of 15,500 blocks); 6.8e-4 from the phase noise
+       and 1.6e-8 from the indicator's
+   * - Probability per slot that a link one alias spacing off agrees
+     - 7.8e-9, from the indicator's noise at the floor gain
 
-The target of track within about 30 slots, held for 20 more, is therefore
-met by about half of the links only. The links that fail it reach carrier
-lock once while the integrator is still a few times 1e-7 off, and lose it
-again as the phase carried over the gap grows. Noise-free, the same study
-(``eight``) has every link in track within 16 slots and holding it.
+With ``lose_run`` of 3 a locked link loses carrier lock on noise about
+once in ``1 / (1.2e-3)^3`` slots, and the phase noise dominates. A link one
+spacing off reads ``1.39e-5`` on its indicator, ``6.9e-6`` beyond ``FT``,
+about 5.6 standard deviations, so it passes the gate test almost never.
+
+Pull-in bound
+~~~~~~~~~~~~~
+
+After a handoff at ``N`` of 1,024 the integrator is up to about 5e-5 cycle
+per sample off and the indicator starts again. The FLL at ``kf_live`` of 1
+halves the error per slot, while the indicator, at gain ``1/slots``, reaches
+``slots = n_min`` after 6 slots with about ``6.6e-6 / sqrt(6) = 2.7e-6``
+rms, inside the opening threshold ``FT / 2 = 3.5e-6`` once the error has
+fallen below about 1e-6. The first gated slot then removes the carried
+phase and most of the remaining error, and carrier lock needs ``gain_run``
+more agreeing blocks. The expected first slot in track is therefore
+``n_min + gain_run - 1 = 8`` slots after the first live slot (slot 8
+counting from 0), later by a slot or two where the indicator's noise keeps
+the gate shut at ``n_min``. The study measures a median of slot 9 and a
+worst of 16.
+
+Slot schedule at the reset settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset ``TRK_GAINS`` of 0x12340202 (``kd`` 2, ``kp`` 2, ``ki`` 4,
+``ks`` 3, ``kf`` 2, ``kf_live`` 1), ``TRK_PLL_THR`` of 0x1000,
+``TRK_LOCK_COUNT`` of 0x3308 (code lock 8 dumps, carrier lock gained after
+3 blocks and lost after 3) and ``TRK_FREQ_THR`` of 0xF6007482 (``FT``
+29,826, ``n_min`` 6, ``n_floor`` 15) were set with the settings study of
+the bit-exact model::
+
+    python3 dv/model/trk_schedule_study.py settings --jobs 8
+
+It runs 16 noise seeds of eight links in turn (128 links), slots of 4,500
+samples in every 36,000, 32 LSB at -10 dB per sample, each link handed off
+at ``N`` of 1,024 with a residual of up to 1e-4 cycle per sample, for 130
+rounds, and prints every link that misses. Its summary:
+
+.. code-block:: text
+
+    settings study: 128 of 128 links in track within 30 slots and held for
+      100 slots after, 0 links left track after reaching it
+      first slot in track: median 9, worst 16; 0 gate closures and 18
+      disagreeing blocks of 15500 in track
+      per block in track: frequency measurement error 6.61e-06 rms,
+      carried phase 0.0184 cycle rms; indicator at the floor gain 1/15
+      1.23e-06 rms
+      probability per slot that a locked link disagrees: measured 1.2e-03,
+      from the noise 6.8e-04 (phase 6.8e-04, indicator 1.6e-08)
+      probability per slot that a link one alias spacing off agrees, from
+      the noise: 7.8e-09
+
+The same command runs eight and two links noise-free at the same settings,
+and every link tracks and holds.
 
 A link moved a whole number of alias spacings off while in track, with its
 carrier phase lined up at every slot start, loses carrier lock and returns
@@ -664,21 +771,22 @@ turn, both signs):
      - Carrier lock cleared
      - Back in track at the true frequency
    * - One spacing, noise-free
-     - 5 slots
+     - 12 slots
      - 25 slots
    * - Two spacings, noise-free
-     - 3 slots
-     - 27 slots
+     - 6 slots
+     - 33 slots
    * - One spacing, -10 dB
-     - 7 slots
-     - 37 slots
+     - 12 to 13 slots
+     - 15 to 16 slots
    * - Two spacings, -10 dB
-     - 4 slots
-     - 27 slots
+     - 6 to 7 slots
+     - 26 slots
 
-The indicator passes ``TRK_FREQ_THR`` after a few pairs, and carrier lock
-then clears after ``TRK_LOCK_COUNT`` dumps. The first-dump gate stays shut
-until the FLL has brought the indicator back within it.
+A false lock keeps the gate open until the indicator, at gain 1/15, has
+moved past ``FT``, and carrier lock then clears after ``lose_run`` blocks.
+The gate stays shut and the FLL steps until the indicator is back within
+``FT / 2``.
 
 Handoff
 -------
@@ -692,7 +800,8 @@ context, with the committed ``AID`` of the link when the pass starts, is::
     chip = chips, frac = fraction << 24, pll_int = bin word, freq = 0,
     rate0 = (2^32 >> log2k) + ((bin word * AID) >>> 32),
     cphase = 0, time = capture timestamp,
-    angle_valid = 0, ind = 0, sig_valid = 0, dev = 0, cn0 = 0,
+    angle_valid = 0, slots = 0, gate = 0, sched = 0,
+    sig_valid = 0, dev = 0, cn0 = 0,
     carrier_lock = 0, code_lock = 1, counts = 0, coarse = 1
 
 The store writes the pass context with ``gen + 1`` and ``skipped`` cleared.

@@ -323,7 +323,9 @@ def study_pull(args, gains=RESET_GAINS, t_pull=10, slot=SLOT, frame=FRAME, round
                 continue
             step = (1 << 32) >> (1 + log2n + log2k)
             for sign in (1, -1):
-                settings = make_settings(periods=(2 << 16) | (t_pull << 8) | 10, gains=gains)
+                # Move the code lock threshold with the pull-in period, as the noise level of cn0 moves
+                settings = make_settings(periods=(2 << 16) | (t_pull << 8) | 10, gains=gains,
+                                         cn0_thr=(RESET_CN0_THR - 16 * (t_pull - 10)) & 0xFFFF)
                 links = make_links(1, 96.0, log2k=log2k, seed=args.seed + log2n + 4 * log2k, settings=settings)
                 link = links[0]
                 tracker = Tracker()
