@@ -107,7 +107,7 @@ package xt_tb_pkg;
     endfunction
 
     function new();
-      add(REG_ID, "ID", ACC_RO, 32'hFFFF_FFFF, 32'h5854_0101);
+      add(REG_ID, "ID", ACC_RO, 32'hFFFF_FFFF, 32'h5854_0102);
       add(REG_STATUS, "STATUS", ACC_RO, 32'h0000_01FF, 0, 1);
       add(REG_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 32'h0000_01FF, 0, 1);
       add(REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 32'h0000_01FF, 0);
@@ -125,13 +125,13 @@ package xt_tb_pkg;
       for (int link = 0; link < 8; link++) begin
         bit [11:0] base = REG_TRK_BASE + 12'(link * 32);
         add(base + 0, $sformatf("TRK_PERIODS%0d", link), ACC_RW, 32'h000F_0F0F, 32'h0002_0A0A);
-        add(base + 4, $sformatf("TRK_GAINS%0d", link), ACC_RW, 32'hFFFF_0F0F, 32'h3254_0202);
+        add(base + 4, $sformatf("TRK_GAINS%0d", link), ACC_RW, 32'hFFFF_0F0F, 32'h1234_0202);
         add(base + 8, $sformatf("TRK_AID%0d", link), ACC_RW, 32'hFFFF_FFFF, 0);
-        add(base + 12, $sformatf("TRK_PLL_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_0800);
+        add(base + 12, $sformatf("TRK_PLL_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_1000);
         add(base + 16, $sformatf("TRK_CN0_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_FFA0);
-        add(base + 20, $sformatf("TRK_LOCK_COUNT%0d", link), ACC_RW, 32'h0000_00FF, 8);
+        add(base + 20, $sformatf("TRK_LOCK_COUNT%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_3308);
         add(base + 24, $sformatf("TRK_STATUS%0d", link), ACC_RO, 32'hFFFF_FF77, 0, 1);
-        add(base + 28, $sformatf("TRK_FREQ_THR%0d", link), ACC_RW, 32'h00FF_FFFF, 32'h0000_7482);
+        add(base + 28, $sformatf("TRK_FREQ_THR%0d", link), ACC_RW, 32'hFFFF_FFFF, 32'hF600_7482);
       end
       for (int link = 0; link < 8; link++) begin
         bit [11:0] base = REG_CODE_BASE + 12'(link * 16);

@@ -12,8 +12,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_model import Acquisition, check_job, correlate, coverage, wipe_stream  # noqa: E402
-from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, TRACK, Settings, Tracker, measurement,  # noqa: E402
-                          propagate)
+from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, RESET_FREQ_THR, RESET_LOCK_COUNT,  # noqa: E402
+                          RESET_PLL_THR, TRACK, Settings, Tracker, measurement, propagate)
 from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
 
 # Registers
@@ -192,13 +192,14 @@ class Scenario:
 
     # Settings
 
-    def commit(self, link, periods=0x0A0A, gains=GAINS, aid=0, pll_thr=0x0800, cn0_thr=CN0_THR, lock_count=8):
+    def commit(self, link, periods=0x0A0A, gains=GAINS, aid=0, pll_thr=RESET_PLL_THR, cn0_thr=CN0_THR,
+               lock_count=RESET_LOCK_COUNT, freq_thr=RESET_FREQ_THR):
         """Stage and commit the tracking settings of a link (between slots of that link)."""
         for offset, value in ((TRK_PERIODS, periods), (TRK_GAINS, gains), (TRK_AID, aid), (TRK_PLL_THR, pll_thr),
-                              (TRK_CN0_THR, cn0_thr), (TRK_LOCK_COUNT, lock_count)):
+                              (TRK_CN0_THR, cn0_thr), (TRK_LOCK_COUNT, lock_count), (TRK_FREQ_THR, freq_thr)):
             self.write(trk_reg(link, offset), value)
         self.write(TRK_CMD, 1 | (link << 4))
-        settings = Settings(periods, gains, aid, pll_thr, cn0_thr, lock_count)
+        settings = Settings(periods, gains, aid, pll_thr, cn0_thr, lock_count, freq_thr)
         self.settings[link] = settings
         self.event("settings", (link, settings))
 
@@ -1390,7 +1391,7 @@ def test_false_lock(sc, args):
                spacings, word, "at its slot start, phase lined up" if at == 0 else "at beat %d of a slot" % at))
     sc.write(IRQ_ENABLE, 0x1FF)
     for link in links:
-        sc.read(trk_reg(link, TRK_FREQ_THR), Settings().freq_thr, MASK32, "TRK_FREQ_THR of link %d at reset" % link)
+        sc.read(trk_reg(link, TRK_FREQ_THR), RESET_FREQ_THR, MASK32, "TRK_FREQ_THR of link %d at reset" % link)
     for n, link in enumerate(links):
         sc.signals[link] = TrackSignal(code_of((17, 18)[n], init=3 + 5 * n), 1,
                                        code_phase=7000 + 12345 * n + (61 * n + 17) / 256.0,
@@ -1675,7 +1676,8 @@ def test_noise_loss(sc, args):
     for offset, value, name in ((TRK_PERIODS, reset.periods, "TRK_PERIODS"), (TRK_GAINS, reset.gains, "TRK_GAINS"),
                                 (TRK_PLL_THR, reset.pll_thr, "TRK_PLL_THR"),
                                 (TRK_CN0_THR, reset.cn0_thr & 0xFFFF, "TRK_CN0_THR"),
-                                (TRK_LOCK_COUNT, reset.lock_count, "TRK_LOCK_COUNT")):
+                                (TRK_LOCK_COUNT, RESET_LOCK_COUNT, "TRK_LOCK_COUNT"),
+                                (TRK_FREQ_THR, RESET_FREQ_THR, "TRK_FREQ_THR")):
         sc.read(trk_reg(link, offset), value, MASK32, "%s reset value of the model" % name)
     sc.signals[link] = TrackSignal(code_of(17), 1, code_phase=2222.2, fcw=0.00013, amplitude=96.0)
     sc.acquire(link)

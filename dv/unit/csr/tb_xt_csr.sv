@@ -285,7 +285,7 @@ module tb_xt_csr;
       rstv[w] = '0;
     end
     kind[W_ID] = K_CONST;
-    rstv[W_ID] = 32'h5854_0101;
+    rstv[W_ID] = 32'h5854_0102;
     for (int w = W_STATUS; w <= W_CAPTURE_DROPS; w++) kind[w] = K_DYN;
     kind[W_IRQ_ENABLE] = K_RW;
     mask[W_IRQ_ENABLE] = 32'h1FF;
@@ -299,14 +299,14 @@ module tb_xt_csr;
       mask[W_TRK+8*l+2] = 32'hFFFF_FFFF;
       mask[W_TRK+8*l+3] = 32'h0000_FFFF;
       mask[W_TRK+8*l+4] = 32'h0000_FFFF;
-      mask[W_TRK+8*l+5] = 32'h0000_00FF;
-      mask[W_TRK+8*l+7] = 32'h00FF_FFFF;
+      mask[W_TRK+8*l+5] = 32'h0000_FFFF;
+      mask[W_TRK+8*l+7] = 32'hFFFF_FFFF;
       rstv[W_TRK+8*l+0] = 32'h0002_0A0A;
-      rstv[W_TRK+8*l+1] = 32'h3254_0202;
-      rstv[W_TRK+8*l+3] = 32'h0000_0800;
+      rstv[W_TRK+8*l+1] = 32'h1234_0202;
+      rstv[W_TRK+8*l+3] = 32'h0000_1000;
       rstv[W_TRK+8*l+4] = 32'h0000_FFA0;
-      rstv[W_TRK+8*l+5] = 32'h0000_0008;
-      rstv[W_TRK+8*l+7] = 32'h0000_7482;
+      rstv[W_TRK+8*l+5] = 32'h0000_3308;
+      rstv[W_TRK+8*l+7] = 32'hF600_7482;
     end
     kind[W_REQUANT] = K_RW;
     mask[W_REQUANT] = 32'h7;
@@ -409,7 +409,7 @@ module tb_xt_csr;
       check_eq(c[`XT_TCFG_KP], committed[l][1][11:8], $sformatf("trk_cfg kp link %0d", l));
       check_eq(c[`XT_TCFG_KI], committed[l][1][19:16], $sformatf("trk_cfg ki link %0d", l));
       check_eq(c[`XT_TCFG_KF], committed[l][1][27:24], $sformatf("trk_cfg kf link %0d", l));
-      check_eq(c[`XT_TCFG_KF_TRACK], committed[l][1][23:20], $sformatf("trk_cfg kf_track link %0d", l));
+      check_eq(c[`XT_TCFG_KS], committed[l][1][23:20], $sformatf("trk_cfg ks link %0d", l));
       check_eq(c[`XT_TCFG_KF_LIVE], committed[l][1][31:28], $sformatf("trk_cfg kf_live link %0d", l));
       check_eq(c[`XT_TCFG_FREQ_THR], committed[l][7][23:0], $sformatf("trk_cfg freq_thr link %0d", l));
       check_eq(c[`XT_TCFG_AID], committed[l][2], $sformatf("trk_cfg aid link %0d", l));
@@ -417,6 +417,13 @@ module tb_xt_csr;
       check_eq(c[`XT_TCFG_CN0_THR], committed[l][4][15:0], $sformatf("trk_cfg cn0 link %0d", l));
       check_eq(c[`XT_TCFG_LOCK_COUNT], (committed[l][5][7:0] == 0) ? 1 : committed[l][5][7:0],
                $sformatf("trk_cfg lock count link %0d", l));
+      check_eq(c[`XT_TCFG_GAIN_RUN], (committed[l][5][11:8] == 0) ? 1 : committed[l][5][11:8],
+               $sformatf("trk_cfg gain run link %0d", l));
+      check_eq(c[`XT_TCFG_LOSE_RUN], (committed[l][5][15:12] == 0) ? 1 : committed[l][5][15:12],
+               $sformatf("trk_cfg lose run link %0d", l));
+      check_eq(c[`XT_TCFG_N_MIN], committed[l][7][27:24], $sformatf("trk_cfg n_min link %0d", l));
+      check_eq(c[`XT_TCFG_N_FLOOR], (committed[l][7][31:28] == 0) ? 1 : committed[l][7][31:28],
+               $sformatf("trk_cfg n_floor link %0d", l));
     end
     check(job == expected_job(), "job bus follows the shadow registers");
   endfunction
@@ -1393,6 +1400,22 @@ module tb_xt_csr;
       cmd[1] = (i % 8 == 5);
       if (cmd[1]) stops++;
       write_reg(W_TRK_CMD, cmd | ($urandom & 32'hFFFF_FF8C));
+      settle(2);
+      check_outputs();
+    end
+    $display("committing every value of the lock runs, n_min and n_floor");
+    for (int i = 0; i < 16; i++) begin
+      int l = i % LINKS;
+      bit [31:0] counts = $urandom;
+      bit [31:0] freq = $urandom;
+      counts[7:0] = 8'(i * 17);
+      counts[11:8] = 4'(i);
+      counts[15:12] = 4'(15 - i);
+      freq[27:24] = 4'(i * 3);
+      freq[31:28] = 4'(i * 7);
+      write_reg(W_TRK + 8 * l + 5, counts);
+      write_reg(W_TRK + 8 * l + 7, freq);
+      write_reg(W_TRK_CMD, {25'd0, 3'(l), 4'b0001});
       settle(2);
       check_outputs();
     end

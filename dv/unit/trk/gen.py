@@ -43,10 +43,11 @@ def code_of(degree, init=1):
 
 
 def cfg_word(s):
-    """Committed settings of one link as the 100-bit trk_cfg field."""
+    """Committed settings of one link as the 148-bit trk_cfg field, with the limits of the CSR applied."""
     return (s.t | (s.t_pull << 4) | (s.kd << 8) | (s.kp << 12) | (s.ki << 16) | (s.kf << 20) | (s.aid << 24)
             | (s.pll_thr << 56) | ((s.cn0_thr & 0xFFFF) << 72) | (s.lock_count << 88) | (s.min_shift << 96)
-            | (((s.gains >> 28) & 15) << 100) | (s.kf_track << 104) | (s.freq_thr << 108))
+            | (((s.gains >> 28) & 15) << 100) | (s.ks << 104) | (s.freq_thr << 108) | (s.gain_run << 132)
+            | (s.lose_run << 136) | (s.n_min << 140) | (s.n_floor << 144))
 
 
 def status_word(ctx):
@@ -440,7 +441,7 @@ class Case:
                         fields[6] ^= 1
                     values = [dump["time"], dump["chip"], dump["frac"], dump["cphase"]]
                     values += [m & MASK32 for m in dump["means"]]
-                    values += [dump["fcw_used"] & MASK32, dump["fcw_before"] & MASK32]
+                    values += [dump["fcw_used"] & MASK32, dump["fcw_before"] & MASK32, dump["step"] & 0xFFFF]
                     handle.write("u %s %s\n" % (" ".join("%d" % f for f in fields), " ".join("%x" % v for v in values)))
             dumps = [count if counted else -1 for count, counted in zip(self.expect_dumps, self.count_dumps)]
             counts = {"overlaps": overlaps, "lost": lost, "passes": self.passes, "drops": self.expect_drops,

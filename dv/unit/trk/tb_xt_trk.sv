@@ -393,11 +393,11 @@ module tb_xt_trk #(
       end else if (kind == "u") begin
         int lane, link, full, last, first, gen, count, log2t;
         longint t;
-        bit [31:0] chip, frac, cphase, m[6], fcw_used, fcw_before;
+        bit [31:0] chip, frac, cphase, m[6], fcw_used, fcw_before, phase_step;
         bit [`XT_DUMP_W-1:0] d;
         void'($fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h",
+            "%d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h",
             lane,
             link,
             full,
@@ -417,11 +417,13 @@ module tb_xt_trk #(
             m[4],
             m[5],
             fcw_used,
-            fcw_before
+            fcw_before,
+            phase_step
         ));
         d = '0;
         d[`XT_DUMP_FCW_USED] = fcw_used;
         d[`XT_DUMP_FCW_BEFORE] = fcw_before;
+        d[`XT_DUMP_STEP] = phase_step[`XT_TRK_STEP_W-1:0];
         d[`XT_DUMP_LINK] = link[2:0];
         d[`XT_DUMP_LANE] = lane[0];
         d[`XT_DUMP_FULL] = full[0];
@@ -551,16 +553,18 @@ module tb_xt_trk #(
           want[`XT_DUMP_LINK]
           ));
     if (got != want && errors <= 30) begin
-      $display("  got      count %0d t %0d full %0d last %0d first %0d gen %0d time %0d",
+      $display("  got      count %0d t %0d full %0d last %0d first %0d gen %0d time %0d step %0d",
                got[`XT_DUMP_COUNT], got[`XT_DUMP_LOG2T], got[`XT_DUMP_FULL], got[`XT_DUMP_LAST],
-               got[`XT_DUMP_FIRST], got[`XT_DUMP_GEN], got[`XT_DUMP_TIME]);
+               got[`XT_DUMP_FIRST], got[`XT_DUMP_GEN], got[`XT_DUMP_TIME],
+               $signed(got[`XT_DUMP_STEP]));
       $display("           phase %0h %08h %08h means %08h %08h %08h %08h %08h %08h",
                got[`XT_DUMP_CHIP], got[`XT_DUMP_FRAC], got[`XT_DUMP_CPHASE], got[`XT_DUMP_EI],
                got[`XT_DUMP_EQ], got[`XT_DUMP_PI], got[`XT_DUMP_PQ], got[`XT_DUMP_LI],
                got[`XT_DUMP_LQ]);
-      $display("  expected count %0d t %0d full %0d last %0d first %0d gen %0d time %0d",
+      $display("  expected count %0d t %0d full %0d last %0d first %0d gen %0d time %0d step %0d",
                want[`XT_DUMP_COUNT], want[`XT_DUMP_LOG2T], want[`XT_DUMP_FULL],
-               want[`XT_DUMP_LAST], want[`XT_DUMP_FIRST], want[`XT_DUMP_GEN], want[`XT_DUMP_TIME]);
+               want[`XT_DUMP_LAST], want[`XT_DUMP_FIRST], want[`XT_DUMP_GEN], want[`XT_DUMP_TIME],
+               $signed(want[`XT_DUMP_STEP]));
       $display("           phase %0h %08h %08h means %08h %08h %08h %08h %08h %08h",
                want[`XT_DUMP_CHIP], want[`XT_DUMP_FRAC], want[`XT_DUMP_CPHASE], want[`XT_DUMP_EI],
                want[`XT_DUMP_EQ], want[`XT_DUMP_PI], want[`XT_DUMP_PQ], want[`XT_DUMP_LI],
