@@ -954,18 +954,36 @@ def test_lock_loss(sc, args):
         raise SystemExit("model: no fallback to pull-in after the jump")
     print("model: fallback to pull-in within %d slots of the jump" % (seen_pull + 1))
     sc.stream()
-    sc.say("signal replaced by noise, with the reset code lock threshold")
-    sc.commit(4, cn0_thr=CN0_THR)
+    reset = Settings()
+    sc.say("signal replaced by noise, with the reset code lock threshold of %d" % reset.cn0_thr)
+    sc.commit(4, cn0_thr=reset.cn0_thr & 0xFFFF)
+    allowed = sc.settings[4].lock_count
     sc.write(IRQ_STATUS, 0x1FF)
+    removal = sc.count
+    removal_time = int(sc.arrays()["times"][removal]) if removal < sc.count else sc.time
     for r in range(10):
         sc.slot(4, 5000, kind="noise")
         sc.idle(GUARD)
         sc.strobe_at(sc.count - 8, tag="noise")
-    sc.stream()
-    lost = sc.state(4)
+    sc.model_to(sc.count)
+    times = sc.arrays()["times"]
+    full = [dump["time"] for dump in sc.tracker.dumps
+            if dump["link"] == 4 and dump["lane"] == "live" and dump["full"] and dump["time"] > removal_time]
+    lost = [time for link, time in sc.tracker.lost if link == 4 and time > removal_time]
     # Keep the expected reads of a lost link, so that a model that holds lock makes the test fail in simulation
-    if lost != LOST:
-        print("model: lock not lost on noise (state %d); the reads below still expect it lost" % lost)
+    if lost:
+        dumps = sum(1 for time in full if time <= lost[0])
+        sc.say("model: code lock lost at full noise dump %d, %d allowed" % (dumps, allowed))
+        print("model: code lock lost at full noise dump %d, %d allowed" % (dumps, allowed))
+    else:
+        print("model: lock not lost on noise (state %d); the checks below still expect it lost" % sc.state(4))
+    bound = int(np.searchsorted(times, full[allowed - 1])) if len(full) >= allowed else sc.count
+    if sc.perturb == "loss_dumps":
+        bound = int(np.searchsorted(times, full[allowed - 2]))
+    sc.stream(background=True)
+    sc.poll(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, 20 * 5000 + 20000, "interrupt 4 lock lost")
+    sc.poll_beat(removal, bound + 400, "lock lost within %d full dumps of noise" % allowed)
+    sc.join()
     sc.wait(2000)
     sc.read(trk_reg(4, TRK_STATUS), LOST, 7, "TRK_STATUS state lost")
     sc.read(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, "interrupt 4 lock lost")
