@@ -2,31 +2,37 @@
 `include "xt_defs.vh"
 
 module xt_trk_lane_sva (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire                     load,
-    input wire [`XT_TRK_GEN_W-1:0] load_gen,
-    input wire                     idle,
-    input wire                     dump_free,
-    input wire                     s_valid,
-    input wire                     s_ready,
-    input wire [              7:0] s_i,
-    input wire [              7:0] s_q,
-    input wire                     s_last,
-    input wire                     close,
-    input wire                     m_dump_valid,
-    input wire                     m_dump_ready,
-    input wire [   `XT_DUMP_W-1:0] m_dump,
-    input wire                     dump_written,
-    input wire [              1:0] state_reg,
-    input wire                     start_load,
-    input wire                     step,
-    input wire [             33:0] ahead_reg,
-    input wire                     period_end,
-    input wire                     next_match_reg,
-    input wire                     wait_written_reg,
-    input wire [              7:1] tok_dump_reg,
-    input wire                     dump_valid_reg
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      load,
+    input wire [ `XT_TRK_GEN_W-1:0] load_gen,
+    input wire                      idle,
+    input wire                      dump_free,
+    input wire                      s_valid,
+    input wire                      s_ready,
+    input wire [               7:0] s_i,
+    input wire [               7:0] s_q,
+    input wire                      s_last,
+    input wire                      close,
+    input wire                      upd_valid,
+    input wire [`XT_TRK_STEP_W-1:0] upd_step,
+    input wire                      m_dump_valid,
+    input wire                      m_dump_ready,
+    input wire [    `XT_DUMP_W-1:0] m_dump,
+    input wire                      dump_written,
+    input wire [               1:0] state_reg,
+    input wire                      start_load,
+    input wire                      step,
+    input wire [              33:0] ahead_reg,
+    input wire                      period_end,
+    input wire                      apply,
+    input wire                      next_match_reg,
+    input wire [`XT_TRK_STEP_W-1:0] next_step_reg,
+    input wire [              31:0] theta_reg,
+    input wire [              31:0] fcw_reg,
+    input wire                      wait_written_reg,
+    input wire [               7:1] tok_dump_reg,
+    input wire                      dump_valid_reg
 );
 
   localparam [1:0] STATE_RUN = 2'd3;
@@ -53,6 +59,28 @@ module xt_trk_lane_sva (
       if (handed) dumped_reg <= dumped_reg + {15'd0, dump_count};
       if (period_end) periods_reg <= periods_reg + 32'd1;
     end
+  end
+
+  // Count the answers and dumps of the slot, keeping the last answers' steps
+  localparam STEPS = 4;
+  reg [31:0] answers_reg;
+  reg [31:0] dumps_reg;
+  reg [`XT_TRK_STEP_W-1:0] answer_step_reg[STEPS];
+  wire taken_answer = upd_valid && state_reg == STATE_RUN;
+  wire [31:0] step_index = dumps_reg - 32'd2;
+
+  always @(posedge clk) begin
+    if (!rst_n || start_load) begin
+      answers_reg <= 32'd0;
+      dumps_reg   <= 32'd0;
+    end else begin
+      if (taken_answer) answers_reg <= answers_reg + 32'd1;
+      if (handed) dumps_reg <= dumps_reg + 32'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (taken_answer) answer_step_reg[answers_reg[1:0]] <= upd_step;
   end
 
   // Load only an idle lane
@@ -119,6 +147,27 @@ module xt_trk_lane_sva (
       m_dump_valid && !m_dump_ready |=> m_dump_valid && $stable(
       m_dump
   ));
+
+  // Advance the carrier by the word of the period, and by the answer's
+  // phase step at the first sample of the period that the answer starts
+  wire [31:0] answer_phase = apply ? {next_step_reg, 16'd0} : 32'd0;
+  wire [31:0] theta_expected = theta_reg + fcw_reg + answer_phase;
+
+  a_carrier_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !start_load |=> theta_reg == $past(
+      theta_expected
+  ));
+
+  // Report no step in the first two dumps of a slot, and in every later one
+  // the step of the answer to the dump two before it
+  a_step_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid && dumps_reg < 32'd2 |-> m_dump[`XT_DUMP_STEP] == '0);
+
+  a_step_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dump_valid && dumps_reg >= 32'd2 |-> answers_reg > step_index &&
+      m_dump[`XT_DUMP_STEP] == answer_step_reg[step_index[1:0]]);
 
   // Mark the first dump of each slot and carry the generation of its start
   always @(posedge clk) begin

@@ -401,6 +401,7 @@ module xt_trk #(
           .upd_rate(upd[`XT_UPD_RATE]),
           .upd_fcw(upd[`XT_UPD_FCW]),
           .upd_log2t(upd[`XT_UPD_LOG2T]),
+          .upd_step(upd[`XT_UPD_STEP]),
           .m_dump_valid(dump_valid[lane]),
           .m_dump_ready(dump_ready[lane]),
           .m_dump(dump[lane*DUMP_W+:DUMP_W]),

@@ -35,6 +35,7 @@ module xt_trk_lane #(
     input wire [`XT_TRK_RATE_W-1:0] upd_rate,
     input wire [              31:0] upd_fcw,
     input wire [               3:0] upd_log2t,
+    input wire [`XT_TRK_STEP_W-1:0] upd_step,
 
     output wire                  m_dump_valid,
     input  wire                  m_dump_ready,
@@ -51,6 +52,7 @@ module xt_trk_lane #(
   localparam PHASE_W = 32;
   localparam LOG2T_W = 4;
   localparam GEN_W = `XT_TRK_GEN_W;
+  localparam STEP_W = `XT_TRK_STEP_W;
   localparam SAMPLE_W = 9;
   localparam TABLE_W = 15;
   localparam ROT_W = 24;
@@ -89,6 +91,8 @@ module xt_trk_lane #(
   reg [PHASE_W-1:0] theta_reg;
   reg [PHASE_W-1:0] fcw_reg;
   reg [PHASE_W-1:0] fcw_before_reg;
+  reg [PHASE_W-1:0] fcw_step_reg;
+  reg [STEP_W-1:0] period_step_reg;
   reg [TIME_W-1:0] time_reg;
 
   // Period
@@ -108,10 +112,12 @@ module xt_trk_lane #(
   reg [RATE_W-1:0] slot_rate_reg[0:1];
   reg [PHASE_W-1:0] slot_fcw_reg[0:1];
   reg [LOG2T_W-1:0] slot_log2t_reg[0:1];
+  reg [STEP_W-1:0] slot_step_reg[0:1];
   reg next_match_reg;
   reg [RATE_W-1:0] next_rate_reg;
   reg [PHASE_W-1:0] next_fcw_reg;
   reg [LOG2T_W-1:0] next_log2t_reg;
+  reg [STEP_W-1:0] next_step_reg;
 
   // Replica pipeline
   reg rep_event_reg;
@@ -147,6 +153,7 @@ module xt_trk_lane #(
   reg [LOG2T_W-1:0] tok_log2t_reg;
   reg [PHASE_W-1:0] tok_fcw_reg;
   reg [PHASE_W-1:0] tok_fcw_before_reg;
+  reg [STEP_W-1:0] tok_step_reg;
 
   // Dump fields of the one dump in flight
   reg [LINK_W-1:0] meta_link_reg;
@@ -162,6 +169,7 @@ module xt_trk_lane #(
   reg [TIME_W-1:0] meta_time_reg;
   reg [PHASE_W-1:0] meta_fcw_reg;
   reg [PHASE_W-1:0] meta_fcw_before_reg;
+  reg [STEP_W-1:0] meta_step_reg;
 
   // Dump output
   reg dump_valid_reg;
@@ -178,6 +186,7 @@ module xt_trk_lane #(
   reg [TIME_W-1:0] dump_time_reg;
   reg [PHASE_W-1:0] dump_fcw_reg;
   reg [PHASE_W-1:0] dump_fcw_before_reg;
+  reg [STEP_W-1:0] dump_step_reg;
 
   wire [1:0] gen_pair;
   wire [CHIP_W-1:0] gen_phase;
@@ -239,6 +248,12 @@ module xt_trk_lane #(
   // the generator advance comes straight from a register.
   wire [RATE_W-1:0] step_rate = apply ? next_rate_reg : rate_reg;
 
+  // The last sample before an answer applies advances the carrier by the
+  // answer's phase step as well. That increment is summed a cycle ahead and
+  // picked by registers alone, so the carrier add keeps one adder.
+  wire step_due = near_end_reg && next_match_reg;
+  wire [PHASE_W-1:0] theta_increment = step_due ? fcw_step_reg : fcw_reg;
+
   always @(posedge clk) begin
     if (start_load) begin
       frac_reg <= load_frac;
@@ -252,7 +267,7 @@ module xt_trk_lane #(
       if (step) begin
         frac_reg  <= ahead_reg[PHASE_W-1:0];
         ahead_reg <= {{(RATE_W - PHASE_W) {1'b0}}, ahead_reg[PHASE_W-1:0]} + step_rate;
-        theta_reg <= theta_reg + fcw_reg;
+        theta_reg <= theta_reg + theta_increment;
       end
       if (accept) time_reg <= time_reg + 1'b1;
       if (period_end) fcw_before_reg <= fcw_reg;
@@ -261,6 +276,12 @@ module xt_trk_lane #(
         fcw_reg  <= next_fcw_reg;
       end
     end
+  end
+
+  // Keep the phase step applied at the start of the period for its dump
+  always @(posedge clk) begin
+    if (!rst_n || start_load) period_step_reg <= {STEP_W{1'b0}};
+    else if (period_end) period_step_reg <= next_match_reg ? next_step_reg : {STEP_W{1'b0}};
   end
 
   // Count the samples of the period
@@ -329,10 +350,19 @@ module xt_trk_lane #(
       slot_rate_reg[answer_slot]  <= upd_rate;
       slot_fcw_reg[answer_slot]   <= upd_fcw;
       slot_log2t_reg[answer_slot] <= upd_log2t_clamped;
+      slot_step_reg[answer_slot]  <= upd_step;
     end
     next_rate_reg  <= slot_rate_reg[next_slot];
     next_fcw_reg   <= slot_fcw_reg[next_slot];
     next_log2t_reg <= slot_log2t_reg[next_slot];
+    next_step_reg  <= slot_step_reg[next_slot];
+  end
+
+  // Sum the carrier increment with the step of the next answer
+  wire [PHASE_W-1:0] step_phase = {slot_step_reg[next_slot], {(PHASE_W - STEP_W) {1'b0}}};
+
+  always @(posedge clk) begin
+    fcw_step_reg <= fcw_reg + step_phase;
   end
 
   // Weight the replica: the part of the sample interval past the chip edge.
@@ -554,6 +584,7 @@ module xt_trk_lane #(
     tok_log2t_reg <= log2t_reg;
     tok_fcw_reg <= fcw_reg;
     tok_fcw_before_reg <= fcw_before_reg;
+    tok_step_reg <= period_step_reg;
   end
 
   // Mark the first dump of the slot or pass
@@ -564,7 +595,11 @@ module xt_trk_lane #(
   end
 
   // Record the dump fields one cycle after the last sample, when the
-  // phases show the sample after it
+  // phases show the sample after it. The carrier phase then holds the step
+  // that the next period starts with, which the dump leaves out.
+  wire [ STEP_W-1:0] next_period_step = tok_full_reg ? period_step_reg : {STEP_W{1'b0}};
+  wire [PHASE_W-1:0] dump_cphase = theta_reg - {next_period_step, {(PHASE_W - STEP_W) {1'b0}}};
+
   always @(posedge clk) begin
     if (tok_dump_reg[1]) begin
       meta_link_reg       <= link_reg;
@@ -576,10 +611,11 @@ module xt_trk_lane #(
       meta_log2t_reg      <= tok_log2t_reg;
       meta_chip_reg       <= gen_phase;
       meta_frac_reg       <= frac_reg;
-      meta_cphase_reg     <= theta_reg;
+      meta_cphase_reg     <= dump_cphase;
       meta_time_reg       <= time_reg;
       meta_fcw_reg        <= tok_fcw_reg;
       meta_fcw_before_reg <= tok_fcw_before_reg;
+      meta_step_reg       <= tok_step_reg;
     end
   end
 
@@ -606,6 +642,7 @@ module xt_trk_lane #(
       dump_time_reg   <= meta_time_reg;
       dump_fcw_reg    <= meta_fcw_reg;
       dump_fcw_before_reg <= meta_fcw_before_reg;
+      dump_step_reg   <= meta_step_reg;
     end
   end
 
@@ -621,6 +658,7 @@ module xt_trk_lane #(
   end
 
   assign m_dump = {
+    dump_step_reg,
     dump_fcw_before_reg,
     dump_fcw_reg,
     dump_first_reg,
