@@ -416,9 +416,9 @@ counter whose event arrives becomes 1.
    * - 0x000
      - ``ID``
      - RO
-     - 0x58540101
+     - 0x58540102
      - ``[31:16]`` block identifier 0x5854, ``[15:8]`` major and ``[7:0]``
-       minor version (1.1)
+       minor version (1.2)
    * - 0x004
      - ``STATUS``
      - RO
@@ -669,14 +669,13 @@ result, including an error, updates them.
    * - +0x04
      - ``TRK_GAINS``
      - RW
-     - 0x32540202
+     - 0x12340202
      - ``[3:0]`` ``kd``, ``[11:8]`` ``kp``, ``[19:16]`` ``ki``,
-       ``[23:20]`` ``kf_track``, the FLL gain of a live link in pull-in
-       with its frequency indicator within ``TRK_FREQ_THR/4`` (0 stops the
-       FLL there), ``[27:24]`` ``kf``,
-       the FLL gain of the handoff pass, ``[31:28]`` ``kf_live``, the FLL
-       pull-in gain of the live lane (0 takes ``kf``), each a right shift
-       (0 to 15)
+       ``[23:20]`` ``ks``, the floor of the slot-rate gain, which halves
+       from 1 in every slot that takes it down to ``2^-ks``, ``[27:24]``
+       ``kf``, the FLL gain of the handoff pass, ``[31:28]`` ``kf_live``,
+       the gain of the live FLL step once per block outside the gate (0
+       takes ``kf``), each a right shift (0 to 15)
    * - +0x08
      - ``TRK_AID``
      - RW
@@ -685,9 +684,9 @@ result, including an error, updates them.
    * - +0x0C
      - ``TRK_PLL_THR``
      - RW
-     - 0x0800
-     - ``[15:0]`` carrier lock threshold of the filtered phase error,
-       cycles times ``2^16``
+     - 0x1000
+     - ``[15:0]`` carrier lock threshold of the magnitude of the phase
+       error that opens a block, cycles times ``2^16``
    * - +0x10
      - ``TRK_CN0_THR``
      - RW
@@ -696,8 +695,11 @@ result, including an error, updates them.
    * - +0x14
      - ``TRK_LOCK_COUNT``
      - RW
-     - 8
-     - ``[7:0]`` dumps in a row that flip a lock bit (0 acts as 1)
+     - 0x3308
+     - ``[7:0]`` full dumps in a row that flip code lock, ``[11:8]``
+       ``gain_run``, agreeing blocks in a row that set carrier lock,
+       ``[15:12]`` ``lose_run``, disagreeing blocks in a row that clear it
+       (0 acts as 1 in each field)
    * - +0x18
      - ``TRK_STATUS``
      - RO
@@ -708,17 +710,21 @@ result, including an error, updates them.
    * - +0x1C
      - ``TRK_FREQ_THR``
      - RW
-     - 0x7482
-     - ``[23:0]`` carrier lock threshold of the magnitude of the frequency
-       indicator, cycles per sample times ``2^32`` (29,826 is
-       ``1/(4*36,000)``). Half of it is the gate of the first-dump term
+     - 0xF6007482
+     - ``[23:0]`` ``FT``, the gate threshold of the magnitude of the
+       frequency indicator, cycles per sample times ``2^32`` (29,826 is
+       ``1/(4*36,000)``). A shut gate opens below ``FT/2`` and an open one
+       shuts at ``FT`` or above. ``[27:24]`` ``n_min``, blocks the
+       indicator must have taken before the gate can open, ``[31:28]``
+       ``n_floor``, the floor of the indicator gain ``1/n`` (0 acts as 1)
 
 The settings registers are staged. ``TRK_CMD[0]`` copies the staged values
 of one link into its committed settings, which the tracker uses: a period
-length when a period starts, and the gains, the aiding ratio, ``min_shift``
-and the thresholds when the loop processor takes a dump. The reset values
-are committed at reset. A read of a settings register returns the staged
-value as written, and the range limits of ``t`` and ``t_pull`` apply to
+length when a period starts, and the gains, the aiding ratio, ``min_shift``,
+the thresholds, the lock counts, ``n_min`` and ``n_floor`` when the loop
+processor takes a dump. The reset values are committed at reset. A read of
+a settings register returns the staged value as written, and the range
+limits of ``t`` and ``t_pull`` and the fields in which 0 acts as 1 apply to
 the committed value only.
 
 The handoff pass runs on periods of ``N*K/4`` samples whatever the

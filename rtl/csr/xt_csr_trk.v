@@ -109,8 +109,12 @@ module xt_csr_trk (
     for (link = 0; link < LINKS; link = link + 1) begin : g_cfg
       wire [DATA_W-1:0] periods = committed_reg[link*SLOTS+PERIODS];
       wire [DATA_W-1:0] gains = committed_reg[link*SLOTS+GAINS];
-      wire [7:0] count = committed_reg[link*SLOTS+LOCK_COUNT][7:0];
-      wire unused_bits = ^{periods[31:20], periods[15:12], periods[7:4], gains[15:12], gains[7:4]};
+      wire [DATA_W-1:0] lock_count = committed_reg[link*SLOTS+LOCK_COUNT];
+      wire [DATA_W-1:0] freq_thr = committed_reg[link*SLOTS+FREQ_THR];
+      wire [7:0] count = lock_count[7:0];
+      wire unused_bits = ^{
+        periods[31:20], periods[15:12], periods[7:4], gains[15:12], gains[7:4], lock_count[31:16]
+      };
       wire [`XT_TSTATE_W-1:0] state = link_state[link*`XT_TSTATE_W+:`XT_TSTATE_W];
       wire [`XT_TRK_CFG_W-1:0] cfg;
 
@@ -125,12 +129,18 @@ module xt_csr_trk (
       assign cfg[`XT_TCFG_KI] = gains[19:16];
       assign cfg[`XT_TCFG_KF] = gains[27:24];
       assign cfg[`XT_TCFG_KF_LIVE] = gains[31:28];
-      assign cfg[`XT_TCFG_KF_TRACK] = gains[23:20];
+      assign cfg[`XT_TCFG_KS] = gains[23:20];
       assign cfg[`XT_TCFG_AID] = committed_reg[link*SLOTS+AID];
       assign cfg[`XT_TCFG_PLL_THR] = committed_reg[link*SLOTS+PLL_THR][15:0];
       assign cfg[`XT_TCFG_CN0_THR] = committed_reg[link*SLOTS+CN0_THR][15:0];
       assign cfg[`XT_TCFG_LOCK_COUNT] = (count == 8'd0) ? 8'd1 : count;
-      assign cfg[`XT_TCFG_FREQ_THR] = committed_reg[link*SLOTS+FREQ_THR][23:0];
+      assign cfg[`XT_TCFG_FREQ_THR] = freq_thr[23:0];
+
+      // Carrier lock runs and indicator schedule, a zero run or floor acting as 1
+      assign cfg[`XT_TCFG_GAIN_RUN] = at_least(lock_count[11:8], 4'd1);
+      assign cfg[`XT_TCFG_LOSE_RUN] = at_least(lock_count[15:12], 4'd1);
+      assign cfg[`XT_TCFG_N_MIN] = freq_thr[27:24];
+      assign cfg[`XT_TCFG_N_FLOOR] = at_least(freq_thr[31:28], 4'd1);
 
       assign trk_cfg[link*`XT_TRK_CFG_W+:`XT_TRK_CFG_W] = cfg;
 
@@ -171,11 +181,11 @@ module xt_csr_trk (
     begin
       case (index)
         PERIODS: reset_value = 32'h0002_0A0A;
-        GAINS: reset_value = 32'h3254_0202;
-        PLL_THR: reset_value = 32'h0000_0800;
+        GAINS: reset_value = 32'h1234_0202;
+        PLL_THR: reset_value = 32'h0000_1000;
         CN0_THR: reset_value = 32'h0000_FFA0;
-        LOCK_COUNT: reset_value = 32'h0000_0008;
-        FREQ_THR: reset_value = 32'h0000_7482;
+        LOCK_COUNT: reset_value = 32'h0000_3308;
+        FREQ_THR: reset_value = 32'hF600_7482;
         default: reset_value = {DATA_W{1'b0}};
       endcase
     end
@@ -187,9 +197,8 @@ module xt_csr_trk (
       case (index)
         PERIODS: write_mask = 32'h000F_0F0F;
         GAINS: write_mask = 32'hFFFF_0F0F;
-        PLL_THR, CN0_THR: write_mask = 32'h0000_FFFF;
-        LOCK_COUNT: write_mask = 32'h0000_00FF;
-        FREQ_THR: write_mask = 32'h00FF_FFFF;
+        PLL_THR, CN0_THR, LOCK_COUNT: write_mask = 32'h0000_FFFF;
+        FREQ_THR: write_mask = 32'hFFFF_FFFF;
         default: write_mask = {DATA_W{1'b1}};
       endcase
     end
