@@ -15,6 +15,7 @@ from xt_model import Acquisition, check_job, correlate, coverage, wipe_stream  #
 from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, RESET_FREQ_THR, RESET_LOCK_COUNT,  # noqa: E402
                           RESET_PLL_THR, TRACK, Settings, Tracker, measurement, propagate)
 from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
+from trk_schedule_study import LONG_FREQ_THR, LONG_LOCK_COUNT  # noqa: E402
 
 # Registers
 IRQ_STATUS = 0x008
@@ -1044,7 +1045,8 @@ def test_pullin_limit(sc, args):
     step = 1 << 17
     center = 0x00100000
     for link, sign in ((2, 1), (7, -1)):
-        sc.commit(link, periods=0x0C0A, gains=0x02050202, lock_count=2)
+        # Code lock after 2 dumps, carrier lock after one agreeing block, and the gate from block 2
+        sc.commit(link, periods=0x0C0A, gains=0x02050202, lock_count=LONG_LOCK_COUNT, freq_thr=LONG_FREQ_THR)
         sc.signals[link] = half_step_signal(sc, link, sign, step, center, 3000.6 + 40000 * link)
         sc.acquire(link, step_fcw=step, center=center)
         sc.say("link %d pulls in on 4,096-sample periods" % link)
