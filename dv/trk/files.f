@@ -6,4 +6,5 @@ dv/tb/xt_tb_if.sv
 dv/tb/xt_tb_pkg.sv
 -f dv/sva/trk_checkers.f
 dv/trk/xt_trk_tb_pkg.sv
+dv/trk/xt_trk_gate_probe.sv
 dv/trk/tb_xt_trk_top.sv

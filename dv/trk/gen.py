@@ -133,6 +133,8 @@ class Scenario:
         self.final = False
         self.status_log = {}
         self.status_versions = {}
+        # Links whose records with carrier lock must carry a word near the true one: link -> (word, limit)
+        self.alias_links = {}
 
     @property
     def tracker(self):
@@ -459,6 +461,15 @@ class Scenario:
         states = [version.ctx.state for version in versions]
         return sum(1 for before, after in zip(states, states[1:]) if before != after)
 
+    def gate_closures(self, link, start, end=None):
+        """Gate closures of the live writes of the link between status samples start and end (the last)."""
+        counts = self.status_versions[link]
+        low = counts[start]
+        high = counts[-1 if end is None else end]
+        versions = self.tracker.versions[link][max(0, low - 1):high]
+        return sum(1 for before, after in zip(versions, versions[1:])
+                   if before.ctx.gate and not after.ctx.gate and after.source == "live")
+
     def check_track(self, link, start, bound, hold, what, after_clear=False):
         """Testbench check: track within bound slots from sample start, held with both locks for hold."""
         first = self.first_track(link, start, after_clear)
@@ -469,13 +480,35 @@ class Scenario:
                 if sample != (TRACK, 1, 1):
                     break
                 held += 1
-        self.say("model: %s, link %d in track after %s slots (limit %d), held %d of %d, %d state changes in %d "
-                 "slots" % (what, link, "no" if first is None else first - start + 1, bound, held, hold,
-                            self.state_changes(link, start), len(log) - start))
-        print("model: %s, link %d: slots to track %s, held %d of %d, state changes %d" % (
-            what, link, "none" if first is None else first - start + 1, held, hold,
+        closures = self.gate_closures(link, start)
+        self.say("model: %s, link %d in track after %s slots (limit %d), held %d of %d, %d gate closures and %d "
+                 "state changes in %d slots" % (what, link, "no" if first is None else first - start + 1, bound,
+                                                held, hold, closures, self.state_changes(link, start),
+                                                len(log) - start))
+        print("model: %s, link %d: slots to track %s, held %d of %d, gate closures %d, state changes %d" % (
+            what, link, "none" if first is None else first - start + 1, held, hold, closures,
             self.state_changes(link, start)))
         self.commands.append("V %d %d %d %d %d %s" % (link, start, bound, hold, int(after_clear), what))
+        self.commands.append("N %d %d %d %s" % (link, start, closures, what))
+
+    def check_hold(self, link, start, what, closures_allowed=0, falls_allowed=0):
+        """Testbench check from the first sample in track: gate closures and falls out of track, each within
+        its limit, with the gate closures of the design equal to the model's."""
+        first = self.first_track(link, start)
+        log = self.status_log[link]
+        if first is None:
+            closures = falls = 0
+        else:
+            closures = self.gate_closures(link, first)
+            falls = sum(1 for before, after in zip(log[first:], log[first + 1:])
+                        if before == (TRACK, 1, 1) and after != (TRACK, 1, 1))
+        lost = len([event for event in self.tracker.lost if event[0] == link])
+        self.say("model: %s, link %d after reaching track: %d gate closures (%d allowed), %d falls out of track, "
+                 "%d lock losses, over %d slots" % (what, link, closures, closures_allowed, falls, lost,
+                                                    len(log) - first if first is not None else 0))
+        print("model: %s, link %d: after track %d gate closures, %d falls out of track, %d lock losses" % (
+            what, link, closures, falls, lost))
+        self.commands.append("H %d %d %d %d %d %s" % (link, start, closures, closures_allowed, falls_allowed, what))
 
     def check_clear(self, link, start, bound, what):
         """Testbench check: carrier lock clear and the link out of track within bound slots."""
@@ -697,6 +730,9 @@ class Scenario:
                     if first and pending_overlap:
                         pending_overlap = False
                 first = False
+                if link in self.alias_links:
+                    word, tolerance = self.alias_links[link]
+                    lines.append("alias %x %d %x %x\n" % (strobe.time, link, word & MASK32, tolerance))
                 sig = self.signals.get(link)
                 if link in strobe.settle and sig is not None:
                     lines.append(self.truth_line(strobe.time, link, sig, versions))
@@ -1189,9 +1225,10 @@ def hand_off_slotted(sc, links, log2n=10):
         sc.acquire(link, log2n=log2n, step_fcw=SLOTTED_STEP, center=int(round(sig.fcw * 2 ** 32)) + offset)
 
 
-def commit_slotted(sc, links, gains=RESET_GAINS, periods=RESET_PERIODS, cn0_thr=CN0_THR):
+def commit_slotted(sc, links, gains=RESET_GAINS, periods=RESET_PERIODS, cn0_thr=CN0_THR, freq_thr=RESET_FREQ_THR):
     for link in links:
-        sc.commit(link, periods=periods, gains=gains, aid=int(round(AID_RATIO * 2 ** 32)), cn0_thr=cn0_thr)
+        sc.commit(link, periods=periods, gains=gains, aid=int(round(AID_RATIO * 2 ** 32)), cn0_thr=cn0_thr,
+                  freq_thr=freq_thr)
 
 
 def check_states(sc, links, what, require=None):
@@ -1274,15 +1311,22 @@ def test_slotted(sc, args):
     gains = int(args.get("gains", "0x%x" % RESET_GAINS), 0)
     uneven = args.get("uneven", "0") == "1"
     max_rounds = int(args.get("rounds", "40"))
-    sc.say("%d links in turn, slots of %d samples in every %d, %s, %d LSB, periods 0x%08x, gains 0x%08x%s" % (
-        count, SLOT_LENGTH, FRAME, "noise-free" if snr_db is None else "%g dB per sample" % snr_db, amplitude,
-        periods, gains, ", uneven slots that end just after a period starts" if uneven else ""))
+    slot = int(args.get("slot", str(SLOT_LENGTH)))
+    frame = int(args.get("frame", str(FRAME)))
+    freq_thr = int(args.get("freq_thr", "0x%x" % RESET_FREQ_THR), 0)
+    sc.say("%d links in turn, slots of %d samples in every %d, %s, %d LSB, periods 0x%08x, gains 0x%08x, "
+           "TRK_FREQ_THR 0x%08x%s" % (
+               count, slot, frame, "noise-free" if snr_db is None else "%g dB per sample" % snr_db, amplitude,
+               periods, gains, freq_thr, ", uneven slots that end just after a period starts" if uneven else ""))
+    rule = max(1 << Settings(periods).t, 1 << Settings(periods).t_pull)
+    if not uneven and slot < 3 * rule:
+        sc.say("slots of %d samples hold fewer than three periods of %d" % (slot, rule))
     if bounds:
         sc.say("every link must reach track within %d of its slots and hold it with both locks for %d more" %
                bounds)
     sc.write(IRQ_ENABLE, 0x1FF)
     slotted_signals(sc, links, amplitude, snr_db)
-    commit_slotted(sc, links, gains, periods, cn0_thr)
+    commit_slotted(sc, links, gains, periods, cn0_thr, freq_thr)
     # Noise needs the longer coherent capture of N = 2,048 for a detection
     hand_off_slotted(sc, links, 10 if snr_db is None else 11)
     sc.settle_state = TRACK
@@ -1291,14 +1335,20 @@ def test_slotted(sc, args):
         sc.phase_tolerance = 64 << 24
         sc.fcw_tolerance = 1 << 20
         sc.rate_tolerance = 1 << 16
-    lengths = None
+    def lengths(link, number):
+        return slot
+
     if uneven:
         # Whole periods and a few samples more, most of them fewer than the 256 that a dump needs at reset
         tails = (3, 17, 1, 60, 130, 255, 400, 9, 700, 31)
 
         def lengths(link, number):
             return 1024 * (3 + (number + link) % 2) + tails[(number * 3 + link) % len(tails)]
-    run_slotted(sc, links, max_rounds, lengths=lengths, bounds=bounds)
+    run_slotted(sc, links, max_rounds, frame=frame, lengths=lengths, bounds=bounds)
+    if "hold_closures" in args:
+        for link in links:
+            sc.check_hold(link, 0, "held in the slot schedule", int(args["hold_closures"]),
+                          int(args.get("hold_falls", "0")))
     sc.say("every link in track")
     check_states(sc, links, "end", require=TRACK)
     sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
@@ -1469,6 +1519,218 @@ def test_false_lock(sc, args):
     check_states(sc, links, "end")
     sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
     sc.read(TRK_TRACKED, sum(1 << link for link in links), 0xFF, "both links tracked")
+
+
+# Handoffs a whole number of alias spacings off
+
+def test_handoff_alias(sc, args):
+    log2n = int(args.get("log2n", "10"))
+    spacings = [int(word) for word in args.get("spacings", "0,1,2").split(",")]
+    links = [int(word) for word in args.get("link_list", "1,4,6").split(",")]
+    snr_db = float(args.get("snr", "-10"))
+    bound = int(args.get("track_slots", "30"))
+    hold = int(args.get("hold_slots", "20"))
+    word = ALIAS_SPACING * 2 ** 32
+    reset = Settings()
+    sc.say("%d links in turn, slots of %d samples in every %d, %g dB per sample, handed off at N %d with the "
+           "carrier word %s alias spacings of %.0f off, reset settings" % (
+               len(links), SLOT_LENGTH, FRAME, snr_db, 1 << log2n, ",".join(str(n) for n in spacings), word))
+    sc.say("no record with carrier lock may carry a word nearer an alias than the true carrier, and every link "
+           "must reach track within %d slots and hold it for %d" % (bound, hold))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    truth = {}
+    for n, link in enumerate(links):
+        sc.signals[link] = TrackSignal(code_of((17, 18, 20)[n % 3], init=7 + 4 * n), 1,
+                                       code_phase=5000 + 23456 * n + (41 * n + 9) / 256.0,
+                                       fcw=0.0006 - 0.0005 * n, amplitude=32.0, carrier_phase=0.4 + n,
+                                       noise=True, snr_db=snr_db, seed=500 + link)
+        truth[link] = int(round(sc.signals[link].fcw * 2 ** 32))
+        sc.commit(link, periods=reset.periods, gains=reset.gains, cn0_thr=reset.cn0_thr & 0xFFFF)
+    for link, offset in zip(links, spacings):
+        center = truth[link] + int(round(offset * word))
+        _, outcome = sc.acquire(link, log2n=log2n, step_fcw=SLOTTED_STEP, center=center)
+        handed = signed32(outcome["fcw"] - truth[link])
+        sc.say("model: link %d handed off %.2f alias spacings off the true carrier" % (link, handed / word))
+        print("model: link %d handed off %.2f alias spacings off the true carrier" % (link, handed / word))
+        if abs(handed - offset * word) > word / 8:
+            raise SystemExit("model: link %d handed off %.2f spacings off, not %d" % (link, handed / word, offset))
+        sc.alias_links[link] = (truth[link], int(word / 2))
+    sc.phase_tolerance = 64 << 24
+    sc.fcw_tolerance = int(word / 4)
+    sc.rate_tolerance = 1 << 16
+    sc.settle_state = TRACK
+
+    tracked = {}
+    wrong = {link: 0 for link in links}
+    rounds = 0
+    while True:
+        settle = [link for link in links if link in tracked and rounds > tracked[link]]
+        schedule_round(sc, links, settle=settle)
+        rounds += 1
+        sc.sample_status(links, "round %d" % rounds)
+        for link in links:
+            ctx = sc.tracker.ctx[link]
+            error = signed32(ctx.pll_int - truth[link])
+            if ctx.carrier_lock and abs(error) > word / 2:
+                wrong[link] += 1
+            sc.say("model: round %d, link %d: state %d, locks %d/%d, indicator %+.3e (%+.2f spacings), slots %d, "
+                   "gate %d, integrator %+.2f spacings off" % (
+                       rounds, link, sc.tracker.state[link], ctx.code_lock, ctx.carrier_lock,
+                       signed32(ctx.freq) / 2.0 ** 32, signed32(ctx.freq) / word, ctx.slots, ctx.gate,
+                       error / word))
+            if link not in tracked and sc.first_track(link, 0) is not None:
+                tracked[link] = rounds
+        if all(sc.track_decided(link, 0, bound, hold) for link in links):
+            break
+    for link, offset in zip(links, spacings):
+        sc.check_track(link, 0, bound, hold, "handoff %d spacings off" % offset)
+        sc.say("model: link %d, carrier lock at a wrong alias after %d slots" % (link, wrong[link]))
+        print("model: link %d: carrier lock at a wrong alias after %d slots" % (link, wrong[link]))
+    check_states(sc, links, "end")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(TRK_TRACKED, sum(1 << link for link in links), 0xFF, "every link tracked")
+
+
+# Slots without a pair of full dumps
+
+def no_pair_slot(sc, link, length, number):
+    """A live slot of fewer than two full dumps, checked in the model against the stated behaviour."""
+    sc.model_to(sc.count)
+    before = sc.tracker.ctx[link].copy()
+    dumps_before = len(sc.tracker.dumps)
+    start = sc.slot(link, length, sigma=NOISE_SIGMA)
+    sc.idle(FRAME // 2 - length)
+    sc.strobe_at(start + int(sc.rng.integers(16, length - 16)), tag="no pair")
+    sc.model_to(sc.count)
+    after = sc.tracker.ctx[link]
+    dumps = [dump for dump in sc.tracker.dumps[dumps_before:] if dump["link"] == link]
+    first = dumps[0]["terms"]
+    # Integrator term of the first dump, from the rule of the slot-rate loop
+    term = 0
+    if first["take"]:
+        shift = dumps[0]["log2t"] + first["weight"] + first["gap"] + (before.sched if first["slot_rate"] else 0)
+        if not first["slot_rate"]:
+            shift = dumps[0]["log2t"] + sc.settings[link].ki + first["weight"]
+        term = (first["phi"] << 16) >> shift
+    faults = []
+    if sum(1 for dump in dumps if dump["full"]) >= 2:
+        faults.append("two full dumps")
+    if any((dump["terms"] or {}).get("block") for dump in dumps):
+        faults.append("a block closed")
+    for name in ("slots", "carrier_lock", "carrier_count"):
+        if getattr(after, name) != getattr(before, name):
+            faults.append("%s moved from %d to %d" % (name, getattr(before, name), getattr(after, name)))
+    # Only the first dump's phase condition may shut the gate, and only a slot-rate term moves the schedule
+    shut = first["slot_rate"] and before.gate and not first["take"]
+    sched = before.sched
+    if shut:
+        sched = 0
+    elif first["slot_rate"] and first["take"]:
+        sched = min(sc.settings[link].ks, before.sched + 1)
+    if (after.gate, after.sched) != (0 if shut else before.gate, sched):
+        faults.append("gate and schedule %d/%d, expected %d/%d" % (after.gate, after.sched, 0 if shut else before.gate,
+                                                                  sched))
+    moved = signed32(after.pll_int - before.pll_int)
+    if moved != term:
+        faults.append("integrator moved by %d, not by the first dump's term %d" % (moved, term))
+    # The indicator takes only the integrator's own term, as every integrator step is taken from it
+    if signed32(after.freq - before.freq) != -term:
+        faults.append("indicator moved by %d, not by the integrator term %d" % (signed32(after.freq - before.freq),
+                                                                                 -term))
+    if first["step"] != first["phi"]:
+        faults.append("first dump answered step %d, not its phase %d" % (first["step"], first["phi"]))
+    if after.cphase != (dumps[-1]["cphase"] + (first["step"] << 16)) & MASK32:
+        faults.append("written carrier phase without the pending step")
+    sc.say("model: slot %d of %d samples, link %d: %d dumps, step %d, integrator and indicator %+d (slot-rate "
+           "term), slots %d, indicator %d, gate %d, carrier lock %d count %d%s" % (
+               number, length, link, len(dumps), first["step"], moved, after.slots, signed32(after.freq), after.gate,
+               after.carrier_lock, after.carrier_count, "" if not faults else ", " + "; ".join(faults)))
+    if faults:
+        raise SystemExit("model: slot %d of link %d without a pair: %s" % (number, link, "; ".join(faults)))
+    return first["step"]
+
+
+def test_no_pair(sc, args):
+    links = [3, 5]
+    lengths = [int(word) for word in args.get("lengths", "1724,1124,1024,2000,1300").split(",")]
+    slots = int(args.get("slots", "10"))
+    bound = int(args.get("track_slots", "30"))
+    sc.say("two links in turn at -10 dB per sample, reset settings; slots of %s samples, which hold fewer than "
+           "two full dumps, move neither the indicator nor its count, take no FLL step and decide no carrier "
+           "lock, and their first dump still answers with a phase step" % ",".join(str(n) for n in lengths))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    slotted_signals(sc, links, 32.0, -10.0)
+    reset = Settings()
+    for link in links:
+        sc.commit(link, periods=reset.periods, gains=reset.gains, cn0_thr=reset.cn0_thr & 0xFFFF,
+                  aid=int(round(AID_RATIO * 2 ** 32)))
+    hand_off_slotted(sc, links, 11)
+    sc.phase_tolerance = 64 << 24
+    sc.fcw_tolerance = 1 << 20
+    sc.rate_tolerance = 1 << 16
+
+    sc.say("link 3 pulls in on full slots, link 5 has only slots without a pair")
+    steps = 0
+    number = 0
+    for rounds in range(1, bound + 3):
+        start = sc.slot(3, SLOT_LENGTH, sigma=NOISE_SIGMA)
+        sc.idle(FRAME // 2 - SLOT_LENGTH)
+        sc.strobe_at(start + int(sc.rng.integers(64, SLOT_LENGTH - 64)), tag="pull-in")
+        steps += no_pair_slot(sc, 5, lengths[number % len(lengths)], number) != 0
+        number += 1
+        sc.sample_status(links, "round %d" % rounds)
+        sc.read(trk_reg(5, TRK_STATUS), PULL | 0x10, 0x37, "round %d: link 5 in state 2 with code lock and "
+                "without carrier lock" % rounds)
+        if sc.track_decided(3, 0, bound, 2):
+            break
+    sc.check_track(3, 0, bound, 2, "full slots beside slots without a pair")
+    pass_word = sc.tracker.ctx[5].pll_int
+    sc.say("model: link 5 keeps the integrator of its pass, %d, and the gate shut" % signed32(pass_word))
+
+    sc.say("link 3 in track on slots without a pair: no carrier lock decision, so track holds")
+    mark = sc.samples(3)
+    for rounds in range(slots):
+        steps += no_pair_slot(sc, 3, lengths[number % len(lengths)], number) != 0
+        number += 1
+        steps += no_pair_slot(sc, 5, lengths[number % len(lengths)], number) != 0
+        number += 1
+        sc.sample_status(links, "slots without a pair, round %d" % (rounds + 1))
+        sc.read(trk_reg(3, TRK_STATUS), TRACK | 0x30, 0x37, "link 3 holds state 3 with both locks")
+        sc.read(trk_reg(5, TRK_STATUS), PULL | 0x10, 0x37, "link 5 in state 2 without carrier lock")
+    if sc.tracker.ctx[5].pll_int != pass_word or sc.tracker.ctx[5].slots != 0:
+        raise SystemExit("model: link 5 moved off its pass's integrator or counted a slot")
+    sc.check_track(3, mark, 1, slots - 1, "held on slots without a pair")
+    print("model: %d slots without a pair, %d of them answered with a phase step other than 0" % (number, steps))
+    if steps == 0:
+        raise SystemExit("model: no slot without a pair answered with a phase step")
+
+    sc.say("slots of exactly two periods form one pair, and the block closes on the last dump")
+    for rounds in range(2):
+        for link in links:
+            sc.model_to(sc.count)
+            count = sc.tracker.ctx[link].slots
+            start = sc.slot(link, 2 << reset.t_pull if link == 5 else 2 << reset.t, sigma=NOISE_SIGMA)
+            sc.idle(FRAME // 2 - (2 << reset.t))
+            sc.strobe_at(start + 1500, tag="two periods")
+            sc.model_to(sc.count)
+            if sc.tracker.ctx[link].slots != min(15, count + 1):
+                raise SystemExit("model: a slot of two periods of link %d left the indicator count at %d" % (
+                    link, sc.tracker.ctx[link].slots))
+        sc.sample_status(links, "two periods, round %d" % (rounds + 1))
+
+    sc.say("link 5 on full slots: it pulls in")
+    mark = sc.samples(5)
+    for rounds in range(bound + 2):
+        for link in links:
+            start = sc.slot(link, SLOT_LENGTH, sigma=NOISE_SIGMA)
+            sc.idle(FRAME // 2 - SLOT_LENGTH)
+            sc.strobe_at(start + int(sc.rng.integers(64, SLOT_LENGTH - 64)), tag="full")
+        sc.sample_status(links, "full slots, round %d" % (rounds + 1))
+        if sc.track_decided(5, mark, bound, 2):
+            break
+    sc.check_track(5, mark, bound, 2, "full slots after slots without a pair")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
 
 
 # Pull-in at the acquisition's Doppler steps
@@ -1749,6 +2011,8 @@ TESTS = {
     "generations": test_generations,
     "noise_loss": test_noise_loss,
     "false_lock": test_false_lock,
+    "handoff_alias": test_handoff_alias,
+    "no_pair": test_no_pair,
 }
 
 

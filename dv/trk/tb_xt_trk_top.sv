@@ -27,8 +27,9 @@ xt_scoreboard sb;
   longint mark_cycle[string];
   longint poll_beat;
 
-  // TRK_STATUS of each link, sampled once per slot round
+  // TRK_STATUS of each link, sampled once per slot round, with the link's gate closures then
   bit [31:0] status_samples[8][$];
+  int closure_samples[8][$];
 
   // Stop a test that runs too long
   initial begin
@@ -191,6 +192,43 @@ xt_scoreboard sb;
              what, link, hold, held));
   endtask
 
+  // Gate closures of a link from sample from to the last one, against the model's count
+  task automatic check_closures(int link, int from, int model_count, string what);
+    int count = closure_samples[link].size();
+    int closures = (count > from) ? closure_samples[link][count-1] - closure_samples[link][from] : -1;
+    $display("[%0d] %s: link %0d, %0d gate closures over %0d slots (model %0d)", vif.cycle, what,
+             link, closures, count - from, model_count);
+    sb.check(closures == model_count, $sformatf(
+             "%s: link %0d gate closures %0d, model %0d", what, link, closures, model_count));
+  endtask
+
+  // From the first sample in track after sample from: gate closures and falls out of track
+  task automatic check_hold(int link, int from, int model_count, int allowed, int falls_allowed,
+                            string what);
+    int count = status_samples[link].size();
+    int first = -1;
+    int closures = 0;
+    int falls = 0;
+    for (int i = from; i < count && first < 0; i++) if (in_track(status_samples[link][i])) first = i;
+    if (first >= 0) begin
+      closures = closure_samples[link][count-1] - closure_samples[link][first];
+      for (int i = first + 1; i < count; i++)
+        if (in_track(status_samples[link][i-1]) && !in_track(status_samples[link][i])) falls++;
+    end
+    $display("[%0d] %s: link %0d after reaching track, %0d gate closures (model %0d, %0d allowed), %0d falls out of track (%0d allowed) over %0d slots",
+             vif.cycle, what, link, closures, model_count, allowed, falls, falls_allowed,
+             first < 0 ? 0 : count - first);
+    sb.check(first >= 0, $sformatf("%s: link %0d reaches track", what, link));
+    sb.check(closures == model_count, $sformatf(
+             "%s: link %0d gate closures after track %0d, model %0d", what, link, closures,
+             model_count));
+    sb.check(closures <= allowed, $sformatf(
+             "%s: link %0d gate closures after track %0d, %0d allowed", what, link, closures,
+             allowed));
+    sb.check(falls <= falls_allowed, $sformatf(
+             "%s: link %0d falls out of track %0d, %0d allowed", what, link, falls, falls_allowed));
+  endtask
+
   // Check that carrier lock of a link clears within bound samples from sample from
   task automatic check_clear(int link, int from, int bound, string what);
     int count = status_samples[link].size();
@@ -345,11 +383,22 @@ xt_scoreboard sb;
                    mask
                    ));
           status_samples[link].push_back(data);
+          closure_samples[link].push_back(gate_closures[link]);
         end
         "V": begin
           int link, from, bound, hold, after_clear;
           void'($sscanf(line, "V %d %d %d %d %d", link, from, bound, hold, after_clear));
           check_track(link, from, bound, hold, after_clear[0], words_after(line, 6));
+        end
+        "N": begin
+          int link, from, model_count;
+          void'($sscanf(line, "N %d %d %d", link, from, model_count));
+          check_closures(link, from, model_count, words_after(line, 4));
+        end
+        "H": begin
+          int link, from, model_count, allowed, falls_allowed;
+          void'($sscanf(line, "H %d %d %d %d %d", link, from, model_count, allowed, falls_allowed));
+          check_hold(link, from, model_count, allowed, falls_allowed, words_after(line, 6));
         end
         "F": begin
           int link, from, bound;

@@ -4,6 +4,9 @@ package xt_trk_tb_pkg;
 
   localparam bit [63:0] OVERLAP_BIT = 64'h1 << 49;
 
+  // Gate closures of each link since reset, counted on the loop processor's context writes
+  int gate_closures[8];
+
   // Sample stream at one beat per cycle, with strobes in idle cycles before chosen beats
   class xt_trk_stream;
     virtual xt_tb_if vif;
@@ -157,6 +160,12 @@ package xt_trk_tb_pkg;
     int truth_k[$];
     int truth_state[$];
 
+    // Carrier word that a record with carrier lock must be near, and the distance allowed
+    int alias_index[string];
+    longint alias_fcw[$];
+    longint alias_tol[$];
+    int alias_locked;
+
     int overlaps;
     bit epoch_break[int];
     real worst[int];
@@ -244,6 +253,13 @@ package xt_trk_tb_pkg;
           truth_rtol.push_back(rtol);
           truth_k.push_back(k);
           truth_state.push_back(state);
+        end else if (kind == "alias") begin
+          longint t, fcw, tol;
+          int link;
+          void'($fscanf(fd, "%h %d %h %h", t, link, fcw, tol));
+          alias_index[key(t, link)] = alias_fcw.size();
+          alias_fcw.push_back(fcw);
+          alias_tol.push_back(tol);
         end else if (kind == "overlaps") begin
           void'($fscanf(fd, "%d", overlaps));
         end else begin
@@ -368,6 +384,22 @@ package xt_trk_tb_pkg;
         $display("  expected %016h %016h %016h %016h", alt0[a], alt1[a], alt2[a], alt3[a]);
       end
       if (truth_index.exists(k)) check_truth(truth_index[k], rec);
+      if (alias_index.exists(k) && rec[3][16]) check_alias(alias_index[k], rec);
+    endfunction
+
+    // A record with carrier lock must carry a word nearer the true carrier than any alias
+    function automatic void check_alias(int a, bit [63:0] rec[4]);
+      int error = int'(rec[2][31:0] - 32'(alias_fcw[a]));
+      if (error < 0) error = -error;
+      alias_locked++;
+      sb.check(error <= alias_tol[a], $sformatf(
+               "link %0d at %0d: carrier lock with carrier word %0d from the true %0d, limit %0d",
+               rec[0][55:53],
+               rec[0][47:0],
+               error,
+               alias_fcw[a],
+               alias_tol[a]
+               ));
     endfunction
 
     // Compare every received record and report the ranging figures
@@ -404,6 +436,9 @@ package xt_trk_tb_pkg;
                    "record of link %0d at strobe time %0d received", meas_link[e], meas_time[e]));
       end
       sb.check_eq(overlap_flags, overlaps, "records with the overlap flag");
+      if (alias_fcw.size() > 0)
+        $display("%0d of %0d alias-checked records with carrier lock near the true carrier",
+                 alias_locked, alias_fcw.size());
       $display("%0d measurement records and %0d acquisition records checked against the model",
                meas_count_seen, acq_count);
       foreach (worst[k])

@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_trk_model import (GEN_MASK, HANDOFF, LOST, MASK32, PULL, TRACK, Settings, Tracker,  # noqa: E402
-                          Version, handoff_context, measurement)
+                          Version, handoff_context, measurement, pass_log2)
 from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
 
 MASK48 = (1 << 48) - 1
@@ -236,12 +236,29 @@ class Case:
         if serve:
             dumps = self.tracker.live_slot(link, i8, q8, t0, stop_at=model_stop, stop_in=model_stop_in)
             self.expect_dumps[0] += len(dumps or [])
+            self.answers(dumps or [], self.tracker.settings[link], None)
             # A slot closed by the next beat on a period boundary ends on a full dump that the lane closed
             # before it knew of the end, so that dump carries no last mark
             if dumps and dumps[-1]["full"] and not last:
                 dumps[-1]["closed"] = True
             self.stamp(None)
         return t0
+
+    @staticmethod
+    def answers(dumps, settings, t_pass):
+        """Give every full dump of a run the loop processor's answer to it; the period of a live answer
+        follows the state written, so it is left open for a dump whose write was not taken."""
+        for dump in dumps:
+            if not dump["full"]:
+                continue
+            terms = dump["terms"]
+            if t_pass is not None:
+                log2t = t_pass
+            elif dump["written"]:
+                log2t = settings.period_log2(dump["state_after"])
+            else:
+                log2t = None
+            dump["answer"] = (terms["rate"], terms["fcw"] & MASK32, log2t, terms["step"] & 0xFFFF)
 
     def dump_at(self, link, i8, q8, t0, beat):
         """Index of the dump of a slot whose period holds a beat, from a trial run of the model."""
@@ -314,6 +331,7 @@ class Case:
             dumps = tracker.handoff(link, code, log2n, log2k, chips, frac, fcw, cap_time, qi, qq,
                                     stop_at=model_stop, stop_in=model_stop_in)
             self.expect_dumps[1] += len(dumps)
+            self.answers(dumps, tracker.settings[link], pass_log2(log2n, log2k))
             self.stamp(start, start + 4)
             # Later versions of the pass come before ho_done
             for version in tracker.versions[link][before:]:
@@ -443,6 +461,12 @@ class Case:
                     values += [m & MASK32 for m in dump["means"]]
                     values += [dump["fcw_used"] & MASK32, dump["fcw_before"] & MASK32, dump["step"] & 0xFFFF]
                     handle.write("u %s %s\n" % (" ".join("%d" % f for f in fields), " ".join("%x" % v for v in values)))
+                    if "answer" in dump:
+                        rate, fcw, log2t, step = dump["answer"]
+                        if self.perturb == "answer":
+                            step ^= 1
+                        handle.write("w %d %d %x %x %d %x\n" % (lane, self.phys(dump["link"]), rate, fcw,
+                                                                -1 if log2t is None else log2t, step))
             dumps = [count if counted else -1 for count, counted in zip(self.expect_dumps, self.count_dumps)]
             counts = {"overlaps": overlaps, "lost": lost, "passes": self.passes, "drops": self.expect_drops,
                       "backward": self.expect_backward, "epochs": len(self.epochs), "live_dumps": dumps[0],
@@ -880,8 +904,34 @@ def test_handoff_noise(case, args):
     case.idle(3000, strobe_at=2500)
 
 
+def test_no_pair(case, args):
+    case.say("slots of fewer than two full dumps: the first dump answers with a phase step that reaches the "
+             "written carrier phase, and no block closes")
+    case.signals[2] = TrackSignal(code_of(18, 7), 1, code_phase=8765.4, fcw=0.00017, amplitude=64.0,
+                                  carrier_phase=0.6)
+    case.commit(2, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    case.handoff(2)
+    case.idle(2000)
+    for r in range(4):
+        case.slot(2, 3072 + 200 * r, strobes={1500: (1,)})
+        case.idle(3000)
+    for number, length in enumerate((1724, 1124, 1024, 2000, 1300, 2048, 1700, 1030)):
+        before = case.tracker.ctx[2].copy()
+        case.slot(2, length, strobes={length // 2: (1,)})
+        case.idle(2500, strobe_at=2000)
+        after = case.tracker.ctx[2]
+        pair = length >= 2048
+        if (after.slots != before.slots) != pair or (not pair and after.carrier_count != before.carrier_count):
+            raise SystemExit("model: slot of %d samples moved the indicator count from %d to %d" % (
+                length, before.slots, after.slots))
+    steps = [d["terms"]["step"] for d in case.tracker.dumps if d["lane"] == "live" and d["first"] and d["terms"]]
+    print("model: state %d, first-dump steps %s" % (case.tracker.state[2], steps[-8:]))
+
+
 TESTS = {
     "handoff": test_handoff,
+    "no_pair": test_no_pair,
     "live_back_to_back": test_live_back_to_back,
     "slot_end_mid_period": test_slot_end_mid_period,
     "strobe_overlap": test_strobe_overlap,

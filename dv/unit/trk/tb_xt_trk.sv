@@ -7,6 +7,9 @@ package tb_xt_trk_pkg;
   int fifo_drops;
   int fifo_max_fill;
   int fifo_errors;
+
+  // Loop processor answers in the order given, per lane
+  bit [`XT_UPD_W-1:0] answers[2][$];
 endpackage
 
 // Sample FIFO occupancy from its own ports, for the expected drop count
@@ -55,6 +58,29 @@ bind xt_trk_fifo tb_xt_trk_fifo_probe u_tb_probe (
     .s_smp_last(s_smp_last),
     .m_valid(m_valid),
     .m_ready(m_ready)
+);
+
+// Loop processor answers from its own ports
+module tb_xt_trk_answer_probe (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 m_upd_valid,
+    input wire                 m_upd_lane,
+    input wire [`XT_UPD_W-1:0] m_upd
+);
+  import tb_xt_trk_pkg::*;
+
+  always @(posedge clk) begin
+    if (rst_n && m_upd_valid) answers[m_upd_lane].push_back(m_upd);
+  end
+endmodule
+
+bind xt_trk_loop tb_xt_trk_answer_probe u_tb_answer_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_upd_valid(m_upd_valid),
+    .m_upd_lane(m_upd_lane),
+    .m_upd(m_upd)
 );
 
 module tb_xt_trk #(
@@ -341,6 +367,10 @@ module tb_xt_trk #(
   // Expected dumps of each lane in order
   bit [`XT_DUMP_W-1:0] dump_expected[2][$];
 
+  // Expected answers of each lane in order, with the period left open where the model has none
+  bit [`XT_UPD_W-1:0] answer_expected[2][$];
+  bit answer_period_open[2][$];
+
   function automatic string record_key(int e, longint t, int link);
     return $sformatf("%0d_%0h_%0d", e, t, link);
   endfunction
@@ -443,6 +473,20 @@ module tb_xt_trk #(
         d[`XT_DUMP_LI] = m[4];
         d[`XT_DUMP_LQ] = m[5];
         dump_expected[lane].push_back(d);
+      end else if (kind == "w") begin
+        int lane, link, log2t;
+        bit [35:0] rate;
+        bit [31:0] fcw, phase_step;
+        bit [`XT_UPD_W-1:0] a;
+        void'($fscanf(fd, "%d %d %h %h %d %h", lane, link, rate, fcw, log2t, phase_step));
+        a = '0;
+        a[`XT_UPD_LINK] = link[2:0];
+        a[`XT_UPD_RATE] = rate[`XT_TRK_RATE_W-1:0];
+        a[`XT_UPD_FCW] = fcw;
+        a[`XT_UPD_LOG2T] = (log2t < 0) ? 4'd0 : log2t[3:0];
+        a[`XT_UPD_STEP] = phase_step[`XT_TRK_STEP_W-1:0];
+        answer_expected[lane].push_back(a);
+        answer_period_open[lane].push_back(log2t < 0);
       end else if (kind == "n") begin
         void'($fscanf(
             fd,
@@ -553,10 +597,11 @@ module tb_xt_trk #(
           want[`XT_DUMP_LINK]
           ));
     if (got != want && errors <= 30) begin
+      shortint got_step = got[`XT_DUMP_STEP];
+      shortint want_step = want[`XT_DUMP_STEP];
       $display("  got      count %0d t %0d full %0d last %0d first %0d gen %0d time %0d step %0d",
                got[`XT_DUMP_COUNT], got[`XT_DUMP_LOG2T], got[`XT_DUMP_FULL], got[`XT_DUMP_LAST],
-               got[`XT_DUMP_FIRST], got[`XT_DUMP_GEN], got[`XT_DUMP_TIME],
-               $signed(got[`XT_DUMP_STEP]));
+               got[`XT_DUMP_FIRST], got[`XT_DUMP_GEN], got[`XT_DUMP_TIME], got_step);
       $display("           phase %0h %08h %08h means %08h %08h %08h %08h %08h %08h",
                got[`XT_DUMP_CHIP], got[`XT_DUMP_FRAC], got[`XT_DUMP_CPHASE], got[`XT_DUMP_EI],
                got[`XT_DUMP_EQ], got[`XT_DUMP_PI], got[`XT_DUMP_PQ], got[`XT_DUMP_LI],
@@ -564,13 +609,50 @@ module tb_xt_trk #(
       $display("  expected count %0d t %0d full %0d last %0d first %0d gen %0d time %0d step %0d",
                want[`XT_DUMP_COUNT], want[`XT_DUMP_LOG2T], want[`XT_DUMP_FULL],
                want[`XT_DUMP_LAST], want[`XT_DUMP_FIRST], want[`XT_DUMP_GEN], want[`XT_DUMP_TIME],
-               $signed(want[`XT_DUMP_STEP]));
+               want_step);
       $display("           phase %0h %08h %08h means %08h %08h %08h %08h %08h %08h",
                want[`XT_DUMP_CHIP], want[`XT_DUMP_FRAC], want[`XT_DUMP_CPHASE], want[`XT_DUMP_EI],
                want[`XT_DUMP_EQ], want[`XT_DUMP_PI], want[`XT_DUMP_PQ], want[`XT_DUMP_LI],
                want[`XT_DUMP_LQ]);
     end
   endfunction
+
+  // Compare every answer of the loop processor with the model's answer to the same dump
+  int answers_checked[2] = '{0, 0};
+
+  function automatic void check_answer(int lane, bit [`XT_UPD_W-1:0] got);
+    bit [`XT_UPD_W-1:0] want;
+    bit [`XT_UPD_W-1:0] mask = '1;
+    if (answers_checked[lane] >= answer_expected[lane].size()) begin
+      check(0, $sformatf("lane %0d answer %0d beyond the model's %0d", lane, answers_checked[lane],
+                         answer_expected[lane].size()));
+      return;
+    end
+    want = answer_expected[lane][answers_checked[lane]];
+    if (answer_period_open[lane][answers_checked[lane]]) mask[`XT_UPD_LOG2T] = '0;
+    check((got & mask) == (want & mask), $sformatf(
+          "lane %0d answer %0d to link %0d matches the model", lane, answers_checked[lane],
+          want[`XT_UPD_LINK]));
+    if ((got & mask) != (want & mask) && errors <= 30) begin
+      shortint got_step = got[`XT_UPD_STEP];
+      shortint want_step = want[`XT_UPD_STEP];
+      $display("  got      rate %09h fcw %08h t %0d step %0d", got[`XT_UPD_RATE], got[`XT_UPD_FCW],
+               got[`XT_UPD_LOG2T], got_step);
+      $display("  expected rate %09h fcw %08h t %0d step %0d", want[`XT_UPD_RATE],
+               want[`XT_UPD_FCW], want[`XT_UPD_LOG2T], want_step);
+    end
+    answers_checked[lane]++;
+  endfunction
+
+  always @(posedge clk) begin
+    bit [`XT_UPD_W-1:0] answer;
+    for (int lane = 0; lane < 2; lane++) begin
+      while (answers[lane].size() > 0) begin
+        answer = answers[lane].pop_front();
+        if (expect_dumps[lane] >= 0) check_answer(lane, answer);
+      end
+    end
+  end
 
   // Activity figures
   int jump_requests = 0;
@@ -896,6 +978,13 @@ module tb_xt_trk #(
             "drop_pulse %0d, expected %0d", drops_seen, expect_drops));
     for (int lane = 0; lane < 2; lane++) begin
       if (expect_dumps[lane] >= 0)
+        check(answers_checked[lane] == answer_expected[lane].size(), $sformatf(
+              "lane %0d had %0d answers from the loop, expected %0d",
+              lane,
+              answers_checked[lane],
+              answer_expected[lane].size()
+              ));
+      if (expect_dumps[lane] >= 0)
         check(dumps_handed[lane] == expect_dumps[lane], $sformatf(
               "lane %0d handed %0d dumps to the loop, expected %0d",
               lane,
@@ -919,6 +1008,8 @@ module tb_xt_trk #(
     $display(
         "%0d live and %0d handoff dumps, live lane held a sample for %0d cycles, %0d at most in a row",
         dumps_handed[0], dumps_handed[1], live_held, live_held_longest);
+    $display("%0d live and %0d handoff answers compared with the model", answers_checked[0],
+             answers_checked[1]);
   endtask
 
   initial begin
