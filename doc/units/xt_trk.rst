@@ -467,13 +467,16 @@ or more gives 0 or -1. The conditions are:
   slot when ``g`` is 0, or when ``gate`` is open and ``|phi| < 12288``
   (3/16 cycle), and every settled live dump.
 
-A live dump is settled when ``2 + g0`` or more dumps of its slot came
-before it, where ``g0`` is the gap shift of the slot's first dump. A slot
-of 4,500 samples in every 36,000 at the reset period (``g0`` of 5) ends
-before its first settled dump, so in the slot schedule the integrator moves
-only by the slot-rate term and the FLL. A slot that follows its link's
-previous write closely, such as a long slot right after the handoff pass,
-is settled from its third dump and tracks within the slot on ``ki``.
+A live dump is settled when its slot's first dump has a gap shift ``g``
+of 0 and two or more dumps of the slot came before it. A slot that follows
+its link's previous write closely, such as a long slot right after the
+handoff pass or back-to-back slots, is settled from its third dump and
+tracks within the slot on ``ki``. A slot after a gap is never settled, so
+in the slot schedule the integrator moves only by the slot-rate term and
+the FLL. In-slot terms there would carry their noise over the next gap: at
+a pull-in period of 256 samples a 4,500-sample slot has eight dumps after
+the first ``2 + g`` (``g`` of 7), and their ``ki`` terms moved the
+integrator by about 2e-5 cycle per sample rms per slot at -10 dB.
 
 On the handoff lane every pair also moves the indicator and steps the FLL
 at ``kf``, in that order and before the integrator term::

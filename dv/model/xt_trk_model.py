@@ -645,9 +645,10 @@ class Tracker:
                 self.stop(link, dump["time"])
             new.gen = gen
             dump["terms"] = terms
-            if live and period == 0 and terms is not None:
-                # Settle the slot once the answers have worked off the phase error carried over its gap
-                settle_from = SETTLE_ANSWERS + terms["gap"]
+            if live and period == 0 and terms is not None and terms["gap"] == 0:
+                # Settle a slot without a gap once its first answer has taken effect; after a gap the
+                # in-slot integrator terms would carry their noise over the next gap
+                settle_from = SETTLE_ANSWERS
             if full:
                 # A pass keeps its own period even after a stop
                 period_next = t_pass if not live else settings.period_log2(new.state)
