@@ -651,7 +651,17 @@ stimulus and lists every context version of every link. A measurement
 record must equal the propagation of one of the versions that its strobe
 could have read, and the injected delay, carrier and rate are checked at
 settled strobes. ``dv/unit/trk`` tests ``xt_trk`` alone against the same
-model, with the real jump engine and a capture memory.
+model, with the real jump engine and a capture memory. The unit testbench
+compares every dump that a lane hands to the loop processor, with the
+phase step it applied, and every answer of the loop processor (rate,
+carrier word, period and step) with the model's, word for word.
+
+The slot-schedule tests read ``TRK_STATUS`` of every link after each round
+and check the slots to track and the slots held on those readings. A probe
+bound to ``xt_trk_loop`` counts the gate closures of each link on the
+context writes, and the count over the readings must equal the model's.
+Each of these tests prints, per link, the slots to track, the slots held,
+the gate closures and the state changes.
 
 .. list-table::
    :header-rows: 1
@@ -676,14 +686,18 @@ model, with the real jump engine and a capture memory.
      - Back-to-back slots of different links, strobes around slot ends and
        close together
    * - ``trk_lock_loss_fallback``
-     - Signal replaced by noise: track, FLL fallback, lock lost, interrupt 4
+     - A carrier jump in track (FLL fallback to state 2), then noise with the
+       reset ``TRK_CN0_THR`` of -96 committed: interrupt 4 must come within
+       the 8 full dumps of ``TRK_LOCK_COUNT[7:0]`` from the start of the
+       noise, and the link ends in state 4
    * - ``trk_data_flip``
      - A data transition inside an integration period
    * - ``trk_pullin_limit``
      - Handoff at plus and minus half a Doppler step, then one live slot of
        400,000 samples on a 4,096-sample pull-in period that must reach
-       track, and rejection reason 15 just above
-       and at the limit
+       track, with ``TRK_LOCK_COUNT`` of 0x1102 and ``n_min`` of 2 (the six
+       blocks of the slot), and rejection reason 15 just above and at the
+       limit
    * - ``trk_pullin_steps_n1024``, ``trk_pullin_steps_n4096``,
        ``trk_pullin_steps_n8192``
      - Handoffs at the step ``2^32/(2*N*K)`` for each legal K, residual at
@@ -695,21 +709,57 @@ model, with the real jump engine and a capture memory.
        settled records within 1/256 chip noise-free. At -10 dB per sample
        and the reset gains, ``TRK_STATUS`` is read after every round, and
        every link must reach track within 30 of its slots and then hold it
-       with both locks for 20 more. The slots to track and the state
-       changes of every link are printed
+       with both locks for 20 more
    * - ``trk_two_links_96lsb``, ``trk_two_links_m10db``,
        ``trk_uneven_slots_m10db``
-     - Two links in turn, and slots of uneven length that end just after a
-       period starts, with the skipped count read against the model.
-       ``trk_two_links_m10db`` checks the same bounds as
-       ``trk_eight_links_m10db``
+     - Two links in turn, and slots of three or four periods that end just
+       after a period starts, with the skipped count read against the
+       model. ``trk_two_links_m10db`` and ``trk_uneven_slots_m10db`` check
+       the same bounds as ``trk_eight_links_m10db``
+   * - ``trk_eight_links_hold100_m10db``
+     - Eight links in turn at -10 dB per sample and the reset settings:
+       track within 30 slots, then 100 slots in track with both locks. No
+       gate closure and no fall out of track is allowed after a link
+       reaches track, and both are counted and printed
    * - ``trk_pullin_period_256``, ``trk_pullin_period_512``,
        ``trk_pullin_period_1024``, ``trk_pullin_period_2048``,
        ``trk_pullin_period_4096``
-     - Two links in turn at -10 dB per sample and the reset gains, at each
-       pull-in period that fits a 4,500-sample slot (``TRK_CN0_THR`` raised
-       by 32 and 16 at 256 and 512 samples): track within 30 slots, held
+     - Two links in turn at -10 dB per sample and the reset gains at each
+       pull-in period, ``TRK_CN0_THR`` raised by 32 and 16 at 256 and 512
+       samples. The slots hold at least three periods (4,500 samples, and
+       6,500 and 12,500 at 2,048 and 4,096). Track within 30 slots, held
        with both locks for 20 more
+   * - ``trk_eight_links_pullin_256_m10db``,
+       ``trk_eight_links_pullin_256_three_periods_m10db``,
+       ``trk_eight_links_pullin_1024_three_periods_m10db``,
+       ``trk_eight_links_pullin_4096_m10db``,
+       ``trk_eight_links_pullin_4096_three_periods_m10db``
+     - Eight links in turn at -10 dB per sample at pull-in periods of 256,
+       1,024 and 4,096 samples, on slots of 4,500 samples and on slots just
+       over three of the longer period (3,109 samples, and 12,500 and
+       12,325 at 4,096, where the frame grows to 100,000 and 98,600
+       samples and ``TRK_FREQ_THR`` takes ``FT`` of ``1/(4*G)`` for it).
+       Track within 30 slots, held with both locks for 20 more (10 at
+       4,096)
+   * - ``trk_handoff_alias_n1024_m10db``
+     - Three links in turn at -10 dB per sample, handed off at ``N`` of
+       1,024 with the carrier word zero, one and two alias spacings
+       ``1/(2*G)`` off the signal. No record with carrier lock may carry a
+       word nearer an alias than the true carrier, every link must reach
+       track within 30 slots and hold it for 20, and settled records must
+       have the carrier within ``1/(8*G)``. The indicator, gate, slot
+       count and integrator error of the model are printed per slot
+   * - ``trk_slots_without_pair_m10db``
+     - Slots of fewer than two full dumps: the generator checks in the
+       model that each moves neither the indicator's slot count nor
+       carrier lock, that the integrator and the indicator move only by the
+       first dump's slot-rate term (no FLL step), and that the first dump
+       answers with its phase step, which reaches the written carrier
+       phase. ``TRK_STATUS`` is read against the model after every round:
+       a link with only such slots stays in state 2 without carrier lock,
+       and a link in track holds state 3 with both locks. Slots of exactly
+       two periods form one pair and close a block. Both links then reach
+       track on full slots
    * - ``trk_false_lock_one_spacing``, ``trk_false_lock_two_spacings``,
        ``trk_false_lock_one_spacing_m10db``,
        ``trk_false_lock_two_spacings_m10db``
@@ -753,11 +803,12 @@ model, with the real jump engine and a capture memory.
        FIFO drops against its rule, stop, reset and lock loss
    * - ``trk_stop_generation``, ``trk_pass_during_live``,
        ``trk_pull_short``, ``trk_short_left_out``, ``trk_strobe_races``,
-       ``trk_handoff_noise`` (unit)
+       ``trk_handoff_noise``, ``trk_slots_without_pair`` (unit)
      - Stops timed on lane dumps, a pass beside live slots, 256-sample
        periods at one beat per cycle, left-out dumps and the skipped count,
-       strobes around writes, a pass over noise that ends in state 4; every
-       lane dump compared with the model
+       strobes around writes, a pass over noise that ends in state 4, and
+       slots of fewer than two full dumps whose first dump's step reaches
+       the written carrier phase
 
 The hang
 --------

@@ -166,6 +166,10 @@ package xt_trk_tb_pkg;
     longint alias_tol[$];
     int alias_locked;
 
+    // Records that match none of their model contexts, and settled records off the injected signal
+    int meas_mismatches;
+    int truth_misses;
+
     int overlaps;
     bit epoch_break[int];
     real worst[int];
@@ -379,11 +383,16 @@ package xt_trk_tb_pkg;
                "record of link %0d at %0d matches one of %0d model contexts", link, t, meas_count[e]
                ));
       if (!found) begin
+        meas_mismatches++;
         $display("  got      %016h %016h %016h %016h", rec[0], rec[1], rec[2], rec[3]);
         for (int a = meas_first[e]; a < meas_first[e] + meas_count[e]; a++)
         $display("  expected %016h %016h %016h %016h", alt0[a], alt1[a], alt2[a], alt3[a]);
       end
-      if (truth_index.exists(k)) check_truth(truth_index[k], rec);
+      if (truth_index.exists(k)) begin
+        int errors_before = sb.errors;
+        check_truth(truth_index[k], rec);
+        if (sb.errors != errors_before) truth_misses++;
+      end
       if (alias_index.exists(k) && rec[3][16]) check_alias(alias_index[k], rec);
     endfunction
 
@@ -441,6 +450,8 @@ package xt_trk_tb_pkg;
                  alias_locked, alias_fcw.size());
       $display("%0d measurement records and %0d acquisition records checked against the model",
                meas_count_seen, acq_count);
+      $display("%0d measurement records differ from every model context, %0d settled records miss the injected signal",
+               meas_mismatches, truth_misses);
       foreach (worst[k])
       $display(
           "ranging K %0d: worst error %.3f/256 chip, mean %.3f, rms %.3f over %0d records (limit %.3f)",
