@@ -590,11 +590,13 @@ class Tracker:
         self.order += 1
         return True
 
-    def _run(self, link, xi, xq, t0, live, stop_at=None, stop_in=None):
+    def _run(self, link, xi, xq, t0, live, stop_at=None, stop_in=None, marked=True):
         """Run one slot or pass from the context of the link; returns the list of dumps.
 
         A stop command arrives before the loop processor takes dump stop_at, which then reads the stopped
-        context, or while it processes dump stop_in, whose write is then dropped.
+        context, or while it processes dump stop_in, whose write is then dropped. A slot whose last beat
+        carries no last mark (marked false) and that ends on a period boundary hands its last full dump
+        without the last flag, because the lane closes that period before it sees the end.
         """
         settings = self.settings[link]
         ctx = self.ctx[link]
@@ -631,7 +633,8 @@ class Tracker:
                                                         rate, fcw)
             full = count == size
             final = position + count == total
-            dump = {"link": link, "lane": "live" if live else "handoff", "full": full, "last": final,
+            dump = {"link": link, "lane": "live" if live else "handoff", "full": full,
+                    "last": final and (marked or not full),
                     "first": period == 0, "settled": settle_from is not None and period >= settle_from,
                     "gen": gen, "count": count, "log2t": log2t, "sums": sums,
                     "means": means(sums, log2t), "chip": (after >> 32) % length, "frac": after & MASK32,
@@ -691,12 +694,13 @@ class Tracker:
         qq = np.asarray(qq[:count], dtype=np.int64)
         return self._run(link, qi, qq, cap_time, live=False, stop_at=stop_at, stop_in=stop_in)
 
-    def live_slot(self, link, xi, xq, t0, stop_at=None, stop_in=None):
-        """A live slot of a link from sample time t0; served only in states 2 and 3."""
+    def live_slot(self, link, xi, xq, t0, stop_at=None, stop_in=None, marked=True):
+        """A live slot of a link from sample time t0; served only in states 2 and 3. marked tells whether its
+        last beat carries the last mark."""
         if self.state[link] not in (PULL, TRACK):
             return None
         return self._run(link, np.asarray(xi, dtype=np.int64), np.asarray(xq, dtype=np.int64), t0, live=True,
-                         stop_at=stop_at, stop_in=stop_in)
+                         stop_at=stop_at, stop_in=stop_in, marked=marked)
 
     def run_stream(self, beats, start=0, stop=None):
         """Serve every slot of a beat stream (arrays i8, q8, link, active, last, time) from index start."""
@@ -715,7 +719,8 @@ class Tracker:
             finish = index + 1
             while finish < end and not lasts[finish - 1] and active[finish] and links[finish] == link:
                 finish += 1
-            dumps = self.live_slot(link, beats["i8"][index:finish], beats["q8"][index:finish], int(times[index]))
+            dumps = self.live_slot(link, beats["i8"][index:finish], beats["q8"][index:finish], int(times[index]),
+                                   marked=bool(lasts[finish - 1]))
             served.append((link, int(times[index]), finish - index, dumps is not None))
             index = finish
         return served
