@@ -554,6 +554,10 @@ slot::
 
 A block closes on the last dump of its slot, full, short or left out, and
 on the dump that brings ``pairs`` to 16, when ``pairs`` is at least 1. A
+slot that ends exactly on a period boundary without a last mark (``tlast``)
+hands its last full dump before the lane sees the end, so that dump is not
+the slot's last and the slot's open block is dropped at the next slot start.
+End every slot with ``tlast`` to avoid this. A
 long slot is therefore served as blocks of 16 pairs. Closing a block does
 the following, in this order, after the code lock detector::
 
