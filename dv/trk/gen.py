@@ -734,7 +734,9 @@ class Scenario:
                     word, tolerance = self.alias_links[link]
                     lines.append("alias %x %d %x %x\n" % (strobe.time, link, word & MASK32, tolerance))
                 sig = self.signals.get(link)
-                if link in strobe.settle and sig is not None:
+                # A link that the model loses after it settled has no truth to meet; its loss fails the test
+                lost = any(event[0] == link for event in tracker.lost)
+                if link in strobe.settle and sig is not None and not (absent and lost):
                     lines.append(self.truth_line(strobe.time, link, sig, versions))
                     self.truth_count += 1
                     if absent:
