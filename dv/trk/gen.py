@@ -352,12 +352,13 @@ class Scenario:
             if slot is not None and slot[1] <= index and slot[3]:
                 begin, end, link, _ = slot
                 stop_at = self._stop_in_slot(link, begin, end)
+                marked = bool(data["last"][end - 1])
                 if stop_at is None:
                     self.tracker.live_slot(link, data["i8"][begin:end], data["q8"][begin:end],
-                                           int(data["times"][begin]))
+                                           int(data["times"][begin]), marked=marked)
                 else:
                     self.tracker.live_slot(link, data["i8"][begin:end], data["q8"][begin:end],
-                                           int(data["times"][begin]), stop_at=stop_at)
+                                           int(data["times"][begin]), stop_at=stop_at, marked=marked)
                 self.model_pos = end
                 continue
             while event is not None and event[0] <= index:

@@ -234,7 +234,8 @@ class Case:
             data = ((int(q8[n]) & 0xFF) << 8) | (int(i8[n]) & 0xFF)
             self.beat(data, link, True, last and n == count - 1, gap, marks)
         if serve:
-            dumps = self.tracker.live_slot(link, i8, q8, t0, stop_at=model_stop, stop_in=model_stop_in)
+            dumps = self.tracker.live_slot(link, i8, q8, t0, stop_at=model_stop, stop_in=model_stop_in,
+                                           marked=last)
             self.expect_dumps[0] += len(dumps or [])
             self.answers(dumps or [], self.tracker.settings[link], None)
             # A slot closed by the next beat on a period boundary ends on a full dump that the lane closed
