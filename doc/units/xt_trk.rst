@@ -681,8 +681,16 @@ On noise alone ``cn0`` reads about ``30 - 16 * t`` on average (-130 at
 -86). At the reset settings a link whose signal disappears loses code lock
 within 8 full dumps (``TRK_LOCK_COUNT[7:0]``), about two slots of 4,500
 samples at the reset period. With a pull-in period of 256 or 512 samples
-(``t_pull`` of 8 or 9), noise alone reads 32 or 16 higher, and you must
-raise ``TRK_CN0_THR`` by as much to keep it clear. On noise alone the pairs
+(``t_pull`` of 8 or 9), noise alone reads 32 or 16 higher, while a signal
+reads the same on average but spreads further. One ``TRK_CN0_THR`` serves
+the pull-in and the tracking period, so it cannot be raised for noise on
+the short period without cutting into the signal on the long one. At -10 dB
+per sample a threshold raised by 32 (-64) loses code lock in track in 71 of
+128 links of the settings study at ``t_pull`` of 8, and by 16 (-80) in 11
+of 128 at ``t_pull`` of 9. Keep the reset -96 for such links. A link whose
+signal disappears while it pulls in on 256-sample periods then holds code
+lock on noise until it reaches the tracking period, which it does not
+without a signal. On noise alone the pairs
 measure anything within ``1 / (4 T)``, so ``|freq|`` stays far above
 ``TRK_FREQ_THR`` and the gate never opens.
 
