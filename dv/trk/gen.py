@@ -1094,6 +1094,8 @@ def test_pullin_limit(sc, args):
         for n in range(8):
             sc.strobe_at(start + 25000 + 50000 * n, tag="pull-in")
         sc.stream()
+        # Let the loop processor write the slot's last dump before the status is read
+        sc.wait(3000)
         state = sc.state(link)
         print("model: link %d in state %d after 400,000 samples of pull-in" % (link, state))
         sc.expect_status(link, "after pull-in", require=TRACK)

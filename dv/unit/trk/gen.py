@@ -930,8 +930,27 @@ def test_no_pair(case, args):
     print("model: state %d, first-dump steps %s" % (case.tracker.state[2], steps[-8:]))
 
 
+def test_long_slot(case, args):
+    case.say("one live slot of 400,000 samples on 4,096-sample pull-in periods: blocks of 16 pairs, carrier lock "
+             "and the change to 1,024-sample periods within the slot, and its last dump left out")
+    case.signals[1] = TrackSignal(code_of(17), 1, code_phase=3000.6, fcw=0.0002, amplitude=96.0, carrier_phase=1.3)
+    case.commit(1, periods=0x0C0A, gains=0x02050202, lock_count=0x1102, freq_thr=0xF2007482,
+                cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    case.handoff(1, fcw_error=60000)
+    case.idle(2000)
+    case.slot(1, 400000, gap_prob=0.0, paced=True, strobes={200000: (1,), 399000: (1,)})
+    case.idle(3000, strobe_at=2500)
+    dumps = [d for d in case.tracker.dumps if d["lane"] == "live"]
+    blocks = sum(1 for d in dumps if (d["terms"] or {}).get("block"))
+    print("model: state %d, %d dumps, %d blocks, last dump of %d samples %s, skipped %d" % (
+        case.tracker.state[1], len(dumps), blocks, dumps[-1]["count"],
+        "left out" if dumps[-1]["terms"] is None else "taken", case.tracker.ctx[1].skipped))
+
+
 TESTS = {
     "handoff": test_handoff,
+    "long_slot": test_long_slot,
     "no_pair": test_no_pair,
     "live_back_to_back": test_live_back_to_back,
     "slot_end_mid_period": test_slot_end_mid_period,
