@@ -803,12 +803,15 @@ the gate closures and the state changes.
        FIFO drops against its rule, stop, reset and lock loss
    * - ``trk_stop_generation``, ``trk_pass_during_live``,
        ``trk_pull_short``, ``trk_short_left_out``, ``trk_strobe_races``,
-       ``trk_handoff_noise``, ``trk_slots_without_pair`` (unit)
+       ``trk_handoff_noise``, ``trk_slots_without_pair``,
+       ``trk_long_slot`` (unit)
      - Stops timed on lane dumps, a pass beside live slots, 256-sample
        periods at one beat per cycle, left-out dumps and the skipped count,
-       strobes around writes, a pass over noise that ends in state 4, and
+       strobes around writes, a pass over noise that ends in state 4,
        slots of fewer than two full dumps whose first dump's step reaches
-       the written carrier phase
+       the written carrier phase, and one slot of 400,000 samples that
+       closes blocks of 16 pairs, reaches track and changes period within
+       the slot and ends on a left-out dump
 
 The hang
 --------
