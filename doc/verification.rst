@@ -724,18 +724,18 @@ the gate closures and the state changes.
    * - ``trk_pullin_period_256``, ``trk_pullin_period_512``,
        ``trk_pullin_period_1024``, ``trk_pullin_period_2048``,
        ``trk_pullin_period_4096``
-     - Two links in turn at -10 dB per sample and the reset gains at each
-       pull-in period, ``TRK_CN0_THR`` raised by 32 and 16 at 256 and 512
-       samples. The slots hold at least three periods (4,500 samples, and
-       6,500 and 12,500 at 2,048 and 4,096). Track within 30 slots, held
-       with both locks for 20 more
+     - Two links in turn at -10 dB per sample, the reset gains and the
+       reset ``TRK_CN0_THR`` of -96 at each pull-in period. The slots hold
+       at least three periods (4,500 samples, and 6,500 and 12,500 at 2,048
+       and 4,096). Track within 30 slots, held with both locks for 20 more
    * - ``trk_eight_links_pullin_256_m10db``,
        ``trk_eight_links_pullin_256_three_periods_m10db``,
        ``trk_eight_links_pullin_1024_three_periods_m10db``,
        ``trk_eight_links_pullin_4096_m10db``,
        ``trk_eight_links_pullin_4096_three_periods_m10db``
-     - Eight links in turn at -10 dB per sample at pull-in periods of 256,
-       1,024 and 4,096 samples, on slots of 4,500 samples and on slots just
+     - Eight links in turn at -10 dB per sample and ``TRK_CN0_THR`` of -96
+       at pull-in periods of 256, 1,024 and 4,096 samples, on slots of 4,500
+       samples and on slots just
        over three of the longer period (3,109 samples, and 12,500 and
        12,325 at 4,096, where the frame grows to 100,000 and 98,600
        samples and ``TRK_FREQ_THR`` takes ``FT`` of ``1/(4*G)`` for it).
