@@ -735,12 +735,11 @@ the gate closures and the state changes.
        ``trk_eight_links_pullin_4096_three_periods_m10db``
      - Eight links in turn at -10 dB per sample and ``TRK_CN0_THR`` of -96
        at pull-in periods of 256, 1,024 and 4,096 samples, on slots of 4,500
-       samples and on slots just
-       over three of the longer period (3,109 samples, and 12,500 and
-       12,325 at 4,096, where the frame grows to 100,000 and 98,600
-       samples and ``TRK_FREQ_THR`` takes ``FT`` of ``1/(4*G)`` for it).
-       Track within 30 slots, held with both locks for 20 more (10 at
-       4,096)
+       samples and on slots just over three of the longer period (3,109
+       samples, and 12,500 and 12,325 at 4,096, where the frame grows to
+       100,000 and 98,600 samples and ``TRK_FREQ_THR`` takes ``FT`` of
+       ``1/(4*G)`` for it). Track within 30 slots, held with both locks for
+       20 more (10 at 4,096)
    * - ``trk_handoff_alias_n1024_m10db``
      - Three links in turn at -10 dB per sample, handed off at ``N`` of
        1,024 with the carrier word zero, one and two alias spacings
