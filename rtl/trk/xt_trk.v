@@ -245,7 +245,6 @@ module xt_trk #(
       .rst_n(rst_n),
       .s_valid(fifo_valid),
       .s_ready(fifo_ready),
-      .s_data(fifo_data),
       .s_link(fifo_link),
       .s_first(fifo_first),
       .s_last(fifo_last),
@@ -288,11 +287,13 @@ module xt_trk #(
       .lane_dump_free(lane_dump_free[LANE_LIVE]),
       .lane_close(lane_close[LANE_LIVE]),
       .m_smp_valid(lane_valid[LANE_LIVE]),
-      .m_smp_ready(lane_ready[LANE_LIVE]),
-      .m_smp_i(lane_i[LANE_LIVE*8+:8]),
-      .m_smp_q(lane_q[LANE_LIVE*8+:8]),
-      .m_smp_last(lane_last[LANE_LIVE])
+      .m_smp_ready(lane_ready[LANE_LIVE])
   );
+
+  // Take the live lane's samples from the FIFO head, which the live control only qualifies
+  assign lane_i[LANE_LIVE*8+:8] = fifo_data[7:0];
+  assign lane_q[LANE_LIVE*8+:8] = fifo_data[15:8];
+  assign lane_last[LANE_LIVE]   = fifo_last;
 
   xt_trk_handoff #(
       .LINKS (LINKS),

@@ -10,7 +10,6 @@ module xt_trk_live #(
 
     input  wire                  s_valid,
     output wire                  s_ready,
-    input  wire [          15:0] s_data,
     input  wire [    LINK_W-1:0] s_link,
     input  wire                  s_first,
     input  wire                  s_last,
@@ -58,11 +57,8 @@ module xt_trk_live #(
     input  wire                      lane_dump_free,
     output wire                      lane_close,
 
-    output wire       m_smp_valid,
-    input  wire       m_smp_ready,
-    output wire [7:0] m_smp_i,
-    output wire [7:0] m_smp_q,
-    output wire       m_smp_last
+    output wire m_smp_valid,
+    input  wire m_smp_ready
 );
 
   localparam TIME_W = `XT_TIME_W;
@@ -199,10 +195,7 @@ module xt_trk_live #(
 
   // Feed the slot's samples and end it at a marker or a new first beat
   assign m_smp_valid = running && own_sample;
-  assign m_smp_i = s_data[7:0];
-  assign m_smp_q = s_data[15:8];
-  assign m_smp_last = s_last;
-  assign lane_close = running && ends;
+  assign lane_close  = running && ends;
 
   // Drop beats that belong to no served slot
   wire drop = (state_reg == L_IDLE) && s_valid && !start;
