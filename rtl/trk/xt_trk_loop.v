@@ -39,6 +39,7 @@ module xt_trk_loop #(
   localparam COUNT_W = `XT_TRK_COUNT_W;
   localparam TIME_W = `XT_TIME_W;
   localparam SKIP_W = `XT_TRK_SKIP_W;
+  localparam PHASE_STEP_W = `XT_TRK_STEP_W;
   localparam ALU_W = 38;
   localparam SHIFT_W = 7;
   localparam [SHIFT_W-1:0] SHIFT_MAX = ALU_W - 1;
@@ -53,9 +54,11 @@ module xt_trk_loop #(
   localparam [SHIFT_W-1:0] FILTER_SHIFT = 7'd3;
   localparam [PHASE_ERR_W:0] GATE_PHI = 16'd12288;
   localparam [SKIP_W-1:0] SKIP_MAX = {SKIP_W{1'b1}};
-  localparam [EXP_W-1:0] SETTLE_FIRST = 6'd1;
-  localparam [SHIFT_W-1:0] FREQ_SHIFT = 7'd4;
   localparam FREQ_MAG_W = 33;
+  localparam PAIRS_W = 5;
+  localparam [PAIRS_W-1:0] BLOCK_PAIRS = `XT_TRK_BLOCK_PAIRS;
+  localparam [PAIRS_W-1:0] PAIRS_ONE = 5'd1;
+  localparam [3:0] SLOTS_MAX = `XT_TRK_SLOTS_MAX;
   localparam THR_W = 24;
 
   // Processing steps
@@ -63,42 +66,53 @@ module xt_trk_loop #(
   localparam [STEP_W-1:0] ST_IDLE = 6'd0;
   localparam [STEP_W-1:0] ST_READ = 6'd1;
   localparam [STEP_W-1:0] ST_LATCH = 6'd2;
-  localparam [STEP_W-1:0] ST_GAP_LOW = 6'd3;
-  localparam [STEP_W-1:0] ST_GAP_HIGH = 6'd4;
-  localparam [STEP_W-1:0] ST_LOG_GAP = 6'd5;
-  localparam [STEP_W-1:0] ST_WEIGHT = 6'd6;
-  localparam [STEP_W-1:0] ST_GATE = 6'd7;
+  localparam [STEP_W-1:0] ST_PENDING = 6'd3;
+  localparam [STEP_W-1:0] ST_GAP_LOW = 6'd4;
+  localparam [STEP_W-1:0] ST_GAP_HIGH = 6'd5;
+  localparam [STEP_W-1:0] ST_LOG_GAP = 6'd6;
+  localparam [STEP_W-1:0] ST_WEIGHT = 6'd7;
   localparam [STEP_W-1:0] ST_CORDIC = 6'd8;
-  localparam [STEP_W-1:0] ST_DPHI = 6'd9;
-  localparam [STEP_W-1:0] ST_WORDS = 6'd10;
-  localparam [STEP_W-1:0] ST_WORDS_PLL = 6'd11;
-  localparam [STEP_W-1:0] ST_HALF = 6'd12;
-  localparam [STEP_W-1:0] ST_MEAS = 6'd13;
-  localparam [STEP_W-1:0] ST_FREQ_DIFF = 6'd14;
-  localparam [STEP_W-1:0] ST_FREQ = 6'd15;
-  localparam [STEP_W-1:0] ST_PLL_P = 6'd16;
-  localparam [STEP_W-1:0] ST_PLL_F = 6'd17;
-  localparam [STEP_W-1:0] ST_FREQ_ADD = 6'd18;
-  localparam [STEP_W-1:0] ST_FREQ_SUB = 6'd19;
-  localparam [STEP_W-1:0] ST_FREQ_ABS = 6'd20;
-  localparam [STEP_W-1:0] ST_FCW = 6'd21;
-  localparam [STEP_W-1:0] ST_MULTIPLY = 6'd22;
-  localparam [STEP_W-1:0] ST_IND_DIFF = 6'd23;
-  localparam [STEP_W-1:0] ST_IND = 6'd24;
-  localparam [STEP_W-1:0] ST_SIG_DIFF = 6'd25;
-  localparam [STEP_W-1:0] ST_SIG = 6'd26;
-  localparam [STEP_W-1:0] ST_SIG_ABS = 6'd27;
-  localparam [STEP_W-1:0] ST_DEV_DIFF = 6'd28;
-  localparam [STEP_W-1:0] ST_DEV = 6'd29;
-  localparam [STEP_W-1:0] ST_LOG = 6'd30;
-  localparam [STEP_W-1:0] ST_CN0_LOG = 6'd31;
-  localparam [STEP_W-1:0] ST_CN0 = 6'd32;
-  localparam [STEP_W-1:0] ST_LOCK = 6'd33;
-  localparam [STEP_W-1:0] ST_RATE0 = 6'd34;
-  localparam [STEP_W-1:0] ST_RATE_AID = 6'd35;
-  localparam [STEP_W-1:0] ST_RATE_DLL = 6'd36;
-  localparam [STEP_W-1:0] ST_STATE = 6'd37;
-  localparam [STEP_W-1:0] ST_WRITE = 6'd38;
+  localparam [STEP_W-1:0] ST_PHI = 6'd9;
+  localparam [STEP_W-1:0] ST_DPHI_STEP = 6'd10;
+  localparam [STEP_W-1:0] ST_DPHI = 6'd11;
+  localparam [STEP_W-1:0] ST_WORDS = 6'd12;
+  localparam [STEP_W-1:0] ST_WORDS_PLL = 6'd13;
+  localparam [STEP_W-1:0] ST_HALF = 6'd14;
+  localparam [STEP_W-1:0] ST_MEAS = 6'd15;
+  localparam [STEP_W-1:0] ST_TOTAL = 6'd16;
+  localparam [STEP_W-1:0] ST_FREQ_DIFF = 6'd17;
+  localparam [STEP_W-1:0] ST_FREQ = 6'd18;
+  localparam [STEP_W-1:0] ST_PLL_P = 6'd19;
+  localparam [STEP_W-1:0] ST_PLL_F = 6'd20;
+  localparam [STEP_W-1:0] ST_FREQ_ADD = 6'd21;
+  localparam [STEP_W-1:0] ST_FREQ_SUB = 6'd22;
+  localparam [STEP_W-1:0] ST_MEASURE = 6'd23;
+  localparam [STEP_W-1:0] ST_MEASURE_WAIT = 6'd24;
+  localparam [STEP_W-1:0] ST_BLOCK_DIFF = 6'd25;
+  localparam [STEP_W-1:0] ST_SPREAD = 6'd26;
+  localparam [STEP_W-1:0] ST_SPREAD_WAIT = 6'd27;
+  localparam [STEP_W-1:0] ST_BLOCK_FREQ = 6'd28;
+  localparam [STEP_W-1:0] ST_BLOCK_ABS = 6'd29;
+  localparam [STEP_W-1:0] ST_BLOCK_GATE = 6'd30;
+  localparam [STEP_W-1:0] ST_BLOCK_PLL = 6'd31;
+  localparam [STEP_W-1:0] ST_BLOCK_FLL = 6'd32;
+  localparam [STEP_W-1:0] ST_FCW = 6'd33;
+  localparam [STEP_W-1:0] ST_MULTIPLY = 6'd34;
+  localparam [STEP_W-1:0] ST_SIG_DIFF = 6'd35;
+  localparam [STEP_W-1:0] ST_SIG = 6'd36;
+  localparam [STEP_W-1:0] ST_SIG_ABS = 6'd37;
+  localparam [STEP_W-1:0] ST_DEV_DIFF = 6'd38;
+  localparam [STEP_W-1:0] ST_DEV = 6'd39;
+  localparam [STEP_W-1:0] ST_LOG = 6'd40;
+  localparam [STEP_W-1:0] ST_CN0_LOG = 6'd41;
+  localparam [STEP_W-1:0] ST_CN0 = 6'd42;
+  localparam [STEP_W-1:0] ST_LOCK = 6'd43;
+  localparam [STEP_W-1:0] ST_RATE0 = 6'd44;
+  localparam [STEP_W-1:0] ST_RATE_AID = 6'd45;
+  localparam [STEP_W-1:0] ST_RATE_DLL = 6'd46;
+  localparam [STEP_W-1:0] ST_CPHASE = 6'd47;
+  localparam [STEP_W-1:0] ST_STATE = 6'd48;
+  localparam [STEP_W-1:0] ST_WRITE = 6'd49;
 
   // Processor
   reg [STEP_W-1:0] step_reg;
@@ -115,18 +129,21 @@ module xt_trk_loop #(
   reg [MAG_W-1:0] prompt_reg;
   reg signed [ALU_W-1:0] scratch_reg;
   reg signed [ALU_W-1:0] sig_diff_reg;
+  reg signed [PHASE_ERR_W-1:0] phi_reg;
   reg signed [PHASE_ERR_W-1:0] dphi_reg;
   reg [HALF_TIME_W-1:0] elapsed_low_reg;
   reg [HALF_TIME_W-1:0] elapsed_high_reg;
   reg borrow_reg;
   reg [3:0] count_exp_reg;
   reg [EXP_W-1:0] elapsed_exp_reg;
-  reg [3:0] weight_reg;
   reg [4:0] base_shift_reg;
   reg [EXP_W-1:0] gap_reg;
+  reg [SHIFT_W-1:0] integrator_shift_reg;
+  reg take_reg;
   reg [LOG_W-1:0] log_sig_reg;
   reg [LOG_W-1:0] log_dev_reg;
   reg fell_reg;
+  reg closed_reg;
   reg lost_reg;
   reg lost_check_reg;
   reg [3:0] log2t_reg;
@@ -135,8 +152,6 @@ module xt_trk_loop #(
   reg [31:0] pll_old_reg;
   reg signed [ALU_W-1:0] meas_reg;
   reg [FREQ_MAG_W-1:0] freq_mag_reg;
-  reg gated_reg;
-  reg fll_gated_reg;
   reg [31:0] fcw_reg;
   reg [RATE_W-1:0] rate_reg;
 
@@ -176,6 +191,7 @@ module xt_trk_loop #(
   wire head_first = head[`XT_DUMP_FIRST];
   wire [COUNT_W-1:0] head_count = head[`XT_DUMP_COUNT];
   wire [TIME_W-1:0] head_time = head[`XT_DUMP_TIME];
+  wire [PHASE_STEP_W-1:0] head_step = head[`XT_DUMP_STEP];
   wire unused_head_lane = head[`XT_DUMP_LANE];
 
   // Context and settings fields
@@ -185,10 +201,8 @@ module xt_trk_loop #(
   wire [3:0] cfg_ki = cfg_reg[`XT_TCFG_KI];
   wire [3:0] cfg_kf = cfg_reg[`XT_TCFG_KF];
   wire [3:0] cfg_kf_live = cfg_reg[`XT_TCFG_KF_LIVE];
-  wire [3:0] cfg_kf_track = cfg_reg[`XT_TCFG_KF_TRACK];
-  wire [THR_W-1:0] cfg_freq_thr = cfg_reg[`XT_TCFG_FREQ_THR];
+  wire [3:0] cfg_ks = cfg_reg[`XT_TCFG_KS];
   wire [31:0] cfg_aid = cfg_reg[`XT_TCFG_AID];
-  wire [15:0] cfg_pll_thr = cfg_reg[`XT_TCFG_PLL_THR];
   wire [15:0] cfg_cn0_thr = cfg_reg[`XT_TCFG_CN0_THR];
   wire [7:0] cfg_lock_count = cfg_reg[`XT_TCFG_LOCK_COUNT];
   wire [3:0] cfg_min_shift = cfg_reg[`XT_TCFG_MIN_SHIFT];
@@ -196,11 +210,14 @@ module xt_trk_loop #(
   wire angle_valid = ctx_reg[`XT_CTX_ANGLE_VALID];
   wire sig_valid = ctx_reg[`XT_CTX_SIG_VALID];
   wire coarse = ctx_reg[`XT_CTX_COARSE];
+  wire gate = ctx_reg[`XT_CTX_GATE];
+  wire [3:0] sched = ctx_reg[`XT_CTX_SCHED];
   wire [1:0] log2k = ctx_reg[`XT_CTX_LOG2K];
   wire [31:0] pll_int = ctx_reg[`XT_CTX_PLL_INT];
   wire [31:0] freq = ctx_reg[`XT_CTX_FREQ];
   wire [31:0] fcw_used = head[`XT_DUMP_FCW_USED];
   wire [31:0] fcw_before = head[`XT_DUMP_FCW_BEFORE];
+  wire [31:0] head_cphase = head[`XT_DUMP_CPHASE];
   wire [TIME_W-1:0] ctx_time = ctx_reg[`XT_CTX_TIME];
   wire [SKIP_W-1:0] skipped = ctx_reg[`XT_CTX_SKIPPED];
   wire [RATE_W-1:0] nominal_rate = {2'b01, 32'd0} >> log2k;
@@ -214,51 +231,157 @@ module xt_trk_loop #(
   // Discriminator terms
   wire error_done;
   wire [Q_W-1:0] code_error;
-  wire signed [PHASE_ERR_W-1:0] phi = angle_reg[PHASE_ERR_W-1:0];
-  wire [PHASE_ERR_W:0] phi_magnitude = phi[PHASE_ERR_W-1] ?
-      -{phi[PHASE_ERR_W-1], phi} : {1'b0, phi};
+  wire [PHASE_ERR_W:0] phi_magnitude = phi_reg[PHASE_ERR_W-1] ?
+      -{phi_reg[PHASE_ERR_W-1], phi_reg} : {1'b0, phi_reg};
   wire signed [ALU_W-1:0] phi_scaled = {
-    {(ALU_W - PHASE_ERR_W - 16) {phi[PHASE_ERR_W-1]}}, phi, 16'd0
+    {(ALU_W - PHASE_ERR_W - 16) {phi_reg[PHASE_ERR_W-1]}}, phi_reg, 16'd0
   };
   wire signed [ALU_W-1:0] dphi_scaled = {
     {(ALU_W - PHASE_ERR_W - 16) {dphi_reg[PHASE_ERR_W-1]}}, dphi_reg, 16'd0
   };
   wire signed [ALU_W-1:0] q_scaled = {{(ALU_W - Q_W - 17) {code_error[Q_W-1]}}, code_error, 17'd0};
+  wire [PHASE_STEP_W-1:0] phi_word = {phi_reg[PHASE_ERR_W-1], phi_reg};
 
-  // Settle a live slot once its answers have worked off the phase error carried over the gap
-  // One count serves every link, because the live dumps reach the processor in slot order and the
-  // first dump of each slot loads it.
-  reg [EXP_W-1:0] settle_wait_reg;
+  // Settle a live slot without a gap from its third dump, once its first answer has taken effect
+  // A slot after a gap is never settled, so its integrator moves by the slot-rate term and the FLL
+  // alone. One flag pair serves every link, because the live dumps reach the processor in slot
+  // order and the first dump of each slot loads it.
+  reg settle_wait_reg;
+  reg gapped_reg;
   wire live_dump = (head_lane != LANE_HANDOFF);
-  wire head_settled = live_dump && !head_first && (settle_wait_reg == {EXP_W{1'b0}});
+  wire live_first = live_dump && head_first;
+  wire head_settled = live_dump && !head_first && !gapped_reg && !settle_wait_reg;
 
   // Measure the frequency between two full dumps of one run, in every state
-  wire use_fll = angle_valid && !head_first && head_full;
+  wire pair_dump = angle_valid && !head_first && head_full;
 
-  // Step the integrator at the pass gain, and in state 2 at the live pull-in gain outside the FLL's
-  // gate of a quarter threshold, else at the track gain, where a gain of 0 stops the FLL. A link in
-  // state 3 takes no FLL step.
-  wire pull_state = (old_state == `XT_TSTATE_PULL);
-  wire live_pull = pull_state && !fll_gated_reg;
-  wire [3:0] kf_live = (cfg_kf_live != 4'd0) ? cfg_kf_live : cfg_kf;
-  wire [3:0] kf_select = (head_lane == LANE_HANDOFF) ? cfg_kf : live_pull ? kf_live : cfg_kf_track;
-  wire fll_step = use_fll &&
-      ((head_lane == LANE_HANDOFF) || live_pull || (pull_state && cfg_kf_track != 4'd0));
+  // Make a live slot's first dump after a gap the slot-rate measurement
+  wire slot_rate = live_first && (gap_reg != {EXP_W{1'b0}});
 
-  // Feed the integrator from the pass, from a live slot's first dump within 3/16 cycle and inside
-  // the frequency gate, and from every settled live dump
+  // Feed the integrator from the pass, from a live slot's first dump without a gap or inside the
+  // gate within 3/16 cycle, and from every settled live dump
   wire use_integrator = (head_lane == LANE_HANDOFF) ||
-      (head_first && (gap_reg == {EXP_W{1'b0}} || (phi_magnitude < GATE_PHI && gated_reg))) ||
+      (live_first && (gap_reg == {EXP_W{1'b0}} || (gate && phi_magnitude < GATE_PHI))) ||
       head_settled;
 
-  // Start the indicator and the C/N0 filters again at the first live dump after a pass
-  // The pass correlates 4-bit samples without gaps, so neither its level nor its phase error
-  // carries over to the slots.
-  wire live_restart = (head_lane != LANE_HANDOFF) && coarse;
+  // Take the live FLL gain, where 0 gives the pass gain
+  wire [3:0] kf_live = (cfg_kf_live != 4'd0) ? cfg_kf_live : cfg_kf;
+
+  // Step the slot-rate schedule, or restart it when the gate shuts
+  wire [4:0] sched_raised = {1'b0, sched} + 5'd1;
+  wire [3:0] sched_next = (sched_raised > {1'b0, cfg_ks}) ? cfg_ks : sched_raised[3:0];
+
+  // Start the C/N0 filters again at the first live dump after a pass
+  // The pass correlates 4-bit samples without gaps, so its level does not carry over to the slots.
+  wire live_restart = live_dump && coarse;
   wire filters_restart = !sig_valid || live_restart;
 
   // Set the level alone on a slot's first full dump
   wire level_only = filters_restart || head_first;
+
+  // Live block registers
+  // One set serves every link, because the live dumps reach the processor in slot order.
+  reg signed [31:0] block_total_reg;
+  reg [PAIRS_W-1:0] block_pairs_reg;
+  reg signed [PHASE_STEP_W-1:0] block_pending_reg;
+  reg signed [PHASE_STEP_W-1:0] block_phase_reg;
+  wire alu_write;
+  wire signed [ALU_W-1:0] alu_result;
+  wire block_clear = (step_reg == ST_LATCH) && live_first;
+  wire block_open = (step_reg == ST_DPHI_STEP) && live_first;
+  wire block_end = (step_reg == ST_BLOCK_GATE);
+
+  // Clear the sum at a slot's first dump and after the block closes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_total_reg <= 32'd0;
+      block_pairs_reg <= {PAIRS_W{1'b0}};
+    end else if (block_clear || block_end) begin
+      block_total_reg <= 32'd0;
+      block_pairs_reg <= {PAIRS_W{1'b0}};
+    end else if (alu_write && step_reg == ST_TOTAL) begin
+      block_total_reg <= alu_result[31:0];
+      block_pairs_reg <= block_pairs_reg + {{(PAIRS_W - 1) {1'b0}}, pair_dump};
+    end
+  end
+
+  // Follow the pending phase step and the block's opening phase
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_pending_reg <= {PHASE_STEP_W{1'b0}};
+      block_phase_reg   <= {PHASE_STEP_W{1'b0}};
+    end else begin
+      if (block_clear) block_pending_reg <= {PHASE_STEP_W{1'b0}};
+      else if (block_open) block_pending_reg <= phi_word;
+      else if (alu_write && step_reg == ST_PENDING)
+        block_pending_reg <= alu_result[PHASE_STEP_W-1:0];
+      if (block_clear) block_phase_reg <= {PHASE_STEP_W{1'b0}};
+      else if (block_open || (block_end && dump_taken)) block_phase_reg <= phi_word;
+    end
+  end
+
+  // Look up floor(2^32 / c) for the pairs of a block and the indicator gain
+  wire [PAIRS_W-1:0] scale_count;
+  reg  [       31:0] recip;
+
+  always @(*) begin
+    case (scale_count)
+      5'd2: recip = 32'h80000000;
+      5'd3: recip = 32'h55555555;
+      5'd4: recip = 32'h40000000;
+      5'd5: recip = 32'h33333333;
+      5'd6: recip = 32'h2AAAAAAA;
+      5'd7: recip = 32'h24924924;
+      5'd8: recip = 32'h20000000;
+      5'd9: recip = 32'h1C71C71C;
+      5'd10: recip = 32'h19999999;
+      5'd11: recip = 32'h1745D174;
+      5'd12: recip = 32'h15555555;
+      5'd13: recip = 32'h13B13B13;
+      5'd14: recip = 32'h12492492;
+      5'd15: recip = 32'h11111111;
+      5'd16: recip = 32'h10000000;
+      default: recip = 32'd0;
+    endcase
+  end
+
+  // Count the block's slot and pick the indicator gain, 1/slots down to 1/n_floor
+  wire [3:0] slots = ctx_reg[`XT_CTX_SLOTS];
+  wire [3:0] cfg_n_floor = cfg_reg[`XT_TCFG_N_FLOOR];
+  wire [3:0] n_floor = (cfg_n_floor == 4'd0) ? 4'd1 : cfg_n_floor;
+  wire [3:0] slots_next = (slots == SLOTS_MAX) ? SLOTS_MAX : slots + 1'b1;
+  wire [3:0] spread = (slots_next < n_floor) ? slots_next : n_floor;
+  wire [PAIRS_W-1:0] spread_count = {1'b0, spread};
+
+  // Open the gate below half the threshold and shut it only above the threshold
+  wire [THR_W-1:0] cfg_freq_thr = cfg_reg[`XT_TCFG_FREQ_THR];
+  wire below_thr = freq_mag_reg < {{(FREQ_MAG_W - THR_W) {1'b0}}, cfg_freq_thr};
+  wire below_half = freq_mag_reg < {{(FREQ_MAG_W - THR_W + 1) {1'b0}}, cfg_freq_thr[THR_W-1:1]};
+  wire gate_next = (slots_next >= cfg_reg[`XT_TCFG_N_MIN]) && (gate ? below_thr : below_half);
+
+  // Decide carrier lock on the block, gain_run or lose_run blocks in a row
+  wire [PHASE_STEP_W:0] phase_magnitude = block_phase_reg[PHASE_STEP_W-1] ?
+      -{block_phase_reg[PHASE_STEP_W-1], block_phase_reg} : {1'b0, block_phase_reg};
+  wire block_agrees = gate_next && (phase_magnitude < {1'b0, cfg_reg[`XT_TCFG_PLL_THR]});
+  wire [3:0] carrier_run = ctx_reg[`XT_CTX_CLOCK] ? cfg_reg[`XT_TCFG_LOSE_RUN] :
+      cfg_reg[`XT_TCFG_GAIN_RUN];
+  wire carrier_lock_next;
+  wire [7:0] carrier_count_next;
+  wire unused_carrier_fell;
+
+  xt_trk_lock u_carrier_lock (
+      .lock      (ctx_reg[`XT_CTX_CLOCK]),
+      .count     (ctx_reg[`XT_CTX_CCOUNT]),
+      .in_lock   (block_agrees),
+      .limit     ({4'd0, carrier_run}),
+      .lock_next (carrier_lock_next),
+      .count_next(carrier_count_next),
+      .fell      (unused_carrier_fell)
+  );
+
+  // Close the block at the slot end or at its sixteenth pair
+  wire block_close = live_dump && (block_pairs_reg != {PAIRS_W{1'b0}}) &&
+      (head_last || block_pairs_reg == BLOCK_PAIRS);
 
   // Vector the prompt mean
   wire cordic_start = (step_reg == ST_LATCH) && dump_taken;
@@ -303,36 +426,52 @@ module xt_trk_loop #(
     if (!rst_n) begin
       cordic_ready_reg <= 1'b0;
       error_ready_reg  <= 1'b0;
-      steady_ready_reg <= 1'b0;
-      aid_ready_reg    <= 1'b0;
     end else if (step_reg == ST_LATCH) begin
       cordic_ready_reg <= 1'b0;
       error_ready_reg  <= 1'b0;
-      steady_ready_reg <= 1'b0;
-      aid_ready_reg    <= 1'b0;
     end else begin
       if (cordic_done) cordic_ready_reg <= 1'b1;
       if (error_done) error_ready_reg <= 1'b1;
+    end
+  end
+
+  // Clear the aiding flags as the products start, because the block's products come first
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      steady_ready_reg <= 1'b0;
+      aid_ready_reg    <= 1'b0;
+    end else if (step_reg == ST_MULTIPLY) begin
+      steady_ready_reg <= 1'b0;
+      aid_ready_reg    <= 1'b0;
+    end else begin
       if (steady_done) steady_ready_reg <= 1'b1;
       if (multiply_done) aid_ready_reg <= 1'b1;
     end
   end
 
+  // Divide the block sum by its pairs, then the indicator step by its gain
+  // A count of 1 has no table word and passes the value through without a product.
+  wire spreading = (step_reg == ST_SPREAD);
+  assign scale_count = spreading ? spread_count : block_pairs_reg;
+  wire scale_one = (scale_count == PAIRS_ONE);
+  wire scale_start = (step_reg == ST_MEASURE || spreading) && !scale_one;
+  wire [31:0] scale_value = spreading ? scratch_reg[31:0] : block_total_reg;
+
   // Multiply fcw and pll_int by the aiding ratio side by side
   // One multiplier taking both products in turn would add 33 cycles to every dump the loops take,
   // and a slot start waits for the dumps of its link.
   wire multiply_start = (step_reg == ST_MULTIPLY);
-  wire [32:0] aid;
+  wire [32:0] product;
   wire [32:0] steady_aid;
 
   xt_trk_multiply u_multiply (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (multiply_start),
-      .s_signed  (fcw_reg),
-      .s_unsigned(cfg_aid),
+      .start     (multiply_start || scale_start),
+      .s_signed  (multiply_start ? fcw_reg : scale_value),
+      .s_unsigned(multiply_start ? cfg_aid : recip),
       .done      (multiply_done),
-      .m_high    (aid)
+      .m_high    (product)
   );
 
   xt_trk_multiply u_steady_multiply (
@@ -385,7 +524,14 @@ module xt_trk_loop #(
   wire signed [ALU_W-1:0] fcw_before_wide = {{(ALU_W - 32) {fcw_before[31]}}, fcw_before};
   wire signed [ALU_W-1:0] fcw_used_wide = {{(ALU_W - 32) {fcw_used[31]}}, fcw_used};
   wire signed [ALU_W-1:0] steady_aid_wide = {{(ALU_W - 33) {steady_aid[32]}}, steady_aid};
-  wire signed [ALU_W-1:0] aid_wide = {{(ALU_W - 33) {aid[32]}}, aid};
+  wire signed [ALU_W-1:0] product_wide = {{(ALU_W - 33) {product[32]}}, product};
+  wire signed [ALU_W-1:0] total_wide = {{(ALU_W - 32) {block_total_reg[31]}}, block_total_reg};
+  wire signed [ALU_W-1:0] pending_wide = {
+    {(ALU_W - PHASE_STEP_W) {block_pending_reg[PHASE_STEP_W-1]}}, block_pending_reg
+  };
+  wire signed [ALU_W-1:0] step_wide = {
+    {(ALU_W - PHASE_STEP_W) {head_step[PHASE_STEP_W-1]}}, head_step
+  };
 
   // Select the adder operands of each step
   reg alu_step;
@@ -403,6 +549,12 @@ module xt_trk_loop #(
     alu_sub   = 1'b0;
     alu_carry = 1'b0;
     case (step_reg)
+      ST_PENDING: begin
+        alu_a     = pending_wide;
+        alu_b     = step_wide;
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
+      end
       ST_GAP_LOW: begin
         alu_a     = {{(ALU_W - HALF_TIME_W) {1'b0}}, head_time[HALF_TIME_W-1:0]};
         alu_b     = {{(ALU_W - HALF_TIME_W) {1'b0}}, ctx_time[HALF_TIME_W-1:0]};
@@ -415,16 +567,21 @@ module xt_trk_loop #(
         alu_sub   = 1'b1;
         alu_carry = !borrow_reg;
       end
-      ST_DPHI: begin
+      ST_PHI: begin
         alu_a     = {{(ALU_W - ANGLE_W) {1'b0}}, angle_reg};
-        alu_b     = {{(ALU_W - ANGLE_W) {1'b0}}, ctx_reg[`XT_CTX_ANGLE]};
+        alu_b     = live_dump ? pending_wide : {ALU_W{1'b0}};
         alu_sub   = 1'b1;
         alu_carry = 1'b1;
       end
-      ST_GATE, ST_FREQ_ABS: begin
-        alu_b     = freq_wide;
-        alu_sub   = freq[31];
-        alu_carry = freq[31];
+      ST_DPHI_STEP: begin
+        alu_a = {{(ALU_W - ANGLE_W) {1'b0}}, angle_reg};
+        alu_b = step_wide;
+      end
+      ST_DPHI: begin
+        alu_a     = scratch_reg;
+        alu_b     = {{(ALU_W - ANGLE_W) {1'b0}}, ctx_reg[`XT_CTX_ANGLE]};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
       ST_WORDS: begin
         alu_a = fcw_before_wide;
@@ -445,6 +602,10 @@ module xt_trk_loop #(
         alu_b     = dphi_scaled;
         alu_shift = {3'd0, log2t};
       end
+      ST_TOTAL: begin
+        alu_a = total_wide;
+        alu_b = pair_dump ? meas_reg : {ALU_W{1'b0}};
+      end
       ST_FREQ_DIFF: begin
         alu_a     = meas_reg;
         alu_b     = freq_wide;
@@ -453,8 +614,18 @@ module xt_trk_loop #(
       end
       ST_FREQ: begin
         alu_a     = freq_wide;
-        alu_b     = use_fll ? scratch_reg : {ALU_W{1'b0}};
-        alu_shift = (head_lane == LANE_HANDOFF) ? {3'd0, cfg_kf} : FREQ_SHIFT;
+        alu_b     = pair_dump ? scratch_reg : {ALU_W{1'b0}};
+        alu_shift = {3'd0, cfg_kf};
+      end
+      ST_PLL_P: begin
+        alu_a     = pll_int_wide;
+        alu_b     = take_reg ? phi_scaled : {ALU_W{1'b0}};
+        alu_shift = integrator_shift_reg;
+      end
+      ST_PLL_F: begin
+        alu_a     = pll_int_wide;
+        alu_b     = pair_dump ? meas_reg : {ALU_W{1'b0}};
+        alu_shift = {3'd0, cfg_kf};
       end
       ST_FREQ_ADD: begin
         alu_a = freq_wide;
@@ -466,19 +637,36 @@ module xt_trk_loop #(
         alu_sub   = 1'b1;
         alu_carry = 1'b1;
       end
-      ST_PLL_P: begin
-        alu_a     = pll_int_wide;
-        alu_b     = use_integrator ? phi_scaled : {ALU_W{1'b0}};
-        alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_ki} + {1'b0, gap_reg};
+      ST_BLOCK_DIFF: begin
+        alu_a     = meas_reg;
+        alu_b     = freq_wide;
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
-      ST_PLL_F: begin
+      ST_BLOCK_FREQ: begin
+        alu_a = freq_wide;
+        alu_b = scratch_reg;
+      end
+      ST_BLOCK_ABS: begin
+        alu_b     = freq_wide;
+        alu_sub   = freq[31];
+        alu_carry = freq[31];
+      end
+      ST_BLOCK_PLL: begin
         alu_a     = pll_int_wide;
-        alu_b     = fll_step ? meas_reg : {ALU_W{1'b0}};
-        alu_shift = {3'd0, kf_select};
+        alu_b     = meas_reg;
+        alu_shift = {3'd0, kf_live};
+      end
+      ST_BLOCK_FLL: begin
+        alu_a     = freq_wide;
+        alu_b     = meas_reg;
+        alu_shift = {3'd0, kf_live};
+        alu_sub   = 1'b1;
+        alu_carry = 1'b1;
       end
       ST_FCW: begin
         alu_a     = pll_int_wide;
-        alu_b     = phi_scaled;
+        alu_b     = live_first ? {ALU_W{1'b0}} : phi_scaled;
         alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kp};
       end
       ST_RATE0: begin
@@ -487,24 +675,12 @@ module xt_trk_loop #(
       end
       ST_RATE_AID: begin
         alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
-        alu_b = aid_wide;
+        alu_b = product_wide;
       end
       ST_RATE_DLL: begin
         alu_a     = {{(ALU_W - RATE_W) {1'b0}}, rate_reg};
         alu_b     = q_scaled;
         alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kd};
-      end
-      ST_IND_DIFF: begin
-        alu_a     = {{(ALU_W - PHASE_ERR_W - 1) {1'b0}}, phi_magnitude};
-        alu_b     = {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_IND: begin
-        alu_a     = live_restart ? {{(ALU_W - PHASE_ERR_W - 1) {1'b0}}, phi_magnitude} :
-            {{(ALU_W - 16) {1'b0}}, ctx_reg[`XT_CTX_IND]};
-        alu_b = live_restart ? {ALU_W{1'b0}} : scratch_reg;
-        alu_shift = FILTER_SHIFT + {3'd0, weight_reg};
       end
       ST_SIG_DIFF: begin
         alu_a     = {{(ALU_W - MAG_W) {1'b0}}, prompt_reg};
@@ -545,6 +721,10 @@ module xt_trk_loop #(
         alu_sub   = 1'b1;
         alu_carry = 1'b1;
       end
+      ST_CPHASE: begin
+        alu_a = {{(ALU_W - 32) {1'b0}}, head_cphase};
+        alu_b = live_dump ? {{(ALU_W - 32) {1'b0}}, block_pending_reg, 16'd0} : {ALU_W{1'b0}};
+      end
       default: alu_step = 1'b0;
     endcase
   end
@@ -562,29 +742,32 @@ module xt_trk_loop #(
     end
   end
 
-  wire signed [ALU_W-1:0] alu_result = operand_a_reg + operand_b_reg + {{(ALU_W - 1) {1'b0}}, carry_reg};
-  wire alu_write = alu_step && phase_reg;
+  assign alu_result = operand_a_reg + operand_b_reg + {{(ALU_W - 1) {1'b0}}, carry_reg};
+  assign alu_write  = alu_step && phase_reg;
 
-  // Update the lock detectors
-  wire carrier_in_lock = (ctx_reg[`XT_CTX_IND] < cfg_pll_thr) &&
-      (freq_mag_reg < {{(FREQ_MAG_W - THR_W) {1'b0}}, cfg_freq_thr});
+  // Pick the step after each adder step
+  reg [STEP_W-1:0] alu_next;
+
+  always @(*) begin
+    case (step_reg)
+      ST_PENDING: alu_next = dump_taken ? ST_GAP_LOW : block_close ? ST_MEASURE : ST_CPHASE;
+      ST_MEAS: alu_next = live_dump ? ST_TOTAL : ST_FREQ_DIFF;
+      ST_TOTAL: alu_next = ST_PLL_P;
+      ST_PLL_P: alu_next = live_dump ? ST_FREQ_ADD : ST_PLL_F;
+      ST_FREQ_SUB: alu_next = block_close ? ST_MEASURE : ST_FCW;
+      ST_BLOCK_FLL: alu_next = dump_taken ? ST_FCW : ST_CPHASE;
+      default: alu_next = step_reg + 1'b1;
+    endcase
+  end
+
+  // Leave the block for the answer, or for the write of a dump left out
+  wire [STEP_W-1:0] after_block = dump_taken ? ST_FCW : ST_CPHASE;
+
+  // Update the code lock detector
   wire code_in_lock = $signed(ctx_reg[`XT_CTX_CN0]) >= $signed(cfg_cn0_thr);
-  wire carrier_lock_next;
-  wire [7:0] carrier_count_next;
-  wire carrier_fell;
   wire code_lock_next;
   wire [7:0] code_count_next;
   wire code_fell;
-
-  xt_trk_lock u_carrier_lock (
-      .lock      (ctx_reg[`XT_CTX_CLOCK]),
-      .count     (ctx_reg[`XT_CTX_CCOUNT]),
-      .in_lock   (carrier_in_lock),
-      .limit     (cfg_lock_count),
-      .lock_next (carrier_lock_next),
-      .count_next(carrier_count_next),
-      .fell      (carrier_fell)
-  );
 
   xt_trk_lock u_code_lock (
       .lock      (ctx_reg[`XT_CTX_KLOCK]),
@@ -596,11 +779,10 @@ module xt_trk_loop #(
       .fell      (code_fell)
   );
 
-  wire unused_carrier_fell = carrier_fell;
-
   // Follow the locks with the state
   // Every dump gets the same rules, including those of a link in state 0 or 4, whose write the
-  // store discards. The last dump of a pass settles the state even when it is left out.
+  // store discards. The last dump of a pass settles the state even when it is left out, and a
+  // left-out dump that closes a block follows the carrier lock that the block decided.
   wire carrier_lock = ctx_reg[`XT_CTX_CLOCK];
   wire code_lock = ctx_reg[`XT_CTX_KLOCK];
   wire pass_end = head_last && (head_lane == LANE_HANDOFF);
@@ -612,7 +794,7 @@ module xt_trk_loop #(
     state_next = old_state;
     if (pass_end) begin
       state_next = code_lock ? `XT_TSTATE_PULL : `XT_TSTATE_LOST;
-    end else if (dump_taken && old_state != `XT_TSTATE_HANDOFF) begin
+    end else if ((dump_taken || closed_reg) && old_state != `XT_TSTATE_HANDOFF) begin
       if (fell_reg) state_next = `XT_TSTATE_LOST;
       else if (old_state == `XT_TSTATE_PULL && carrier_lock) state_next = `XT_TSTATE_TRACK;
       else if (old_state == `XT_TSTATE_TRACK && !carrier_lock) state_next = `XT_TSTATE_PULL;
@@ -643,26 +825,31 @@ module xt_trk_loop #(
           end
         end
         ST_READ: step_reg <= ST_LATCH;
-        ST_LATCH: step_reg <= dump_taken ? ST_GAP_LOW : ST_STATE;
+        ST_LATCH: step_reg <= live_dump ? ST_PENDING : dump_taken ? ST_GAP_LOW : ST_CPHASE;
         ST_LOG_GAP, ST_LOG: begin
           count_reg <= count_reg + 1'b1;
           if (count_reg == 2'd3) step_reg <= step_reg + 1'b1;
         end
-        ST_WEIGHT: step_reg <= ST_GATE;
+        ST_WEIGHT: step_reg <= ST_CORDIC;
         ST_CORDIC: begin
-          if (cordic_ready_reg) step_reg <= ST_DPHI;
+          if (cordic_ready_reg) step_reg <= ST_PHI;
         end
-        ST_MULTIPLY: step_reg <= ST_IND_DIFF;
-        ST_IND: begin
-          if (phase_reg || step_ready) phase_reg <= !phase_reg;
-          if (phase_reg) step_reg <= head_full ? ST_SIG_DIFF : ST_LOCK;
+        ST_MEASURE: step_reg <= scale_one ? ST_BLOCK_DIFF : ST_MEASURE_WAIT;
+        ST_MEASURE_WAIT: begin
+          if (multiply_done) step_reg <= ST_BLOCK_DIFF;
         end
+        ST_SPREAD: step_reg <= scale_one ? ST_BLOCK_FREQ : ST_SPREAD_WAIT;
+        ST_SPREAD_WAIT: begin
+          if (multiply_done) step_reg <= ST_BLOCK_FREQ;
+        end
+        ST_BLOCK_GATE: step_reg <= gate_next ? after_block : ST_BLOCK_PLL;
+        ST_MULTIPLY: step_reg <= head_full ? ST_SIG_DIFF : ST_LOCK;
         ST_LOCK: step_reg <= ST_RATE0;
         ST_STATE: step_reg <= ST_WRITE;
         ST_WRITE: step_reg <= ST_IDLE;
         default: begin
           if (phase_reg || step_ready) phase_reg <= !phase_reg;
-          if (phase_reg) step_reg <= step_reg + 1'b1;
+          if (phase_reg) step_reg <= alu_next;
         end
       endcase
     end
@@ -678,20 +865,34 @@ module xt_trk_loop #(
     if (step_reg == ST_LOG_GAP && count_reg == 2'd2) count_exp_reg <= log_exp[3:0];
     if (step_reg == ST_LOG_GAP && count_reg == 2'd3) elapsed_exp_reg <= log_exp;
     if (step_reg == ST_WEIGHT) begin
-      weight_reg <= log2t - count_exp_reg;
       base_shift_reg <= {1'b0, log2t} + {1'b0, log2t - count_exp_reg};
       gap_reg <= (head_first && elapsed_exp_reg > {2'd0, log2t}) ?
           elapsed_exp_reg - {2'd0, log2t} : {EXP_W{1'b0}};
     end
   end
 
-  // Count down to the first settled dump of a live slot, dump 2 + g
+  // Form the integrator shift while the CORDIC runs, and the integrator condition after phi
+  always @(posedge clk) begin
+    if (step_reg == ST_CORDIC) begin
+      integrator_shift_reg <= slot_rate ?
+          {2'd0, base_shift_reg} + {1'b0, gap_reg} + {3'd0, sched} :
+          {2'd0, base_shift_reg} + {3'd0, cfg_ki};
+    end
+    if (step_reg == ST_DPHI_STEP) take_reg <= use_integrator;
+  end
+
+  // Wait out the second dump of a live slot, and mark a slot after a gap or without a first term
   always @(posedge clk) begin
     if (!rst_n) begin
-      settle_wait_reg <= {EXP_W{1'b0}};
+      settle_wait_reg <= 1'b1;
+      gapped_reg <= 1'b1;
     end else if (write_now && live_dump) begin
-      if (head_first) settle_wait_reg <= gap_reg + SETTLE_FIRST;
-      else if (!head_settled) settle_wait_reg <= settle_wait_reg - 1'b1;
+      if (head_first) begin
+        settle_wait_reg <= 1'b1;
+        gapped_reg <= dump_left_out || (gap_reg != {EXP_W{1'b0}});
+      end else begin
+        settle_wait_reg <= 1'b0;
+      end
     end
   end
 
@@ -709,15 +910,22 @@ module xt_trk_loop #(
   always @(posedge clk) begin
     if (alu_write) begin
       case (step_reg)
+        ST_PHI: phi_reg <= alu_result[PHASE_ERR_W-1:0];
         ST_DPHI: dphi_reg <= alu_result[PHASE_ERR_W-1:0];
-        ST_WORDS, ST_WORDS_PLL, ST_HALF, ST_FREQ_DIFF, ST_FREQ_ADD: scratch_reg <= alu_result;
+        ST_DPHI_STEP, ST_WORDS, ST_WORDS_PLL, ST_HALF: scratch_reg <= alu_result;
+        ST_FREQ_DIFF, ST_FREQ_ADD, ST_BLOCK_DIFF: scratch_reg <= alu_result;
         ST_MEAS: meas_reg <= alu_result;
-        ST_GATE, ST_FREQ_ABS: freq_mag_reg <= alu_result[FREQ_MAG_W-1:0];
+        ST_BLOCK_ABS: freq_mag_reg <= alu_result[FREQ_MAG_W-1:0];
         ST_SIG_DIFF: sig_diff_reg <= alu_result;
-        ST_IND_DIFF, ST_SIG_ABS, ST_DEV_DIFF, ST_CN0_LOG: scratch_reg <= alu_result;
+        ST_SIG_ABS, ST_DEV_DIFF, ST_CN0_LOG: scratch_reg <= alu_result;
         default: ;
       endcase
     end
+
+    // Keep the block's mean in place of the pair's measurement, and the scaled indicator step
+    if (step_reg == ST_MEASURE && scale_one) meas_reg <= total_wide;
+    if (step_reg == ST_MEASURE_WAIT && multiply_done) meas_reg <= product_wide;
+    if (step_reg == ST_SPREAD_WAIT && multiply_done) scratch_reg <= product_wide;
   end
 
   // Update the context in place
@@ -726,28 +934,44 @@ module xt_trk_loop #(
     if (step_reg == ST_LATCH) ctx_reg <= ctx_rd_data;
     if (alu_write) begin
       case (step_reg)
-        ST_PLL_P, ST_PLL_F: ctx_reg[`XT_CTX_PLL_INT] <= alu_result[31:0];
-        ST_FREQ, ST_FREQ_SUB: ctx_reg[`XT_CTX_FREQ] <= alu_result[31:0];
+        ST_PLL_P, ST_PLL_F, ST_BLOCK_PLL: ctx_reg[`XT_CTX_PLL_INT] <= alu_result[31:0];
+        ST_FREQ, ST_FREQ_SUB, ST_BLOCK_FREQ, ST_BLOCK_FLL:
+        ctx_reg[`XT_CTX_FREQ] <= alu_result[31:0];
         ST_RATE0: ctx_reg[`XT_CTX_RATE0] <= alu_result[RATE_W-1:0];
-        ST_IND: ctx_reg[`XT_CTX_IND] <= alu_result[15:0];
         ST_SIG: ctx_reg[`XT_CTX_SIG] <= alu_result[35:0];
         ST_DEV: ctx_reg[`XT_CTX_DEV] <= alu_result[35:0];
         ST_CN0: ctx_reg[`XT_CTX_CN0] <= alu_result[15:0];
+        ST_CPHASE: ctx_reg[`XT_CTX_CPHASE] <= alu_result[31:0];
         default: ;
       endcase
     end
-    if (step_reg == ST_LOCK) begin
+
+    // Step the slot-rate schedule, or shut the gate on a carried phase past 3/16 cycle
+    if (alu_write && step_reg == ST_PLL_P && slot_rate) begin
+      if (take_reg) begin
+        ctx_reg[`XT_CTX_SCHED] <= sched_next;
+      end else if (gate) begin
+        ctx_reg[`XT_CTX_GATE]  <= 1'b0;
+        ctx_reg[`XT_CTX_SCHED] <= 4'd0;
+      end
+    end
+
+    // Count the block, move the gate and decide carrier lock
+    if (step_reg == ST_BLOCK_GATE) begin
+      ctx_reg[`XT_CTX_SLOTS]  <= slots_next;
+      ctx_reg[`XT_CTX_GATE]   <= gate_next;
       ctx_reg[`XT_CTX_CLOCK]  <= carrier_lock_next;
       ctx_reg[`XT_CTX_CCOUNT] <= carrier_count_next;
-      if (head_full) begin
-        ctx_reg[`XT_CTX_KLOCK]  <= code_lock_next;
-        ctx_reg[`XT_CTX_KCOUNT] <= code_count_next;
-      end
+      if (gate && !gate_next) ctx_reg[`XT_CTX_SCHED] <= 4'd0;
+    end
+
+    if (step_reg == ST_LOCK && head_full) begin
+      ctx_reg[`XT_CTX_KLOCK]  <= code_lock_next;
+      ctx_reg[`XT_CTX_KCOUNT] <= code_count_next;
     end
     if (step_reg == ST_STATE) begin
       ctx_reg[`XT_CTX_CHIP] <= head[`XT_DUMP_CHIP];
       ctx_reg[`XT_CTX_FRAC] <= head[`XT_DUMP_FRAC];
-      ctx_reg[`XT_CTX_CPHASE] <= head[`XT_DUMP_CPHASE];
       ctx_reg[`XT_CTX_TIME] <= head_time;
       ctx_reg[`XT_CTX_STATE] <= state_next;
       ctx_reg[`XT_CTX_GEN] <= head[`XT_DUMP_GEN];
@@ -757,7 +981,7 @@ module xt_trk_loop #(
       if (dump_left_out && skipped != SKIP_MAX) begin
         ctx_reg[`XT_CTX_SKIPPED] <= skipped + 1'b1;
       end
-      if (head_lane != LANE_HANDOFF) ctx_reg[`XT_CTX_COARSE] <= 1'b0;
+      if (live_dump) ctx_reg[`XT_CTX_COARSE] <= 1'b0;
 
       // Leave a pass without carrier lock, to be earned again across the slot gaps
       if (pass_end && code_lock) begin
@@ -767,14 +991,9 @@ module xt_trk_loop #(
     end
   end
 
-  // Keep the integrator as read, the gates and the answer of a full dump
-  // The gates compare the magnitude that the adder formed in the step before the CORDIC wait.
+  // Keep the integrator as read and the answer of a full dump
   always @(posedge clk) begin
     if (step_reg == ST_LATCH) pll_old_reg <= ctx_rd_data[`XT_CTX_PLL_INT];
-    if (step_reg == ST_CORDIC) begin
-      gated_reg <= freq_mag_reg < {{(FREQ_MAG_W - THR_W + 1) {1'b0}}, cfg_freq_thr[THR_W-1:1]};
-      fll_gated_reg <= freq_mag_reg < {{(FREQ_MAG_W - THR_W + 2) {1'b0}}, cfg_freq_thr[THR_W-1:2]};
-    end
     if (alu_write && step_reg == ST_FCW) fcw_reg <= alu_result[31:0];
     if (alu_write && (step_reg == ST_RATE_AID || step_reg == ST_RATE_DLL))
       rate_reg <= alu_result[RATE_W-1:0];
@@ -782,8 +1001,12 @@ module xt_trk_loop #(
 
   // Hold the outcome for the write
   always @(posedge clk) begin
-    if (step_reg == ST_LATCH) fell_reg <= 1'b0;
+    if (step_reg == ST_LATCH) begin
+      fell_reg   <= 1'b0;
+      closed_reg <= 1'b0;
+    end
     if (step_reg == ST_LOCK) fell_reg <= code_fell && head_full;
+    if (step_reg == ST_BLOCK_GATE) closed_reg <= 1'b1;
     if (step_reg == ST_STATE) begin
       lost_reg  <= lost_next;
       log2t_reg <= period_log2;
@@ -810,7 +1033,10 @@ module xt_trk_loop #(
     upd_link[LINK_W-1:0] = link_reg;
   end
 
-  assign m_upd = {log2t_reg, fcw_reg, rate_reg, upd_link};
+  // Answer a live slot's first dump with its phase step
+  wire [PHASE_STEP_W-1:0] answer_step = live_first ? phi_word : {PHASE_STEP_W{1'b0}};
+
+  assign m_upd = {answer_step, log2t_reg, fcw_reg, rate_reg, upd_link};
   assign ho_written = write_now && (head_lane == LANE_HANDOFF);
 
   // Report a loss in the cycle after a write that the store took
