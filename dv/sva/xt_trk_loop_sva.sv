@@ -28,8 +28,12 @@ module xt_trk_loop_sva #(
     input wire                    error_start,
     input wire                    error_done,
     input wire                    multiply_start,
+    input wire                    scale_start,
     input wire                    multiply_done,
-    input wire                    steady_done
+    input wire                    steady_done,
+    input wire [            31:0] block_total_reg,
+    input wire [             4:0] block_pairs_reg,
+    input wire [            15:0] block_pending_reg
 );
 
   localparam LANES = 2;
@@ -37,15 +41,16 @@ module xt_trk_loop_sva #(
   localparam LANE_HANDOFF = 1;
   localparam SHADOW = 4;
   localparam LATENCY = `XT_TRK_LOOP_LATENCY;
-  localparam PHASE_W = 137;
+  localparam PHASE_W = 105;
   localparam AGE_W = 12;
   localparam ERROR_LATENCY = 40;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam STEP_W = `XT_TRK_STEP_W;
+  localparam [4:0] BLOCK_PAIRS = `XT_TRK_BLOCK_PAIRS;
+  localparam [3:0] SLOTS_MAX = `XT_TRK_SLOTS_MAX;
 
   function automatic [PHASE_W-1:0] dump_phases(input [`XT_DUMP_W-1:0] dump);
-    dump_phases = {
-      dump[`XT_DUMP_TIME], dump[`XT_DUMP_CPHASE], dump[`XT_DUMP_FRAC], dump[`XT_DUMP_CHIP]
-    };
+    dump_phases = {dump[`XT_DUMP_TIME], dump[`XT_DUMP_FRAC], dump[`XT_DUMP_CHIP]};
   endfunction
 
   function automatic [2:0] capacity(input integer lane);
@@ -53,10 +58,7 @@ module xt_trk_loop_sva #(
   endfunction
 
   wire [PHASE_W-1:0] write_phases = {
-    ctx_wr_data[`XT_CTX_TIME],
-    ctx_wr_data[`XT_CTX_CPHASE],
-    ctx_wr_data[`XT_CTX_FRAC],
-    ctx_wr_data[`XT_CTX_CHIP]
+    ctx_wr_data[`XT_CTX_TIME], ctx_wr_data[`XT_CTX_FRAC], ctx_wr_data[`XT_CTX_CHIP]
   };
 
   // Shadow of each lane's entries in arrival order
@@ -249,15 +251,119 @@ module xt_trk_loop_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_wr_valid |-> ctx_wr_data[`XT_CTX_ANGLE_VALID] == !dump_left_out);
 
-  // Keep the frequency indicator plus the integrator where no pair was measured
+  wire pass_end = served_lane_reg == LANE_HANDOFF && served[`XT_DUMP_LAST];
+
+  // Shadow the live block's pairs, cleared by a slot's first dump and by a closing block
+  reg [4:0] pairs_reg;
+  wire served_live = served_lane_reg == LANE_LIVE;
+  wire served_first = served[`XT_DUMP_FIRST];
+  wire read_pair = read_ctx_reg[`XT_CTX_ANGLE_VALID] && !served_first && served_full;
+  wire [4:0] pairs_counted = served_first ? 5'd0 : pairs_reg + {4'd0, read_pair};
+  wire block_closes = served_live && pairs_counted != 5'd0 &&
+      (served[`XT_DUMP_LAST] || pairs_counted == BLOCK_PAIRS);
+
+  always @(posedge clk) begin
+    if (!rst_n) pairs_reg <= 5'd0;
+    else if (ctx_wr_valid && busy_reg && served_live)
+      pairs_reg <= block_closes ? 5'd0 : pairs_counted;
+  end
+
+  // Keep the frequency indicator plus the integrator where neither a pass pair nor a block moved it
   // Every integrator step is taken from the indicator as well, so only a measurement moves the sum.
   wire [31:0] read_sum = read_ctx_reg[`XT_CTX_FREQ] + read_ctx_reg[`XT_CTX_PLL_INT];
   wire [31:0] write_sum = ctx_wr_data[`XT_CTX_FREQ] + ctx_wr_data[`XT_CTX_PLL_INT];
-  wire read_pair = read_ctx_reg[`XT_CTX_ANGLE_VALID] && !served[`XT_DUMP_FIRST] && served_full;
+  wire measured = (read_pair && !served_live) || block_closes;
 
   a_freq_follows_integrator :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_wr_valid && busy_reg && !read_pair |-> write_sum == read_sum);
+      ctx_wr_valid && busy_reg && !measured |-> write_sum == read_sum);
+
+  // Follow the processor's pairs, never above a block
+  a_pairs_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) block_pairs_reg <= BLOCK_PAIRS);
+
+  a_pairs_between_dumps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy_reg |-> block_pairs_reg == pairs_reg && block_pairs_reg < BLOCK_PAIRS);
+
+  // Clear the block at the first live dump, which is never a pair
+  a_first_clears_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && served_live && served_first |->
+      block_pairs_reg == 5'd0 && block_total_reg == 32'd0);
+
+  a_empty_block_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy_reg && block_pairs_reg == 5'd0 |-> block_total_reg == 32'd0);
+
+  // Leave the block alone on the pass
+  wire [52:0] block_now = {block_total_reg, block_pairs_reg, block_pending_reg};
+  reg  [52:0] block_before_reg;
+
+  always @(posedge clk) block_before_reg <= block_now;
+
+  a_pass_keeps_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_reg && !served_live |-> block_now == block_before_reg);
+
+  // Count a slot per closing block, and move the gate, schedule and carrier lock only there,
+  // at a slot-rate dump or at the end of the pass
+  wire [3:0] read_slots = read_ctx_reg[`XT_CTX_SLOTS];
+  wire [3:0] counted_slots = (read_slots == SLOTS_MAX) ? SLOTS_MAX : read_slots + 4'd1;
+
+  a_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg |->
+      ctx_wr_data[`XT_CTX_SLOTS] == (block_closes ? counted_slots : read_slots));
+
+  a_gate_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && !block_closes && !(served_live && served_first && !dump_left_out)
+      |-> ctx_wr_data[`XT_CTX_GATE] == read_ctx_reg[`XT_CTX_GATE] &&
+      ctx_wr_data[`XT_CTX_SCHED] == read_ctx_reg[`XT_CTX_SCHED]);
+
+  a_gate_opens_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && !block_closes |->
+      !(ctx_wr_data[`XT_CTX_GATE] && !read_ctx_reg[`XT_CTX_GATE]));
+
+  a_carrier_lock_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && !block_closes && !pass_end |->
+      ctx_wr_data[`XT_CTX_CLOCK] == read_ctx_reg[`XT_CTX_CLOCK] &&
+      ctx_wr_data[`XT_CTX_CCOUNT] == read_ctx_reg[`XT_CTX_CCOUNT]);
+
+  // Shadow the step that the lane has not applied yet
+  // A slot's first dump clears it and, when the loops take it, sets it to that dump's phase error,
+  // fold(a + step), with the angle a that the dump writes.
+  reg [STEP_W-1:0] pending_shadow_reg;
+  wire [STEP_W-1:0] served_step = served[`XT_DUMP_STEP];
+  wire [STEP_W-1:0] opened = ctx_wr_data[`XT_CTX_ANGLE] + served_step;
+  wire [STEP_W-1:0] pending_next = !served_first ? pending_shadow_reg - served_step :
+      dump_left_out ? -served_step : {opened[STEP_W-2], opened[STEP_W-2:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) pending_shadow_reg <= '0;
+    else if (ctx_wr_valid && busy_reg && served_live) pending_shadow_reg <= pending_next;
+  end
+
+  a_pending_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy_reg |-> block_pending_reg == pending_shadow_reg);
+
+  // Write the carrier phase with the pending step on the live lane
+  wire [31:0] expected_cphase = served[`XT_DUMP_CPHASE] +
+      (served_live ? {pending_next, 16'd0} : 32'd0);
+
+  a_write_cphase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg |-> ctx_wr_data[`XT_CTX_CPHASE] == expected_cphase);
+
+  // Answer a phase step only to a live slot's first dump
+  a_answer_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_upd_valid && busy_reg |->
+      m_upd[`XT_UPD_STEP] == ((served_live && served_first) ? pending_next : '0));
 
   // Report a loss exactly for a taken write that moves a tracked link to state 4
   reg wrote_loss_reg;
@@ -278,7 +384,10 @@ module xt_trk_loop_sva #(
 
   // Change only the phases, time and marks for a dump left out
   // The last dump of a pass also settles the state and the carrier lock.
-  function automatic [`XT_CTX_W-1:0] loop_fields(input [`XT_CTX_W-1:0] ctx, input settled);
+  // A left-out dump that closes a block also moves the indicator, the integrator, the gate and
+  // the carrier lock, and the state after them.
+  function automatic [`XT_CTX_W-1:0] loop_fields(input [`XT_CTX_W-1:0] ctx, input settled,
+                                                 input block);
     loop_fields = ctx;
     loop_fields[`XT_CTX_CHIP] = '0;
     loop_fields[`XT_CTX_FRAC] = '0;
@@ -288,22 +397,27 @@ module xt_trk_loop_sva #(
     loop_fields[`XT_CTX_SKIPPED] = '0;
     loop_fields[`XT_CTX_GEN] = '0;
     loop_fields[`XT_CTX_COARSE] = 1'b0;
-    if (settled) begin
+    if (settled || block) begin
       loop_fields[`XT_CTX_STATE]  = '0;
       loop_fields[`XT_CTX_CLOCK]  = 1'b0;
       loop_fields[`XT_CTX_CCOUNT] = '0;
     end
+    if (block) begin
+      loop_fields[`XT_CTX_PLL_INT] = '0;
+      loop_fields[`XT_CTX_FREQ] = '0;
+      loop_fields[`XT_CTX_SLOTS] = '0;
+      loop_fields[`XT_CTX_GATE] = 1'b0;
+      loop_fields[`XT_CTX_SCHED] = '0;
+    end
   endfunction
-
-  wire pass_end = served_lane_reg == LANE_HANDOFF && served[`XT_DUMP_LAST];
 
   a_left_out_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_wr_valid && dump_left_out |->
       loop_fields(
-      ctx_wr_data, pass_end
+      ctx_wr_data, pass_end, block_closes
   ) == loop_fields(
-      read_ctx_reg, pass_end
+      read_ctx_reg, pass_end, block_closes
   ));
 
   // Print the cycles of every dump from its take to its write
@@ -312,12 +426,12 @@ module xt_trk_loop_sva #(
 
   always @(posedge clk) begin
     if (rst_n && ctx_wr_valid && busy_reg && print_cycles) begin
-      $display(
-          "trk_loop_cycles: link %0d, %0s lane, %0s%0s%0s, count %0d: %0d cycles, %0d from arrival",
-          served[`XT_DUMP_LINK], served_lane_reg ? "handoff" : "live",
-          served_full ? "full" : "short", served[`XT_DUMP_FIRST] ? ", first" : "",
-          dump_left_out ? ", left out" : "", served[`XT_DUMP_COUNT], service_reg + 1'b1,
-          arrival_age_reg[served_lane_reg][0] + 1'b1);
+      $display("trk_loop_cycles: link %0d, %0s lane, %0s%0s%0s%0s, ", served[`XT_DUMP_LINK],
+               served_lane_reg ? "handoff" : "live", served_full ? "full" : "short",
+               served[`XT_DUMP_FIRST] ? ", first" : "", dump_left_out ? ", left out" : "",
+               block_closes ? ", block" : "", "count %0d: %0d cycles, %0d from arrival",
+               served[`XT_DUMP_COUNT], service_reg + 1'b1,
+               arrival_age_reg[served_lane_reg][0] + 1'b1);
     end
   end
 
@@ -349,37 +463,60 @@ module xt_trk_loop_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) m_upd_valid |-> !error_busy_reg);
 
   // Form both aiding products of a dump the loops take before its write
+  // The aiding multiplier first divides a closing block's sum and indicator step, at most two
+  // products of a live dump.
   reg multiply_busy_reg;
+  reg scale_busy_reg;
   reg [1:0] aid_products_reg;
   reg [1:0] steady_products_reg;
+  reg [1:0] scale_products_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       multiply_busy_reg <= 1'b0;
+      scale_busy_reg <= 1'b0;
       aid_products_reg <= 2'd0;
       steady_products_reg <= 2'd0;
+      scale_products_reg <= 2'd0;
     end else begin
-      if (multiply_start) multiply_busy_reg <= 1'b1;
-      else if (multiply_done) multiply_busy_reg <= 1'b0;
+      if (multiply_start || scale_start) begin
+        multiply_busy_reg <= 1'b1;
+        scale_busy_reg <= scale_start;
+      end else if (multiply_done) begin
+        multiply_busy_reg <= 1'b0;
+        scale_busy_reg <= 1'b0;
+      end
       if (ctx_wr_valid) begin
         aid_products_reg <= 2'd0;
         steady_products_reg <= 2'd0;
+        scale_products_reg <= 2'd0;
       end else begin
-        if (multiply_done) aid_products_reg <= aid_products_reg + 2'd1;
+        if (multiply_done && !scale_busy_reg) aid_products_reg <= aid_products_reg + 2'd1;
+        if (multiply_done && scale_busy_reg) scale_products_reg <= scale_products_reg + 2'd1;
         if (steady_done) steady_products_reg <= steady_products_reg + 2'd1;
       end
     end
   end
 
   a_multiply_start :
-  assert property (@(posedge clk) disable iff (!rst_n) multiply_start |-> !multiply_busy_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      multiply_start || scale_start |-> !multiply_busy_reg && !(multiply_start && scale_start));
 
   a_multiply_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) multiply_done == steady_done);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steady_done == (multiply_done && !scale_busy_reg));
+
+  a_scale_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scale_start |-> busy_reg && served_live && scale_products_reg < 2'd2);
 
   a_products_before_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_wr_valid |-> aid_products_reg == {1'b0, !dump_left_out} &&
       steady_products_reg == {1'b0, !dump_left_out} && !multiply_busy_reg);
+
+  a_scale_only_for_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && !block_closes |-> scale_products_reg == 2'd0);
 
 endmodule
