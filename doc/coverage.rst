@@ -224,7 +224,7 @@ catches a line number left behind by an edit of the file.
    * - ``xt_seq_excise.v:172`` default
      - Default arm of the excision stage's state case. Encodings 5 to 7
        are never loaded.
-   * - ``xt_trk_strobe.v:135`` default
+   * - ``xt_trk_strobe.v:137`` default
      - Default arm of the record phase case. Code 7 is never loaded.
    * - ``xt_excise_window_rom.v:522`` default
      - Default arm of the generated window table, which has an item for
