@@ -7,7 +7,8 @@ second review of the same plan added the cases from R12 on, and a review of
 the rewritten tracking plan added T1 to T5. A second review of the
 tracking plan, after the first tracker build, added T6 to T12. Reviews of
 the carrier loop for the slot schedule and of interference excision added
-T13 to T16 and E1 to E5. Each row gives the failing case, its severity, the
+T13 to T16 and E1 to E5, and the review of the slot-rate carrier loop
+T17 to T21. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. A row whose test does not exist yet says so.
 
 Severity is *high* where the block would give a wrong result or never
@@ -319,49 +320,110 @@ performance only.
      - high
      - The FLL measures the integrator's error from every pair of full
        dumps of a run, in every state, adding back the phase that the
-       lane's carrier words advanced beyond the integrator. The indicator
-       ``freq`` in the context moves by 1/16 of each measurement, and every
-       integrator step is taken from it in the same update.
-     - ``trk_eight_links_m10db`` and ``trk_two_links_m10db`` (reset
-       settings, records equal to the model, both still listed known
-       failures); the settings study prints the state changes of every
-       link.
+       lane's carrier words and phase steps advanced beyond the
+       integrator. Every integrator step is taken from the indicator
+       ``freq`` in the same update, and a live slot moves it once per block
+       of pairs.
+     - ``trk_eight_links_m10db``, ``trk_two_links_m10db`` and
+       ``trk_eight_links_hold100_m10db`` (records equal to the model, state
+       changes printed per link); the settings study prints every link's
+       state changes.
    * - T14
      - One FLL gain served the handoff pass and the live slots. At ``kf``
        of 2 and ``T_pull`` of 1,024 a slot's three pairs added 3.8e-6 rms
        to the integrator, 0.12 cycle over the gap, and links took up to 338
        slots to reach track.
      - medium
-     - ``TRK_GAINS`` has a live pull-in gain ``kf_live`` and a track gain
-       ``kf_track``. The pass keeps ``kf``. Inside the first-dump gate,
-       half of ``TRK_FREQ_THR``, the live FLL drops to ``kf_track``.
-     - ``trk_eight_links_m10db`` and ``trk_pullin_period_*`` (pull-in at
-       each legal ``T_pull`` in the slot schedule at -10 dB, all listed
-       known failures) and ``trk_pullin_steps_*`` (passing).
+     - The pass keeps ``kf`` per pair. The live FLL steps once per block by
+       the block's mean measurement at ``kf_live``, and takes no step at
+       all inside the first-dump gate.
+     - ``trk_pullin_period_*`` and ``trk_eight_links_pullin_*`` (pull-in
+       at live periods of 256 to 4,096 in the slot schedule at -10 dB) and
+       ``trk_pullin_steps_*``.
    * - T15
      - The context store had no room for the indicator: eight contexts of
        507 bits took 4,056 of the 4,096 bits that stay out of the RAM
        wrapper.
      - medium
-     - The answer fields ``rate`` and ``fcw`` go to the lane and are no
-       longer stored, which leaves 473 bits a context with the 32-bit
-       indicator, 3,784 for eight. The specification lists every field.
-     - ``tools/synth_unit.sh xt_trk``: the store synthesizes to 3,784
-       flops and no macro, in 82,550 cells for the unit.
+     - The answer fields ``rate`` and ``fcw`` go to the lane and are not
+       stored, and the phase-lock filter ``ind`` is gone. A context holds
+       466 bits with the indicator, its block count, the gate and the gain
+       schedule, 3,728 for eight. The specification lists every field.
+     - ``make pnr UNIT=xt_trk_ctx``: the store is laid out in flops with
+       no macro.
    * - T16
      - A false lock at a multiple of ``1/(2G)`` was not cleared within the
        lock count, because the indicator takes several slots to grow.
      - high
-     - Carrier lock needs ``|freq|`` below ``TRK_FREQ_THR``. The
-       specification states the measured bounds for one and two alias
-       spacings (section Thresholds and noise).
-     - ``trk_false_lock_one_spacing``, ``trk_false_lock_two_spacings``
-       (noise-free, passing), ``trk_false_lock_one_spacing_m10db``,
+     - Carrier lock needs the gate, which shuts when ``|freq|`` passes
+       ``TRK_FREQ_THR``. The specification states the measured bounds for
+       one and two alias spacings (section Slot schedule at the reset
+       settings).
+     - ``trk_false_lock_one_spacing``, ``trk_false_lock_two_spacings``,
+       ``trk_false_lock_one_spacing_m10db``,
        ``trk_false_lock_two_spacings_m10db`` and
-       ``trk_freq_step_three_spacings`` (at -10 dB, carrier lock cleared
-       after 1 slot and track regained, listed known failures because a
-       link does not hold track for the slots the test asks);
-       ``dv/model/trk_schedule_study.py false-lock`` measures the bounds.
+       ``trk_freq_step_three_spacings``; ``dv/model/trk_schedule_study.py
+       false-lock`` measures the bounds.
+   * - T17
+     - The handoff pass left a stale indicator. At ``N`` of 1,024 the pass
+       left the integrator about 4.6e-5 off while the indicator read near
+       zero, and a link left one spacing off read inside the threshold in
+       its first slots, so a lock count of three granted a false lock.
+     - high
+     - The pass context has ``slots`` of 0, so the first live block
+       replaces the indicator, which then moves at ``1/slots`` to a floor.
+       The gate and carrier lock stay off until ``slots`` reaches
+       ``n_min``.
+     - ``trk_handoff_alias_n1024_m10db`` (handoffs left zero, one and two
+       spacings off at -10 dB, no carrier lock at a wrong alias, the
+       indicator printed per slot).
+   * - T18
+     - The first-dump gate flickered on noise. With the gate at one
+       threshold a locked link shut it in 3 to 10 % of slots, and each
+       closure restarted the gain schedule and let the FLL step.
+     - medium
+     - The gate opens at half of ``TRK_FREQ_THR`` and shuts only above it,
+       and the indicator's floor gain is 1/15, so its noise is 5.6 standard
+       deviations inside the threshold. The schedule and the FLL restart
+       only on a closure.
+     - ``trk_eight_links_hold100_m10db`` (eight links held for 100 slots
+       after track, gate closures and lock losses counted, none allowed);
+       the settings study counts them over 128 links.
+   * - T19
+     - A short slot removed only part of the carried phase. At ``T`` of
+       1,024 in a 4,500-sample slot about 0.41 of it was left at the slot
+       end, and a slot of two periods never converged.
+     - high
+     - The answer to a slot's first dump is a carrier phase step of minus
+       its phase error, applied by the lane in period 2 or added to the
+       written phase when the slot ends first, and the slot's later dumps
+       are referred to it.
+     - ``trk_eight_links_pullin_256_m10db``,
+       ``trk_eight_links_pullin_1024_three_periods_m10db``,
+       ``trk_eight_links_pullin_4096_m10db``, ``trk_uneven_slots_m10db``
+       and ``trk_eight_links_pullin_256_three_periods_m10db`` (slots just
+       over three periods); the unit tests compare every dump's step.
+   * - T20
+     - At a pull-in period of 256 the indicator, moved per pair, could not
+       tell an alias: the gate was shut in about 55 % of slots at the true
+       frequency, and a link one spacing off passed in about 12 %.
+     - medium
+     - The indicator moves once per block by the block's mean measurement,
+       so its noise does not depend on the period.
+     - ``trk_pullin_period_256`` to ``_4096`` (two links) and
+       ``trk_eight_links_pullin_*`` (eight links).
+   * - T21
+     - A slot shorter than three periods gives no frequency measurement.
+       At ``T_pull`` of 4,096 in a 4,500-sample slot no pair forms, and at
+       2,048 the only pair comes from two periods on the stored state.
+     - medium
+     - A period must fit at least three times in its slot, a programming
+       rule in the specification with the behaviour of a slot without a
+       pair (no indicator move, no FLL step, no carrier lock decision, the
+       phase step kept).
+     - ``trk_pullin_period_2048`` and ``trk_pullin_period_4096`` (slots of
+       three periods or more) and ``trk_slots_without_pair_m10db`` (slots
+       of fewer than two full dumps against the stated behaviour).
    * - E1
      - The inverse output cannot be packed into the capture as it streams.
        At N = 4,096 the four samples of one capture word leave the engine

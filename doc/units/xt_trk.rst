@@ -348,8 +348,8 @@ The processor reads the link's context and settings as they stand when it
 takes the dump, and writes the context with the dump's ``gen`` when it
 finishes. The dumps of one run therefore each see the write of the one
 before. A dump that the loops take is written 89 cycles after the processor
-takes it (``trk_pass_beside_live_nk16384`` prints it), and a dump left out
-4 cycles after. Every dump is answered within
+takes it, and a dump that closes a block 135 to 168 cycles after
+(``trk_pass_beside_live_nk16384`` prints both). Every dump is answered within
 512 cycles of its arrival in the queue, so a live period of 256 samples at
 the 40 MS/s input never waits for its answer.
 
