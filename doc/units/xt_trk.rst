@@ -657,10 +657,12 @@ Programming rules
 
 A link's pull-in and tracking periods must each fit at least three times
 in its slot. A slot that holds fewer than two full dumps forms no pair:
-its block never closes, so it moves neither ``freq`` nor ``slots``, takes
-no FLL step and makes no carrier lock decision. Its first dump still
+its block never closes, so no measurement moves ``freq`` or ``slots``, it
+takes no FLL step and makes no carrier lock decision. Its first dump still
 answers with its phase step (written into ``cphase`` if the slot ends
-first) and, inside the gate, the slot-rate term. A link whose every slot
+first) and, inside the gate, the slot-rate term, which is taken from
+``freq`` as every integrator step is. A slot of exactly two full periods
+has one pair and closes a block. A link whose every slot
 is like that keeps the frequency that its pass left and never reaches
 carrier lock. With two full dumps the one pair comes from periods that
 both run on the stored state, which is why three are required. A long
