@@ -361,10 +361,12 @@ where ``min_shift`` is ``TRK_PERIODS[19:16]`` (reset 2, a quarter of the
 period) and ``t`` is that of the dump's period. In hardware the test is
 ``count >> max(0, t - min_shift)`` equal to zero. A ``min_shift`` of 0
 leaves out every short dump, and a full dump is never left out. A dump left
-out writes ``chip``, ``frac``, ``cphase`` and ``time`` from the dump,
-clears ``angle_valid``, increments ``skipped`` (saturating at 255) and
-changes nothing else, so its samples advance the phases but do not reach
-the filters, the lock detectors or the C/N0 estimate.
+out writes ``chip``, ``frac``, ``cphase`` and ``time`` from the dump (a
+live dump adds ``pending << 16`` to ``cphase``), clears ``angle_valid`` and
+increments ``skipped`` (saturating at 255), so its samples advance the
+phases but do not reach the filters or the C/N0 estimate. A left-out live
+dump that ends its slot also closes the open block (see Blocks and the
+frequency indicator).
 
 Every other dump, full or short, runs the steps below and then writes the
 phases and time from the dump, together with every field it computed.
