@@ -25,10 +25,11 @@ OFF, HANDOFF, PULL, TRACK, LOST = 0, 1, 2, 3, 4
 GEN_MASK = 15
 RECORD_TYPE = 0x54
 
-# Reset values of TRK_PERIODS, TRK_GAINS, TRK_PLL_THR, TRK_LOCK_COUNT and TRK_FREQ_THR
+# Reset values of TRK_PERIODS, TRK_GAINS, TRK_PLL_THR, TRK_CN0_THR, TRK_LOCK_COUNT and TRK_FREQ_THR
 RESET_PERIODS = 0x00020A0A
 RESET_GAINS = 0x12340202
 RESET_PLL_THR = 0x1000
+RESET_CN0_THR = 0xFFA8FFA0
 RESET_LOCK_COUNT = 0x3308
 RESET_FREQ_THR = 0xF6007482
 
@@ -48,8 +49,8 @@ def signed(value, width):
 class Settings:
     """Committed tracking settings of one link, decoded from the register words."""
 
-    def __init__(self, periods=RESET_PERIODS, gains=RESET_GAINS, aid=0, pll_thr=RESET_PLL_THR, cn0_thr=0xFFA0,
-                 lock_count=RESET_LOCK_COUNT, freq_thr=RESET_FREQ_THR):
+    def __init__(self, periods=RESET_PERIODS, gains=RESET_GAINS, aid=0, pll_thr=RESET_PLL_THR,
+                 cn0_thr=RESET_CN0_THR, lock_count=RESET_LOCK_COUNT, freq_thr=RESET_FREQ_THR):
         self.periods = periods
         self.gains = gains
         self.t = max(10, periods & 15)
@@ -65,7 +66,10 @@ class Settings:
         self.ks = (gains >> 20) & 15
         self.aid = aid & MASK32
         self.pll_thr = pll_thr & MASK16
+        # Code lock thresholds: [15:0] on the tracking period, [31:16] in the pass and in pull-in
+        self.cn0_word = cn0_thr & MASK32
         self.cn0_thr = signed(cn0_thr, 16)
+        self.cn0_pull = signed(cn0_thr >> 16, 16)
         self.lock_count = max(1, lock_count & 0xFF)
         self.gain_run = max(1, (lock_count >> 8) & 15)
         self.lose_run = max(1, (lock_count >> 12) & 15)
@@ -78,12 +82,16 @@ class Settings:
             return t_pass
         return self.t if state == TRACK else self.t_pull
 
+    def code_threshold(self, state):
+        """Code lock threshold of a full dump taken in a state: the pull-in one in the pass and in pull-in."""
+        return self.cn0_thr if state == TRACK else self.cn0_pull
+
     def __repr__(self):
         return ("Settings(t=%d, t_pull=%d, min_shift=%d, kd=%d, kp=%d, ki=%d, kf=%d, kf_live=%d, ks=%d, aid=%d, "
-                "pll_thr=%d, cn0_thr=%d, count=%d, runs=%d/%d, freq_thr=%d, n_min=%d, n_floor=%d)" % (
+                "pll_thr=%d, cn0_thr=%d/%d, count=%d, runs=%d/%d, freq_thr=%d, n_min=%d, n_floor=%d)" % (
                     self.t, self.t_pull, self.min_shift, self.kd, self.kp, self.ki, self.kf, self.kf_live,
-                    self.ks, self.aid, self.pll_thr, self.cn0_thr, self.lock_count, self.gain_run, self.lose_run,
-                    self.freq_thr, self.n_min, self.n_floor))
+                    self.ks, self.aid, self.pll_thr, self.cn0_pull, self.cn0_thr, self.lock_count, self.gain_run,
+                    self.lose_run, self.freq_thr, self.n_min, self.n_floor))
 
 
 # Context
@@ -485,7 +493,8 @@ def loop(ctx, dump, settings, block=None):
             out.dev = (ctx.dev + ((abs(mp - ctx.sig) - ctx.dev) >> 3)) & MASK36
         out.cn0 = signed(2 * lg(out.sig) - 2 * lg(out.dev) - 16 * t, 16)
         out.code_lock, out.code_count, _ = update_lock(ctx.code_lock, ctx.code_count,
-                                                       out.cn0 >= settings.cn0_thr, settings.lock_count)
+                                                       out.cn0 >= settings.code_threshold(ctx.state),
+                                                       settings.lock_count)
     terms = {"block": False}
     # Close the block at the slot end or at its sixteenth pair, and open the next one at this dump
     if live and (dump["last"] or block.pairs == BLOCK_PAIRS) and block.pairs:
