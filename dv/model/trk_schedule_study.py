@@ -13,15 +13,14 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_trk_float import phase_error  # noqa: E402
-from xt_trk_model import (LOST, MASK32, PULL, RESET_FREQ_THR, RESET_GAINS, RESET_LOCK_COUNT,  # noqa: E402
-                          RESET_PERIODS, RESET_PLL_THR, TRACK, Settings, Tracker, handoff_context, signed,
-                          steady_rate)
+from xt_trk_model import (LOST, MASK32, PULL, RESET_CN0_THR, RESET_FREQ_THR, RESET_GAINS,  # noqa: E402
+                          RESET_LOCK_COUNT, RESET_PERIODS, RESET_PLL_THR, TRACK, Settings, Tracker, handoff_context,
+                          signed, steady_rate)
 from xt_trk_signal import TrackSignal, generate  # noqa: E402
 
 FRAME = 36000
 SLOT = 4500
 REQUANT_SHIFT = 4
-RESET_CN0_THR = 0xFFA0
 # Gains of the studies at -10 dB
 NOISE_GAINS = RESET_GAINS
 # Code Doppler per carrier cycle, a 20 Mchip/s code on a 2 GHz carrier
@@ -33,6 +32,11 @@ HOLD_SLOTS = 20
 # Settings of one long slot: code lock after 2 dumps, carrier lock after one agreeing block, gate from block 2
 LONG_LOCK_COUNT = 0x1102
 LONG_FREQ_THR = (RESET_FREQ_THR & ~0x0F000000) | (2 << 24)
+
+
+def both_thresholds(value):
+    """TRK_CN0_THR word with one code lock threshold for pull-in and track."""
+    return ((value & 0xFFFF) << 16) | (value & 0xFFFF)
 
 
 def link_code(link):
@@ -325,7 +329,7 @@ def study_pull(args, gains=RESET_GAINS, t_pull=10, slot=SLOT, frame=FRAME, round
             for sign in (1, -1):
                 # Move the code lock threshold with the pull-in period, as the noise level of cn0 moves
                 settings = make_settings(periods=(2 << 16) | (t_pull << 8) | 10, gains=gains,
-                                         cn0_thr=(RESET_CN0_THR - 16 * (t_pull - 10)) & 0xFFFF)
+                                         cn0_thr=both_thresholds(signed(RESET_CN0_THR, 16) - 16 * (t_pull - 10)))
                 links = make_links(1, 96.0, log2k=log2k, seed=args.seed + log2n + 4 * log2k, settings=settings)
                 link = links[0]
                 tracker = Tracker()
@@ -366,7 +370,8 @@ def study_long(args, gains=RESET_GAINS, t_pull=12, slot=400_000, gap=0):
                 # Commit the lower code lock threshold that the longer period needs, and lock decisions that
                 # fit the six blocks of 16 pairs of the slot
                 settings = make_settings(periods=(2 << 16) | (t_pull << 8) | 10, gains=gains,
-                                         cn0_thr=RESET_CN0_THR - 16 * (t_pull - 10), lock_count=LONG_LOCK_COUNT,
+                                         cn0_thr=both_thresholds(signed(RESET_CN0_THR, 16) - 16 * (t_pull - 10)),
+                                         lock_count=LONG_LOCK_COUNT,
                                          freq_thr=LONG_FREQ_THR)
                 link = make_links(1, 96.0, log2k=log2k, seed=args.seed + log2n + 4 * log2k, settings=settings)[0]
                 tracker = Tracker()
@@ -395,12 +400,15 @@ def noise_context(code, log2k, settings, state):
 
 
 def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
-    """C/N0 and indicator on noise alone, and dumps to code lock loss when the signal disappears."""
-    print("noise alone: C/N0 estimate and indicator at the reset settings (t and t_pull from 8 to 12)")
+    """C/N0 and indicator on noise alone at every pull-in period, against both code lock thresholds."""
+    reset = make_settings()
+    print("noise alone: C/N0 estimate and indicator at the reset settings (t from 8 to 12), code lock thresholds "
+          "%d in pull-in and %d in track" % (reset.cn0_pull, reset.cn0_thr))
     worst = -1 << 15
-    for t in (8, 10, 12):
+    for t in (8, 9, 10, 11, 12):
         for sigma in sigmas:
-            settings = make_settings(periods=(2 << 16) | (t << 8) | max(10, t), gains=gains, cn0_thr=0x8000)
+            settings = make_settings(periods=(2 << 16) | (t << 8) | max(10, t), gains=gains,
+                                     cn0_thr=both_thresholds(0x8000))
             tracker = Tracker()
             tracker.set_settings(0, settings)
             code = link_code(0)
@@ -418,14 +426,16 @@ def study_noise(args, sigmas=(8.0, 30.0, 90.0), gains=RESET_GAINS):
                 values.append(signed(ctx.cn0, 16))
                 inds.append(ctx.gate)
                 freqs.append(abs(signed(ctx.freq, 32)))
-            values = values[20:]
-            worst = max(worst, max(values))
-            above = np.mean(np.array(values) >= signed(RESET_CN0_THR, 16)) * 100
+            values = np.array(values[20:])
+            worst = max(worst, int(values.max()))
+            above_pull = np.mean(values >= reset.cn0_pull) * 100
+            above = np.mean(values >= reset.cn0_thr) * 100
             below = np.mean(np.array(freqs[20:]) < RESET_FREQ_THR) * 100
-            print("  t %2d, sigma %5.1f LSB: cn0 mean %.1f, highest %d, %.1f %% at or above %d; ind mean %.0f, lowest "
-                  "%d (TRK_PLL_THR %d); |freq| median %.0f, %.1f %% below TRK_FREQ_THR" % (
-                      t, sigma, np.mean(values), max(values), above, signed(RESET_CN0_THR, 16), np.mean(inds[20:]),
-                      min(inds[20:]), 0x800, np.median(freqs[20:]), below), flush=True)
+            print("  t %2d, sigma %5.1f LSB: cn0 mean %.1f (30 - 16t is %d), highest %d, %.1f %% at or above %d, "
+                  "%.1f %% at or above %d; ind mean %.0f, lowest %d; |freq| median %.0f, %.1f %% below "
+                  "TRK_FREQ_THR" % (
+                      t, sigma, np.mean(values), 30 - 16 * t, values.max(), above_pull, reset.cn0_pull, above,
+                      reset.cn0_thr, np.mean(inds[20:]), min(inds[20:]), np.median(freqs[20:]), below), flush=True)
     print("noise alone: highest C/N0 estimate %d" % worst)
     return worst
 
@@ -482,6 +492,70 @@ def study_disappear(args, cn0_thr, lock_count=RESET_LOCK_COUNT, gains=RESET_GAIN
             was["state"], was["cn0"], count, state), flush=True)
     print("signal disappears: code lock lost within %d full dumps" % worst)
     return worst
+
+
+# Slots with the signal before it vanishes in the pull-in loss study, and the dumps allowed after it
+VANISH_AFTER = 3
+VANISH_DUMPS = 96
+
+
+def vanish_trial(task):
+    """One link at -10 dB pulling in whose signal vanishes; returns full dumps to code lock loss, or None."""
+    seed, t_pull, word, rounds = task
+    settings = make_settings(periods=(2 << 16) | (t_pull << 8) | 10, cn0_thr=word)
+    link = make_links(8, 32.0, snr_db=-10.0, seed=seed, settings=settings)[3]
+    tracker = Tracker()
+    start = 1_000_000
+    rng = np.random.default_rng(seed + 100)
+    hand_off(tracker, link, start - FRAME + 3 * (FRAME // 8), fcw_error=int(rng.uniform(-1, 1) * 1e-4 * 2 ** 32))
+    for r in range(VANISH_AFTER):
+        serve(tracker, link, SLOT, start + r * FRAME + 3 * (FRAME // 8), r)
+    if tracker.state[3] != PULL:
+        return seed, "state %d" % tracker.state[3]
+
+    # Count the full dumps of noise alone up to the loss
+    count = 0
+    for r in range(VANISH_AFTER, VANISH_AFTER + rounds):
+        t0 = start + r * FRAME + 3 * (FRAME // 8)
+        i8, q8 = slot_samples(link, SLOT, t0, present=False)
+        for dump in tracker.live_slot(3, i8, q8, t0) or []:
+            if dump["terms"] is not None and dump["full"]:
+                count += 1
+            if dump["state_after"] == LOST:
+                return seed, count
+    return seed, None
+
+
+def study_pullin_loss(args, t_pulls=(8, 9), rounds=60):
+    """Signal vanishing in pull-in at -10 dB: full dumps to code lock loss at the reset thresholds, and with
+    the tracking threshold also in pull-in."""
+    reset = make_settings()
+    words = ((RESET_CN0_THR, "reset, %d in pull-in" % reset.cn0_pull),
+             (both_thresholds(RESET_CN0_THR), "%d in pull-in as in track" % reset.cn0_thr))
+    print("signal vanishes in pull-in: link 3 at -10 dB per sample, signal for %d slots of %d in every %d, then its "
+          "noise alone, %d trials, TRK_LOCK_COUNT %d" % (VANISH_AFTER, SLOT, FRAME, args.trials,
+                                                       reset.lock_count), flush=True)
+    ok = True
+    with Pool(max(1, args.jobs)) as pool:
+        for t_pull in t_pulls:
+            for word, name in words:
+                tasks = [(seed, t_pull, word, rounds) for seed in range(args.seed, args.seed + args.trials)]
+                results = [count for _, count in pool.imap(vanish_trial, tasks)]
+                skipped = [c for c in results if isinstance(c, str)]
+                counts = np.array([c if c is not None else 1 << 20 for c in results if not isinstance(c, str)])
+                held = int(np.sum(counts == 1 << 20))
+                late = int(np.sum(counts > VANISH_DUMPS))
+                print("  t_pull %d, TRK_CN0_THR 0x%08x (%s): lost after %d full dumps median, %d at 90 %%, %d at "
+                      "99 %%, worst %s; %d of %d trials later than %d dumps, %d held lock for %d slots, %d not in "
+                      "pull-in when it vanished" % (
+                          t_pull, word, name, np.median(counts), np.percentile(counts, 90),
+                          np.percentile(counts, 99), "held" if held else int(counts.max()), late, len(counts),
+                          VANISH_DUMPS, held, rounds, len(skipped)), flush=True)
+                if word == RESET_CN0_THR:
+                    ok = ok and late == 0 and not skipped
+    print("signal vanishes in pull-in: %s" % (
+        "lost within %d full dumps in every trial at the reset thresholds" % VANISH_DUMPS if ok else "MISSED"))
+    return ok
 
 
 def study_false_lock(args, snr=None, spacings=(1, 2), settle=None, rounds=100, link_number=3):
@@ -688,8 +762,8 @@ def study_settings(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("study", nargs="*", default=["all"],
-                        help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, false-lock, settings "
-                        "or all")
+                        help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, pullin-loss, "
+                        "false-lock, settings or all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--gains", type=lambda v: int(v, 0), default=RESET_GAINS)
     parser.add_argument("--noise-gains", type=lambda v: int(v, 0), default=NOISE_GAINS)
@@ -708,6 +782,7 @@ def main():
     parser.add_argument("--rounds", type=int, default=130, help="rounds of settings at -10 dB")
     parser.add_argument("--jobs", type=int, default=4, help="processes of settings")
     parser.add_argument("--verbose", action="store_true", help="print every link of settings")
+    parser.add_argument("--trials", type=int, default=256, help="trials of pullin-loss")
     args = parser.parse_args()
     studies = args.study
     every = "all" in studies
@@ -732,6 +807,8 @@ def main():
         study_noise(args)
     if every or "disappear" in studies:
         study_disappear(args, args.cn0_thr)
+    if every or "pullin-loss" in studies:
+        results["signal lost in pull-in"] = study_pullin_loss(args)
     if every or "false-lock" in studies:
         results["false lock, noise-free"] = study_false_lock(args)
         results["false lock, -10 dB"] = study_false_lock(args, snr=-10.0)
