@@ -133,6 +133,7 @@ module xt_csr_trk (
       assign cfg[`XT_TCFG_AID] = committed_reg[link*SLOTS+AID];
       assign cfg[`XT_TCFG_PLL_THR] = committed_reg[link*SLOTS+PLL_THR][15:0];
       assign cfg[`XT_TCFG_CN0_THR] = committed_reg[link*SLOTS+CN0_THR][15:0];
+      assign cfg[`XT_TCFG_CN0_PULL] = committed_reg[link*SLOTS+CN0_THR][31:16];
       assign cfg[`XT_TCFG_LOCK_COUNT] = (count == 8'd0) ? 8'd1 : count;
       assign cfg[`XT_TCFG_FREQ_THR] = freq_thr[23:0];
 
@@ -183,7 +184,7 @@ module xt_csr_trk (
         PERIODS: reset_value = 32'h0002_0A0A;
         GAINS: reset_value = 32'h1234_0202;
         PLL_THR: reset_value = 32'h0000_1000;
-        CN0_THR: reset_value = 32'h0000_FFA0;
+        CN0_THR: reset_value = 32'hFFA8_FFA0;
         LOCK_COUNT: reset_value = 32'h0000_3308;
         FREQ_THR: reset_value = 32'hF600_7482;
         default: reset_value = {DATA_W{1'b0}};
@@ -197,8 +198,8 @@ module xt_csr_trk (
       case (index)
         PERIODS: write_mask = 32'h000F_0F0F;
         GAINS: write_mask = 32'hFFFF_0F0F;
-        PLL_THR, CN0_THR, LOCK_COUNT: write_mask = 32'h0000_FFFF;
-        FREQ_THR: write_mask = 32'hFFFF_FFFF;
+        PLL_THR, LOCK_COUNT: write_mask = 32'h0000_FFFF;
+        CN0_THR, FREQ_THR: write_mask = 32'hFFFF_FFFF;
         default: write_mask = {DATA_W{1'b1}};
       endcase
     end

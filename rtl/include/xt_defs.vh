@@ -285,7 +285,7 @@
 `define XT_HO_CFG          201:122
 
 // Committed tracking settings of one link
-`define XT_TRK_CFG_W      148
+`define XT_TRK_CFG_W      164
 `define XT_TCFG_LOG2T        3:0
 `define XT_TCFG_LOG2TP       7:4
 `define XT_TCFG_KD           11:8
@@ -304,6 +304,7 @@
 `define XT_TCFG_LOSE_RUN     139:136
 `define XT_TCFG_N_MIN        143:140
 `define XT_TCFG_N_FLOOR      147:144
+`define XT_TCFG_CN0_PULL     163:148
 
 // Tracking status of one link
 `define XT_TRK_STATUS_W   27
