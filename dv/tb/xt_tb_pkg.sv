@@ -128,7 +128,7 @@ package xt_tb_pkg;
         add(base + 4, $sformatf("TRK_GAINS%0d", link), ACC_RW, 32'hFFFF_0F0F, 32'h1234_0202);
         add(base + 8, $sformatf("TRK_AID%0d", link), ACC_RW, 32'hFFFF_FFFF, 0);
         add(base + 12, $sformatf("TRK_PLL_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_1000);
-        add(base + 16, $sformatf("TRK_CN0_THR%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_FFA0);
+        add(base + 16, $sformatf("TRK_CN0_THR%0d", link), ACC_RW, 32'hFFFF_FFFF, 32'hFFA8_FFA0);
         add(base + 20, $sformatf("TRK_LOCK_COUNT%0d", link), ACC_RW, 32'h0000_FFFF, 32'h0000_3308);
         add(base + 24, $sformatf("TRK_STATUS%0d", link), ACC_RO, 32'hFFFF_FF77, 0, 1);
         add(base + 28, $sformatf("TRK_FREQ_THR%0d", link), ACC_RW, 32'hFFFF_FFFF, 32'hF600_7482);

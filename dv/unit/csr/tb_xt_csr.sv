@@ -298,13 +298,13 @@ module tb_xt_csr;
       mask[W_TRK+8*l+1] = 32'hFFFF_0F0F;
       mask[W_TRK+8*l+2] = 32'hFFFF_FFFF;
       mask[W_TRK+8*l+3] = 32'h0000_FFFF;
-      mask[W_TRK+8*l+4] = 32'h0000_FFFF;
+      mask[W_TRK+8*l+4] = 32'hFFFF_FFFF;
       mask[W_TRK+8*l+5] = 32'h0000_FFFF;
       mask[W_TRK+8*l+7] = 32'hFFFF_FFFF;
       rstv[W_TRK+8*l+0] = 32'h0002_0A0A;
       rstv[W_TRK+8*l+1] = 32'h1234_0202;
       rstv[W_TRK+8*l+3] = 32'h0000_1000;
-      rstv[W_TRK+8*l+4] = 32'h0000_FFA0;
+      rstv[W_TRK+8*l+4] = 32'hFFA8_FFA0;
       rstv[W_TRK+8*l+5] = 32'h0000_3308;
       rstv[W_TRK+8*l+7] = 32'hF600_7482;
     end
@@ -415,6 +415,7 @@ module tb_xt_csr;
       check_eq(c[`XT_TCFG_AID], committed[l][2], $sformatf("trk_cfg aid link %0d", l));
       check_eq(c[`XT_TCFG_PLL_THR], committed[l][3][15:0], $sformatf("trk_cfg pll link %0d", l));
       check_eq(c[`XT_TCFG_CN0_THR], committed[l][4][15:0], $sformatf("trk_cfg cn0 link %0d", l));
+      check_eq(c[`XT_TCFG_CN0_PULL], committed[l][4][31:16], $sformatf("trk_cfg cn0 pull-in link %0d", l));
       check_eq(c[`XT_TCFG_LOCK_COUNT], (committed[l][5][7:0] == 0) ? 1 : committed[l][5][7:0],
                $sformatf("trk_cfg lock count link %0d", l));
       check_eq(c[`XT_TCFG_GAIN_RUN], (committed[l][5][11:8] == 0) ? 1 : committed[l][5][11:8],
