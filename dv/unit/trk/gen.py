@@ -11,8 +11,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
-from xt_trk_model import (GEN_MASK, HANDOFF, LOST, MASK32, PULL, TRACK, Settings, Tracker,  # noqa: E402
-                          Version, handoff_context, measurement, pass_log2)
+from xt_trk_model import (GEN_MASK, HANDOFF, LOST, MASK32, PULL, RESET_CN0_THR, TRACK, Settings,  # noqa: E402
+                          Tracker, Version, handoff_context, measurement, pass_log2)
 from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
 
 MASK48 = (1 << 48) - 1
@@ -27,9 +27,10 @@ START_GAP = 4
 READ_BOUND = 1500
 # Gen cycle count jumps at a wait for ho_done, whose length is unknown here
 BARRIER = 1 << 22
-# Code lock threshold below the dip that the step from the 4-bit pass to 8-bit live samples causes
-CN0_THR_HANDOFF = 0xFF00
-NOISE_CN0_THR = 0xFFA0
+# Code lock thresholds, pull-in and track, below the dip that the step from the 4-bit pass to 8-bit live
+# samples causes
+CN0_THR_HANDOFF = 0xFF00FF00
+NOISE_CN0_THR = RESET_CN0_THR
 # Status bits of the skipped count in {status, state}
 SKIPPED_BITS = 0xFF << 22
 GAINS = 0x01050202
@@ -43,11 +44,11 @@ def code_of(degree, init=1):
 
 
 def cfg_word(s):
-    """Committed settings of one link as the 148-bit trk_cfg field, with the limits of the CSR applied."""
+    """Committed settings of one link as the 164-bit trk_cfg field, with the limits of the CSR applied."""
     return (s.t | (s.t_pull << 4) | (s.kd << 8) | (s.kp << 12) | (s.ki << 16) | (s.kf << 20) | (s.aid << 24)
             | (s.pll_thr << 56) | ((s.cn0_thr & 0xFFFF) << 72) | (s.lock_count << 88) | (s.min_shift << 96)
             | (((s.gains >> 28) & 15) << 100) | (s.ks << 104) | (s.freq_thr << 108) | (s.gain_run << 132)
-            | (s.lose_run << 136) | (s.n_min << 140) | (s.n_floor << 144))
+            | (s.lose_run << 136) | (s.n_min << 140) | (s.n_floor << 144) | ((s.cn0_pull & 0xFFFF) << 148))
 
 
 def status_word(ctx):
