@@ -37,8 +37,8 @@ GAINS = 0x01050202
 # Reset values of the period and gain settings
 RESET_PERIODS = 0x00020A0A
 RESET_GAINS = Settings().gains
-# Code lock threshold of the tests that commit their settings (the reset value is -96)
-CN0_THR = 0xFF80
+# Code lock thresholds of the tests that commit their settings: the reset -88 in pull-in, -128 in track
+CN0_THR = 0xFFA8FF80
 REQUANT_SHIFT = 4
 IDLE = 400
 GUARD = 16
@@ -995,8 +995,9 @@ def test_lock_loss(sc, args):
     print("model: fallback to pull-in within %d slots of the jump" % (seen_pull + 1))
     sc.stream()
     reset = Settings()
-    sc.say("signal replaced by noise, with the reset code lock threshold of %d" % reset.cn0_thr)
-    sc.commit(4, cn0_thr=reset.cn0_thr & 0xFFFF)
+    sc.say("signal replaced by noise, with the reset code lock thresholds of %d in pull-in and %d in track" % (
+        reset.cn0_pull, reset.cn0_thr))
+    sc.commit(4, cn0_thr=reset.cn0_word)
     allowed = sc.settings[4].lock_count
     sc.write(IRQ_STATUS, 0x1FF)
     removal = sc.count
@@ -1550,7 +1551,7 @@ def test_handoff_alias(sc, args):
                                        fcw=0.0006 - 0.0005 * n, amplitude=32.0, carrier_phase=0.4 + n,
                                        noise=True, snr_db=snr_db, seed=500 + link)
         truth[link] = int(round(sc.signals[link].fcw * 2 ** 32))
-        sc.commit(link, periods=reset.periods, gains=reset.gains, cn0_thr=reset.cn0_thr & 0xFFFF)
+        sc.commit(link, periods=reset.periods, gains=reset.gains, cn0_thr=reset.cn0_word)
     for link, offset in zip(links, spacings):
         center = truth[link] + int(round(offset * word))
         _, outcome = sc.acquire(link, log2n=log2n, step_fcw=SLOTTED_STEP, center=center)
@@ -1667,7 +1668,7 @@ def test_no_pair(sc, args):
     slotted_signals(sc, links, 32.0, -10.0)
     reset = Settings()
     for link in links:
-        sc.commit(link, periods=reset.periods, gains=reset.gains, cn0_thr=reset.cn0_thr & 0xFFFF,
+        sc.commit(link, periods=reset.periods, gains=reset.gains, cn0_thr=reset.cn0_word,
                   aid=int(round(AID_RATIO * 2 ** 32)))
     hand_off_slotted(sc, links, 11)
     sc.phase_tolerance = 64 << 24
@@ -1962,7 +1963,7 @@ def test_noise_loss(sc, args):
     reset = Settings()
     for offset, value, name in ((TRK_PERIODS, reset.periods, "TRK_PERIODS"), (TRK_GAINS, reset.gains, "TRK_GAINS"),
                                 (TRK_PLL_THR, reset.pll_thr, "TRK_PLL_THR"),
-                                (TRK_CN0_THR, reset.cn0_thr & 0xFFFF, "TRK_CN0_THR"),
+                                (TRK_CN0_THR, reset.cn0_word, "TRK_CN0_THR"),
                                 (TRK_LOCK_COUNT, RESET_LOCK_COUNT, "TRK_LOCK_COUNT"),
                                 (TRK_FREQ_THR, RESET_FREQ_THR, "TRK_FREQ_THR")):
         sc.read(trk_reg(link, offset), value, MASK32, "%s reset value of the model" % name)
@@ -1996,6 +1997,91 @@ def test_noise_loss(sc, args):
     track_again(sc, link)
 
 
+# Signal lost in pull-in at the reset code lock thresholds
+
+def test_pullin_loss(sc, args):
+    loss_dumps = int(args["loss_dumps"])
+    links = [int(word) for word in args.get("link_list", "0,1,2,3,4,5,6,7").split(",")]
+    vanish = [int(word) for word in args.get("vanish", ",".join(str(link) for link in links[1:])).split(",")]
+    after = int(args.get("vanish_after", "3"))
+    periods = int(args.get("periods", "0x0002080A"), 0)
+    snr_db = float(args.get("snr", "-10"))
+    reset = Settings()
+    period = 1 << Settings(periods).t_pull
+    sc.say("%d links in turn at %g dB per sample on pull-in periods of %d samples, the other settings at reset; "
+           "links %s lose their signal after %d slots in pull-in, and the code lock of each must fall within %d "
+           "full dumps of noise" % (len(links), snr_db, period, vanish, after, loss_dumps))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    for offset, value, name in ((TRK_CN0_THR, reset.cn0_word, "TRK_CN0_THR"),
+                                (TRK_LOCK_COUNT, RESET_LOCK_COUNT, "TRK_LOCK_COUNT")):
+        sc.read(trk_reg(vanish[0], offset), value, MASK32, "%s reset value of the model" % name)
+    slotted_signals(sc, links, 32.0, snr_db)
+    for link in links:
+        sc.commit(link, periods=periods, gains=reset.gains, aid=int(round(AID_RATIO * 2 ** 32)),
+                  pll_thr=reset.pll_thr, cn0_thr=reset.cn0_word, lock_count=RESET_LOCK_COUNT,
+                  freq_thr=RESET_FREQ_THR)
+    hand_off_slotted(sc, links, 11)
+    sc.phase_tolerance = 64 << 24
+    sc.fcw_tolerance = 1 << 20
+    sc.rate_tolerance = 1 << 16
+    # The link's own noise stays when its signal goes
+    sigma = 32.0 / np.sqrt(10.0 ** (snr_db / 10.0)) / np.sqrt(2.0)
+
+    # Slots of every link in turn with a strobe in each, the status read after each round with the signal
+    per = FRAME // len(links)
+    removal = {}
+    rounds = after + (loss_dumps * period) // SLOT_LENGTH + 2
+    for number in range(rounds):
+        for link in links:
+            gone = link in vanish and number >= after
+            start = sc.slot(link, SLOT_LENGTH, "noise" if gone else "signal", sigma=sigma)
+            if gone and link not in removal:
+                removal[link] = start
+            sc.idle(per - SLOT_LENGTH)
+            sc.strobe_at(start + int(sc.rng.integers(64, per - 1200 - 64)), tag="pull-in loss")
+        sc.model_to(sc.count)
+        if number == after - 1:
+            missed = [link for link in vanish if sc.state(link) != PULL]
+            if missed:
+                raise SystemExit("model: links %s not in pull-in when their signal goes" % missed)
+        if number < after:
+            check_states(sc, links, "round %d" % number)
+        if number >= after and all(sc.state(link) == LOST for link in vanish):
+            break
+    sc.model_to(sc.count)
+    times = sc.arrays()["times"]
+
+    # Each lost link must read state 4 once its allowed dumps of noise have been taken
+    allowed = loss_dumps - 1 if sc.perturb == "loss_dumps" else loss_dumps
+    checks = []
+    for link in vanish:
+        since = int(times[removal[link]])
+        full = [dump["time"] for dump in sc.tracker.dumps
+                if dump["link"] == link and dump["lane"] == "live" and dump["full"] and dump["time"] > since]
+        lost = [time for number, time in sc.tracker.lost if number == link and time > since]
+        if lost:
+            dumps = sum(1 for time in full if time <= lost[0])
+            sc.say("model: link %d lost code lock at full noise dump %d, %d allowed" % (link, dumps, loss_dumps))
+            print("model: link %d lost code lock at full noise dump %d, %d allowed" % (link, dumps, loss_dumps))
+        else:
+            # Keep the check, so that a model that holds lock makes the test fail in simulation
+            print("model: link %d keeps code lock on noise (state %d); the check still expects it lost" % (
+                link, sc.state(link)))
+        bound = int(np.searchsorted(times, full[allowed - 1])) if len(full) >= allowed else sc.count - 1
+        checks.append((min(bound + 400, sc.count - 1), link))
+    sc.stream(background=True)
+    for beat, link in sorted(checks):
+        sc.wait_beat(beat)
+        sc.read(trk_reg(link, TRK_STATUS), LOST, 7, "link %d lost within %d full dumps of noise" % (link, allowed))
+    sc.join()
+    sc.wait(3000)
+    for link in links:
+        sc.expect_status(link, "end")
+    sc.read(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, "interrupt 4 lock lost")
+    kept = sum(1 << link for link in links if link not in vanish)
+    sc.read(TRK_TRACKED, kept, 0xFF, "only the links with a signal tracked")
+
+
 TESTS = {
     "handoff_track": test_handoff_track,
     "exc_handoff": test_exc_handoff,
@@ -2018,6 +2104,7 @@ TESTS = {
     "false_lock": test_false_lock,
     "handoff_alias": test_handoff_alias,
     "no_pair": test_no_pair,
+    "pullin_loss": test_pullin_loss,
 }
 
 
