@@ -403,9 +403,11 @@ point, so the tracker counts of a full run will be higher than above.
      - 1
 
 Note that the pass correlates 4-bit samples, so its C/N0 estimate of noise
-reads between about -20 and -90, above the reset ``TRK_CN0_THR`` of -96.
-At the reset settings a pass over noise therefore keeps code lock and ends
-in state 2. ``trk_handoff_noise`` sets the threshold to 0 for its link.
+reads between about -20 and -90, mostly above the reset pull-in threshold
+``TRK_CN0_THR[31:16]`` of -88 that the pass uses.
+At the reset settings a pass over noise can therefore keep code lock and
+end in state 2. ``trk_handoff_noise`` sets both thresholds to 0 for its
+link.
 
 The other cover properties of the checkers and the register access
 covergroup of ``dv/tb`` are all hit.

@@ -424,6 +424,21 @@ performance only.
      - ``trk_pullin_period_2048`` and ``trk_pullin_period_4096`` (slots of
        three periods or more) and ``trk_slots_without_pair_m10db`` (slots
        of fewer than two full dumps against the stated behaviour).
+   * - T23
+     - One ``TRK_CN0_THR`` served the pull-in and the tracking period. On
+       256-sample pull-in periods noise alone reads -98 on average, so at
+       the -96 that a -10 dB signal needs in track, a link whose signal
+       vanished in pull-in kept code lock on noise for up to 254 full
+       dumps (18 of 512 trials of the model took over 96).
+     - medium
+     - The pass and pull-in compare ``cn0`` with their own threshold,
+       ``TRK_CN0_THR[31:16]`` (reset -88), and track with ``[15:0]``
+       (reset -96). A vanished signal loses code lock within 96 full dumps
+       on 256-sample pull-in periods.
+     - ``trk_pullin_signal_lost_256`` (eight links at -10 dB per sample on
+       256-sample pull-in periods, seven lose their signal, each must reach
+       state 4 within 96 full dumps of noise) and
+       ``python3 dv/model/trk_schedule_study.py pullin-loss``.
    * - E1
      - The inverse output cannot be packed into the capture as it streams.
        At N = 4,096 the four samples of one capture word leave the engine

@@ -690,8 +690,10 @@ result, including an error, updates them.
    * - +0x10
      - ``TRK_CN0_THR``
      - RW
-     - 0xFFA0
-     - ``[15:0]`` code lock threshold of the C/N0 estimate, signed
+     - 0xFFA8FFA0
+     - ``[15:0]`` code lock threshold of the C/N0 estimate in track (state
+       3), signed, ``[31:16]`` the threshold in the handoff pass and in
+       pull-in (states 1 and 2), signed
    * - +0x14
      - ``TRK_LOCK_COUNT``
      - RW
@@ -722,7 +724,9 @@ The settings registers are staged. ``TRK_CMD[0]`` copies the staged values
 of one link into its committed settings, which the tracker uses: a period
 length when a period starts, and the gains, the aiding ratio, ``min_shift``,
 the thresholds, the lock counts, ``n_min`` and ``n_floor`` when the loop
-processor takes a dump. The reset values are committed at reset. A read of
+processor takes a dump. Which of the two code lock thresholds a full dump
+is compared with follows the link's state when the loop processor takes
+the dump. The reset values are committed at reset. A read of
 a settings register returns the staged value as written, and the range
 limits of ``t`` and ``t_pull`` and the fields in which 0 acts as 1 apply to
 the committed value only.

@@ -687,9 +687,10 @@ the gate closures and the state changes.
        close together
    * - ``trk_lock_loss_fallback``
      - A carrier jump in track (FLL fallback to state 2), then noise with the
-       reset ``TRK_CN0_THR`` of -96 committed: interrupt 4 must come within
-       the 8 full dumps of ``TRK_LOCK_COUNT[7:0]`` from the start of the
-       noise, and the link ends in state 4
+       reset ``TRK_CN0_THR`` committed (-88 in pull-in, where the link is
+       when the noise starts): interrupt 4 must come within the 8 full dumps
+       of ``TRK_LOCK_COUNT[7:0]`` from the start of the noise, and the link
+       ends in state 4
    * - ``trk_data_flip``
      - A data transition inside an integration period
    * - ``trk_pullin_limit``
@@ -725,7 +726,9 @@ the gate closures and the state changes.
        ``trk_pullin_period_1024``, ``trk_pullin_period_2048``,
        ``trk_pullin_period_4096``
      - Two links in turn at -10 dB per sample, the reset gains and the
-       reset ``TRK_CN0_THR`` of -96 at each pull-in period. The slots hold
+       reset pull-in threshold ``TRK_CN0_THR[31:16]`` of -88 at each pull-in
+       period, with -96 in track at 256 and 512 samples and -128 at the
+       longer periods. The slots hold
        at least three periods (4,500 samples, and 6,500 and 12,500 at 2,048
        and 4,096). Track within 30 slots, held with both locks for 20 more
    * - ``trk_eight_links_pullin_256_m10db``,
@@ -733,7 +736,8 @@ the gate closures and the state changes.
        ``trk_eight_links_pullin_1024_three_periods_m10db``,
        ``trk_eight_links_pullin_4096_m10db``,
        ``trk_eight_links_pullin_4096_three_periods_m10db``
-     - Eight links in turn at -10 dB per sample and ``TRK_CN0_THR`` of -96
+     - Eight links in turn at -10 dB per sample and the reset pull-in
+       threshold of -88 (-96 in track at 256 samples, -128 at the others)
        at pull-in periods of 256, 1,024 and 4,096 samples, on slots of 4,500
        samples and on slots just over three of the longer period (3,109
        samples, and 12,500 and 12,325 at 4,096, where the frame grows to
@@ -788,6 +792,12 @@ the gate closures and the state changes.
    * - ``trk_lock_loss_noise_reset``
      - Signal removed at the reset settings: code lock lost within the
        stated number of dumps, then a new job for the link
+   * - ``trk_pullin_signal_lost_256``
+     - Eight links in turn at -10 dB per sample on 256-sample pull-in
+       periods, the other settings at reset. Seven lose their signal after
+       three slots in pull-in, and each must read state 4 once 96 full
+       dumps of its noise have passed. The last link keeps its signal, and
+       every status is compared with the model
    * - ``trk_job_during_handoff``, ``trk_tracked_reject_stop``
      - Reasons 9 and 14, and a job accepted after a stop
    * - ``trk_reset_mid_track``

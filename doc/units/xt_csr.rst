@@ -308,6 +308,8 @@ sees the same values:
      - ``TRK_AID``
    * - ``XT_TCFG_PLL_THR``, ``XT_TCFG_CN0_THR``
      - ``TRK_PLL_THR[15:0]``, ``TRK_CN0_THR[15:0]``
+   * - ``XT_TCFG_CN0_PULL``
+     - ``TRK_CN0_THR[31:16]``
    * - ``XT_TCFG_LOCK_COUNT``
      - ``TRK_LOCK_COUNT[7:0]``, 1 when zero
 

@@ -633,8 +633,16 @@ signal-to-noise ratio per sample in units of 1/16 of a factor of two, so
 dB-Hz within about 1 dB.
 
 A detector keeps a lock bit and a count of disagreements in a row. Code
-lock is decided per full dump: a dump agrees when ``cn0 >= TRK_CN0_THR``,
-and after ``TRK_LOCK_COUNT[7:0]`` disagreeing dumps in a row the bit flips.
+lock is decided per full dump: a dump agrees when ``cn0`` is at least the
+code lock threshold, and after ``TRK_LOCK_COUNT[7:0]`` disagreeing dumps in
+a row the bit flips. The threshold follows the state of the context that
+the processor reads with the dump. It is ``cn0_pull``
+(``TRK_CN0_THR[31:16]``) in states 1 and 2, the handoff pass and pull-in,
+and ``cn0_track`` (``TRK_CN0_THR[15:0]``) in state 3. The pass runs on
+periods of 256 to 4,096 samples like pull-in, and its link goes on to
+pull-in, so it takes the pull-in threshold. The dump after a change of
+state still runs on the period of the state before, and it is compared with
+the threshold of the new state.
 Carrier lock is decided per block of a live slot (``agrees`` above): it is
 set after ``gain_run`` (``TRK_LOCK_COUNT[11:8]``) agreeing blocks in a row
 and cleared after ``lose_run`` (``[15:12]``) disagreeing ones. An
@@ -677,26 +685,107 @@ and ``n_min`` of 2).
 Thresholds and noise
 ~~~~~~~~~~~~~~~~~~~~
 
-On noise alone ``cn0`` reads about ``30 - 16 * t`` on average (-130 at
-``t`` of 10), and single readings reach about 35 above that. The reset
-``TRK_CN0_THR`` of -96 (0xFFA0) lies 34 above the mean of noise alone at
-``t`` of 10, where fewer than 1 % of its readings reach it, and a link at
--10 dB per sample reads about -54 at ``t`` of 10 (1 % of readings below
--86). At the reset settings a link whose signal disappears loses code lock
-within 8 full dumps (``TRK_LOCK_COUNT[7:0]``), about two slots of 4,500
-samples at the reset period. With a pull-in period of 256 or 512 samples
-(``t_pull`` of 8 or 9), noise alone reads 32 or 16 higher, while a signal
-reads the same on average but spreads further. One ``TRK_CN0_THR`` serves
-the pull-in and the tracking period, so it cannot be raised for noise on
-the short period without cutting into the signal on the long one. At -10 dB
-per sample a threshold raised by 32 (-64) loses code lock in track in 71 of
-128 links of the settings study at ``t_pull`` of 8, and by 16 (-80) in 11
-of 128 at ``t_pull`` of 9. Keep the reset -96 for such links. A link whose
-signal disappears while it pulls in on 256-sample periods then holds code
-lock on noise until it reaches the tracking period, which it does not
-without a signal. On noise alone the pairs
-measure anything within ``1 / (4 T)``, so ``|freq|`` stays far above
-``TRK_FREQ_THR`` and the gate never opens.
+On noise alone ``cn0`` reads about ``30 - 16 * t`` on average, and single
+readings reach about 35 above that. A signal reads the same on average at
+every period (about -54 at -10 dB per sample) but spreads further on short
+periods. The reset thresholds are ``cn0_pull`` of -88 for the pass and
+pull-in and ``cn0_track`` of -96 for track (``TRK_CN0_THR`` 0xFFA8FFA0).
+Both lie above the mean of noise alone at every period that their states
+can run on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Period (samples)
+     - ``t``
+     - Noise alone, ``30 - 16 * t``
+     - Noise alone, measured
+     - Reset threshold of the states that run on it
+   * - 256
+     - 8
+     - -98
+     - -96.9
+     - -88 (pass, pull-in)
+   * - 512
+     - 9
+     - -114
+     - -113.4
+     - -88 (pass, pull-in)
+   * - 1,024
+     - 10
+     - -130
+     - -128.3
+     - -88 (pass, pull-in), -96 (track)
+   * - 2,048
+     - 11
+     - -146
+     - -146.6
+     - -88 (pass, pull-in), -96 (track)
+   * - 4,096
+     - 12
+     - -162
+     - -160.8
+     - -88 (pass, pull-in), -96 (track)
+   * - 8,192 to 32,768
+     - 13 to 15
+     - -178 to -210
+     - not run
+     - -96 (track)
+
+The measured means are those of ``python3 dv/model/trk_schedule_study.py
+noise`` at 30 LSB rms per component, where 26.3 % of the readings at 256
+samples reach -88 and 0.5 % at 1,024 samples reach -96. A single threshold
+could not serve both states. At 256 samples it has to sit well above the
+noise mean of -98 to drop a lost signal quickly, but at -10 dB per sample
+-64 in both states loses code lock in 71 of 128 links of the settings
+study at ``t_pull`` of 8. ``cn0_pull`` of -88 sits at the edge of what a
+signal at -10 dB per sample allows on 256-sample pull-in periods. At the
+reset period of 1,024 samples the settings study (next section) keeps 128
+of 128 links, but at ``TRK_PERIODS`` 0x0002080A (``python3
+dv/model/trk_schedule_study.py settings --periods 0x0002080A``) it puts 123
+of 128 links in track within 30 slots, and 2 of them lose code lock, one
+in pull-in and one after a fall back from track. ``cn0_track`` stays at
+-96, 34 above the noise mean at 1,024 samples, where a link at -10 dB per
+sample has 1 % of its readings below -86.
+
+At the reset settings a link in track whose signal disappears loses code
+lock within 8 full dumps (``TRK_LOCK_COUNT[7:0]``), about two slots of
+4,500 samples at the reset period. A link at -10 dB per sample whose
+signal vanishes while it pulls in on 256-sample periods loses code lock
+within 96 full dumps of its noise, under six slots of 4,500 samples. The
+first dumps without the signal read low while ``dev`` still holds the
+spread of the signal, so most links lose it at the eighth dump. A link that
+comes through those dumps must then see 8 dumps below ``cn0_pull`` in a
+row. ``python3 dv/model/trk_schedule_study.py pullin-loss --trials 512``
+gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``t_pull``
+     - Threshold in pull-in
+     - Full dumps to the loss: median, 90 %, 99 %, worst
+     - Trials over 96 dumps
+   * - 8
+     - -88 (reset)
+     - 8, 23, 56, 81
+     - 0 of 512
+   * - 8
+     - -96 (the tracking threshold)
+     - 8, 58, 144, 254
+     - 18 of 512
+   * - 9
+     - -88 (reset)
+     - 8, 8, 12, 18
+     - 0 of 512
+   * - 9
+     - -96 (the tracking threshold)
+     - 8, 8, 20, 37
+     - 0 of 512
+
+On noise alone the pairs measure anything within ``1 / (4 T)``, so
+``|freq|`` stays far above ``TRK_FREQ_THR`` and the gate never opens, and
+a lost signal never reaches track.
 
 The reset ``FT`` of 29,826 is ``1 / (4 G)`` at ``G`` = 36,000, half the
 alias spacing ``1 / (2 G)`` of 1.39e-5 cycle per sample. The reset
