@@ -35,8 +35,17 @@ Structure
    * - ``xt_trk_loop_queue``
      - Dump queue, two live entries and one handoff entry
    * - ``xt_trk_loop``
-     - Loop processor: CORDIC, discriminators, filters, lock detectors and
-       C/N0
+     - Loop processor: step sequence, discriminators, filters, lock
+       detectors, C/N0 and context update
+   * - ``xt_trk_loop_block``
+     - Live block of the loop processor: pairs, sum, pending phase step,
+       reciprocal table, gate and carrier lock at the block close
+   * - ``xt_trk_loop_adder``
+     - Shared adder of the loop processor: operands of each step, shift
+       and sum
+   * - ``xt_trk_loop_side``
+     - Side units of the loop processor: CORDIC, code discriminator, the
+       two aiding multipliers and the logarithm
    * - ``xt_trk_ctx``
      - Context store, one context per link
    * - ``xt_trk_prop``

@@ -31,9 +31,9 @@ module xt_trk_loop_sva #(
     input wire                           scale_start,
     input wire                           multiply_done,
     input wire                           steady_done,
-    input wire signed [            31:0] block_total_reg,
-    input wire        [             4:0] block_pairs_reg,
-    input wire signed [            15:0] block_pending_reg
+    input wire signed [            31:0] block_total,
+    input wire        [             4:0] block_pairs,
+    input wire signed [            15:0] block_pending
 );
 
   localparam LANES = 2;
@@ -280,24 +280,24 @@ module xt_trk_loop_sva #(
 
   // Follow the processor's pairs, never above a block
   a_pairs_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) block_pairs_reg <= BLOCK_PAIRS);
+  assert property (@(posedge clk) disable iff (!rst_n) block_pairs <= BLOCK_PAIRS);
 
   a_pairs_between_dumps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !busy_reg |-> block_pairs_reg == pairs_reg && block_pairs_reg < BLOCK_PAIRS);
+      !busy_reg |-> block_pairs == pairs_reg && block_pairs < BLOCK_PAIRS);
 
   // Clear the block at the first live dump, which is never a pair
   a_first_clears_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_wr_valid && busy_reg && served_live && served_first |->
-      block_pairs_reg == 5'd0 && block_total_reg == 32'd0);
+      block_pairs == 5'd0 && block_total == 32'd0);
 
   a_empty_block_total :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !busy_reg && block_pairs_reg == 5'd0 |-> block_total_reg == 32'd0);
+      !busy_reg && block_pairs == 5'd0 |-> block_total == 32'd0);
 
   // Leave the block alone on the pass
-  wire [52:0] block_now = {block_total_reg, block_pairs_reg, block_pending_reg};
+  wire [52:0] block_now = {block_total, block_pairs, block_pending};
   reg  [52:0] block_before_reg;
 
   always @(posedge clk) block_before_reg <= block_now;
@@ -349,7 +349,7 @@ module xt_trk_loop_sva #(
 
   a_pending_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !busy_reg |-> block_pending_reg == pending_shadow_reg);
+      !busy_reg |-> block_pending == pending_shadow_reg);
 
   // Write the carrier phase with the pending step on the live lane
   wire [31:0] expected_cphase = served[`XT_DUMP_CPHASE] +

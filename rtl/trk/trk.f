@@ -11,6 +11,9 @@ rtl/trk/xt_trk_multiply.v
 rtl/trk/xt_trk_log2.v
 rtl/trk/xt_trk_lock.v
 rtl/trk/xt_trk_loop_queue.v
+rtl/trk/xt_trk_loop_block.v
+rtl/trk/xt_trk_loop_adder.v
+rtl/trk/xt_trk_loop_side.v
 rtl/trk/xt_trk_loop.v
 rtl/trk/xt_trk_ctx.v
 rtl/trk/xt_trk_modl.v

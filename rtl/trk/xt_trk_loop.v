@@ -42,86 +42,26 @@ module xt_trk_loop #(
   localparam PHASE_STEP_W = `XT_TRK_STEP_W;
   localparam ALU_W = 38;
   localparam SHIFT_W = 7;
-  localparam [SHIFT_W-1:0] SHIFT_MAX = ALU_W - 1;
   localparam MAG_W = 35;
   localparam ANGLE_W = 16;
   localparam PHASE_ERR_W = 15;
   localparam Q_W = 16;
-  localparam FILTER_W = 36;
   localparam LOG_W = 10;
   localparam EXP_W = 6;
   localparam HALF_TIME_W = TIME_W / 2;
-  localparam [SHIFT_W-1:0] FILTER_SHIFT = 7'd3;
   localparam [PHASE_ERR_W:0] GATE_PHI = 16'd12288;
   localparam [SKIP_W-1:0] SKIP_MAX = {SKIP_W{1'b1}};
   localparam FREQ_MAG_W = 33;
   localparam PAIRS_W = 5;
   localparam [PAIRS_W-1:0] BLOCK_PAIRS = `XT_TRK_BLOCK_PAIRS;
-  localparam [PAIRS_W-1:0] PAIRS_ONE = 5'd1;
-  localparam [3:0] SLOTS_MAX = `XT_TRK_SLOTS_MAX;
-  localparam THR_W = 24;
 
   // Processing steps
-  localparam STEP_W = 6;
-  localparam [STEP_W-1:0] ST_IDLE = 6'd0;
-  localparam [STEP_W-1:0] ST_READ = 6'd1;
-  localparam [STEP_W-1:0] ST_LATCH = 6'd2;
-  localparam [STEP_W-1:0] ST_PENDING = 6'd3;
-  localparam [STEP_W-1:0] ST_GAP_LOW = 6'd4;
-  localparam [STEP_W-1:0] ST_GAP_HIGH = 6'd5;
-  localparam [STEP_W-1:0] ST_LOG_GAP = 6'd6;
-  localparam [STEP_W-1:0] ST_WEIGHT = 6'd7;
-  localparam [STEP_W-1:0] ST_CORDIC = 6'd8;
-  localparam [STEP_W-1:0] ST_PHI = 6'd9;
-  localparam [STEP_W-1:0] ST_DPHI_STEP = 6'd10;
-  localparam [STEP_W-1:0] ST_DPHI = 6'd11;
-  localparam [STEP_W-1:0] ST_WORDS = 6'd12;
-  localparam [STEP_W-1:0] ST_WORDS_PLL = 6'd13;
-  localparam [STEP_W-1:0] ST_HALF = 6'd14;
-  localparam [STEP_W-1:0] ST_MEAS = 6'd15;
-  localparam [STEP_W-1:0] ST_TOTAL = 6'd16;
-  localparam [STEP_W-1:0] ST_FREQ_DIFF = 6'd17;
-  localparam [STEP_W-1:0] ST_FREQ = 6'd18;
-  localparam [STEP_W-1:0] ST_PLL_P = 6'd19;
-  localparam [STEP_W-1:0] ST_PLL_F = 6'd20;
-  localparam [STEP_W-1:0] ST_FREQ_ADD = 6'd21;
-  localparam [STEP_W-1:0] ST_FREQ_SUB = 6'd22;
-  localparam [STEP_W-1:0] ST_MEASURE = 6'd23;
-  localparam [STEP_W-1:0] ST_MEASURE_WAIT = 6'd24;
-  localparam [STEP_W-1:0] ST_BLOCK_DIFF = 6'd25;
-  localparam [STEP_W-1:0] ST_SPREAD = 6'd26;
-  localparam [STEP_W-1:0] ST_SPREAD_WAIT = 6'd27;
-  localparam [STEP_W-1:0] ST_BLOCK_FREQ = 6'd28;
-  localparam [STEP_W-1:0] ST_BLOCK_ABS = 6'd29;
-  localparam [STEP_W-1:0] ST_BLOCK_GATE = 6'd30;
-  localparam [STEP_W-1:0] ST_BLOCK_PLL = 6'd31;
-  localparam [STEP_W-1:0] ST_BLOCK_FLL = 6'd32;
-  localparam [STEP_W-1:0] ST_FCW = 6'd33;
-  localparam [STEP_W-1:0] ST_MULTIPLY = 6'd34;
-  localparam [STEP_W-1:0] ST_SIG_DIFF = 6'd35;
-  localparam [STEP_W-1:0] ST_SIG = 6'd36;
-  localparam [STEP_W-1:0] ST_SIG_ABS = 6'd37;
-  localparam [STEP_W-1:0] ST_DEV_DIFF = 6'd38;
-  localparam [STEP_W-1:0] ST_DEV = 6'd39;
-  localparam [STEP_W-1:0] ST_LOG = 6'd40;
-  localparam [STEP_W-1:0] ST_CN0_LOG = 6'd41;
-  localparam [STEP_W-1:0] ST_CN0 = 6'd42;
-  localparam [STEP_W-1:0] ST_LOCK = 6'd43;
-  localparam [STEP_W-1:0] ST_RATE0 = 6'd44;
-  localparam [STEP_W-1:0] ST_RATE_AID = 6'd45;
-  localparam [STEP_W-1:0] ST_RATE_DLL = 6'd46;
-  localparam [STEP_W-1:0] ST_CPHASE = 6'd47;
-  localparam [STEP_W-1:0] ST_STATE = 6'd48;
-  localparam [STEP_W-1:0] ST_WRITE = 6'd49;
+  `include "xt_trk_loop_steps.vh"
 
   // Processor
   reg [STEP_W-1:0] step_reg;
   reg phase_reg;
   reg [1:0] count_reg;
-  reg cordic_ready_reg;
-  reg error_ready_reg;
-  reg steady_ready_reg;
-  reg aid_ready_reg;
   reg [LINK_W-1:0] link_reg;
   reg [CTX_W-1:0] ctx_reg;
   reg [CFG_W-1:0] cfg_reg;
@@ -155,11 +95,6 @@ module xt_trk_loop #(
   reg [31:0] fcw_reg;
   reg [RATE_W-1:0] rate_reg;
 
-  // Shared adder
-  reg signed [ALU_W-1:0] operand_a_reg;
-  reg signed [ALU_W-1:0] operand_b_reg;
-  reg carry_reg;
-
   // Dump queue
   wire head_ready;
   wire head_lane;
@@ -191,16 +126,11 @@ module xt_trk_loop #(
   wire head_first = head[`XT_DUMP_FIRST];
   wire [COUNT_W-1:0] head_count = head[`XT_DUMP_COUNT];
   wire [TIME_W-1:0] head_time = head[`XT_DUMP_TIME];
-  wire [PHASE_STEP_W-1:0] head_step = head[`XT_DUMP_STEP];
   wire unused_head_lane = head[`XT_DUMP_LANE];
 
   // Context and settings fields
   wire [3:0] log2t = head[`XT_DUMP_LOG2T];
-  wire [3:0] cfg_kd = cfg_reg[`XT_TCFG_KD];
-  wire [3:0] cfg_kp = cfg_reg[`XT_TCFG_KP];
   wire [3:0] cfg_ki = cfg_reg[`XT_TCFG_KI];
-  wire [3:0] cfg_kf = cfg_reg[`XT_TCFG_KF];
-  wire [3:0] cfg_kf_live = cfg_reg[`XT_TCFG_KF_LIVE];
   wire [3:0] cfg_ks = cfg_reg[`XT_TCFG_KS];
   wire [31:0] cfg_aid = cfg_reg[`XT_TCFG_AID];
   wire [15:0] cfg_cn0_thr = cfg_reg[`XT_TCFG_CN0_THR];
@@ -212,15 +142,7 @@ module xt_trk_loop #(
   wire coarse = ctx_reg[`XT_CTX_COARSE];
   wire gate = ctx_reg[`XT_CTX_GATE];
   wire [3:0] sched = ctx_reg[`XT_CTX_SCHED];
-  wire [1:0] log2k = ctx_reg[`XT_CTX_LOG2K];
-  wire [31:0] pll_int = ctx_reg[`XT_CTX_PLL_INT];
-  wire [31:0] freq = ctx_reg[`XT_CTX_FREQ];
-  wire [31:0] fcw_used = head[`XT_DUMP_FCW_USED];
-  wire [31:0] fcw_before = head[`XT_DUMP_FCW_BEFORE];
-  wire [31:0] head_cphase = head[`XT_DUMP_CPHASE];
-  wire [TIME_W-1:0] ctx_time = ctx_reg[`XT_CTX_TIME];
   wire [SKIP_W-1:0] skipped = ctx_reg[`XT_CTX_SKIPPED];
-  wire [RATE_W-1:0] nominal_rate = {2'b01, 32'd0} >> log2k;
 
   // Leave out a dump of fewer than 2^(t - min_shift) samples
   // The settings are latched in the read step, so the test is ready with the context.
@@ -233,13 +155,6 @@ module xt_trk_loop #(
   wire [Q_W-1:0] code_error;
   wire [PHASE_ERR_W:0] phi_magnitude = phi_reg[PHASE_ERR_W-1] ?
       -{phi_reg[PHASE_ERR_W-1], phi_reg} : {1'b0, phi_reg};
-  wire signed [ALU_W-1:0] phi_scaled = {
-    {(ALU_W - PHASE_ERR_W - 16) {phi_reg[PHASE_ERR_W-1]}}, phi_reg, 16'd0
-  };
-  wire signed [ALU_W-1:0] dphi_scaled = {
-    {(ALU_W - PHASE_ERR_W - 16) {dphi_reg[PHASE_ERR_W-1]}}, dphi_reg, 16'd0
-  };
-  wire signed [ALU_W-1:0] q_scaled = {{(ALU_W - Q_W - 17) {code_error[Q_W-1]}}, code_error, 17'd0};
   wire [PHASE_STEP_W-1:0] phi_word = {phi_reg[PHASE_ERR_W-1], phi_reg};
 
   // Settle a live slot without a gap from its third dump, once its first answer has taken effect
@@ -264,9 +179,6 @@ module xt_trk_loop #(
       (live_first && (gap_reg == {EXP_W{1'b0}} || (gate && phi_magnitude < GATE_PHI))) ||
       head_settled;
 
-  // Take the live FLL gain, where 0 gives the pass gain
-  wire [3:0] kf_live = (cfg_kf_live != 4'd0) ? cfg_kf_live : cfg_kf;
-
   // Step the slot-rate schedule, or restart it when the gate shuts
   wire [4:0] sched_raised = {1'b0, sched} + 5'd1;
   wire [3:0] sched_next = (sched_raised > {1'b0, cfg_ks}) ? cfg_ks : sched_raised[3:0];
@@ -279,471 +191,164 @@ module xt_trk_loop #(
   // Set the level alone on a slot's first full dump
   wire level_only = filters_restart || head_first;
 
-  // Live block registers
-  // One set serves every link, because the live dumps reach the processor in slot order.
-  reg signed [31:0] block_total_reg;
-  reg [PAIRS_W-1:0] block_pairs_reg;
-  reg signed [PHASE_STEP_W-1:0] block_pending_reg;
-  reg signed [PHASE_STEP_W-1:0] block_phase_reg;
+  // Live block update
+  wire [31:0] block_total;
+  wire [PAIRS_W-1:0] block_pairs;
+  wire [PHASE_STEP_W-1:0] block_pending;
+  wire [31:0] recip;
+  wire scale_one;
+  wire [3:0] slots_next;
+  wire gate_next;
+  wire carrier_lock_next;
+  wire [7:0] carrier_count_next;
   wire alu_write;
   wire signed [ALU_W-1:0] alu_result;
   wire block_clear = (step_reg == ST_LATCH) && live_first;
   wire block_open = (step_reg == ST_DPHI_STEP) && live_first;
   wire block_end = (step_reg == ST_BLOCK_GATE);
+  wire block_add = alu_write && (step_reg == ST_TOTAL);
+  wire pending_add = alu_write && (step_reg == ST_PENDING);
+  wire spreading = (step_reg == ST_SPREAD);
 
-  // Clear the sum at a slot's first dump and after the block closes
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      block_total_reg <= 32'd0;
-      block_pairs_reg <= {PAIRS_W{1'b0}};
-    end else if (block_clear || block_end) begin
-      block_total_reg <= 32'd0;
-      block_pairs_reg <= {PAIRS_W{1'b0}};
-    end else if (alu_write && step_reg == ST_TOTAL) begin
-      block_total_reg <= alu_result[31:0];
-      block_pairs_reg <= block_pairs_reg + {{(PAIRS_W - 1) {1'b0}}, pair_dump};
-    end
-  end
-
-  // Follow the pending phase step and the block's opening phase
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      block_pending_reg <= {PHASE_STEP_W{1'b0}};
-      block_phase_reg   <= {PHASE_STEP_W{1'b0}};
-    end else begin
-      if (block_clear) block_pending_reg <= {PHASE_STEP_W{1'b0}};
-      else if (block_open) block_pending_reg <= phi_word;
-      else if (alu_write && step_reg == ST_PENDING)
-        block_pending_reg <= alu_result[PHASE_STEP_W-1:0];
-      if (block_clear) block_phase_reg <= {PHASE_STEP_W{1'b0}};
-      else if (block_open || (block_end && dump_taken)) block_phase_reg <= phi_word;
-    end
-  end
-
-  // Look up floor(2^32 / c) for the pairs of a block and the indicator gain
-  wire [PAIRS_W-1:0] scale_count;
-  reg  [       31:0] recip;
-
-  always @(*) begin
-    case (scale_count)
-      5'd2: recip = 32'h80000000;
-      5'd3: recip = 32'h55555555;
-      5'd4: recip = 32'h40000000;
-      5'd5: recip = 32'h33333333;
-      5'd6: recip = 32'h2AAAAAAA;
-      5'd7: recip = 32'h24924924;
-      5'd8: recip = 32'h20000000;
-      5'd9: recip = 32'h1C71C71C;
-      5'd10: recip = 32'h19999999;
-      5'd11: recip = 32'h1745D174;
-      5'd12: recip = 32'h15555555;
-      5'd13: recip = 32'h13B13B13;
-      5'd14: recip = 32'h12492492;
-      5'd15: recip = 32'h11111111;
-      5'd16: recip = 32'h10000000;
-      default: recip = 32'd0;
-    endcase
-  end
-
-  // Count the block's slot and pick the indicator gain, 1/slots down to 1/n_floor
-  wire [3:0] slots = ctx_reg[`XT_CTX_SLOTS];
-  wire [3:0] cfg_n_floor = cfg_reg[`XT_TCFG_N_FLOOR];
-  wire [3:0] n_floor = (cfg_n_floor == 4'd0) ? 4'd1 : cfg_n_floor;
-  wire [3:0] slots_next = (slots == SLOTS_MAX) ? SLOTS_MAX : slots + 1'b1;
-  wire [3:0] spread = (slots_next < n_floor) ? slots_next : n_floor;
-  wire [PAIRS_W-1:0] spread_count = {1'b0, spread};
-
-  // Open the gate below half the threshold and shut it only above the threshold
-  wire [THR_W-1:0] cfg_freq_thr = cfg_reg[`XT_TCFG_FREQ_THR];
-  wire below_thr = freq_mag_reg < {{(FREQ_MAG_W - THR_W) {1'b0}}, cfg_freq_thr};
-  wire below_half = freq_mag_reg < {{(FREQ_MAG_W - THR_W + 1) {1'b0}}, cfg_freq_thr[THR_W-1:1]};
-  wire gate_next = (slots_next >= cfg_reg[`XT_TCFG_N_MIN]) && (gate ? below_thr : below_half);
-
-  // Decide carrier lock on the block, gain_run or lose_run blocks in a row
-  wire [PHASE_STEP_W:0] phase_magnitude = block_phase_reg[PHASE_STEP_W-1] ?
-      -{block_phase_reg[PHASE_STEP_W-1], block_phase_reg} : {1'b0, block_phase_reg};
-  wire block_agrees = gate_next && (phase_magnitude < {1'b0, cfg_reg[`XT_TCFG_PLL_THR]});
-  wire [3:0] carrier_run = ctx_reg[`XT_CTX_CLOCK] ? cfg_reg[`XT_TCFG_LOSE_RUN] :
-      cfg_reg[`XT_TCFG_GAIN_RUN];
-  wire carrier_lock_next;
-  wire [7:0] carrier_count_next;
-  wire unused_carrier_fell;
-
-  xt_trk_lock u_carrier_lock (
-      .lock      (ctx_reg[`XT_CTX_CLOCK]),
-      .count     (ctx_reg[`XT_CTX_CCOUNT]),
-      .in_lock   (block_agrees),
-      .limit     ({4'd0, carrier_run}),
-      .lock_next (carrier_lock_next),
-      .count_next(carrier_count_next),
-      .fell      (unused_carrier_fell)
+  xt_trk_loop_block u_block (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (block_clear),
+      .open              (block_open),
+      .total_write       (block_add),
+      .pending_write     (pending_add),
+      .close_step        (block_end),
+      .spreading         (spreading),
+      .sum               (alu_result[31:0]),
+      .pair_dump         (pair_dump),
+      .dump_taken        (dump_taken),
+      .phi_word          (phi_word),
+      .ctx               (ctx_reg),
+      .cfg               (cfg_reg),
+      .freq_mag          (freq_mag_reg),
+      .total             (block_total),
+      .pairs             (block_pairs),
+      .pending           (block_pending),
+      .recip             (recip),
+      .scale_one         (scale_one),
+      .slots_next        (slots_next),
+      .gate_next         (gate_next),
+      .carrier_lock_next (carrier_lock_next),
+      .carrier_count_next(carrier_count_next)
   );
 
   // Close the block at the slot end or at its sixteenth pair
-  wire block_close = live_dump && (block_pairs_reg != {PAIRS_W{1'b0}}) &&
-      (head_last || block_pairs_reg == BLOCK_PAIRS);
+  wire block_close = live_dump && (block_pairs != {PAIRS_W{1'b0}}) &&
+      (head_last || block_pairs == BLOCK_PAIRS);
 
-  // Vector the prompt mean
-  wire cordic_start = (step_reg == ST_LATCH) && dump_taken;
-  wire cordic_done;
-  wire [MAG_W-1:0] cordic_magnitude;
-  wire [ANGLE_W-1:0] cordic_angle;
-
-  xt_trk_cordic u_cordic (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (cordic_start),
-      .s_x        (head[`XT_DUMP_PI]),
-      .s_y        (head[`XT_DUMP_PQ]),
-      .done       (cordic_done),
-      .m_magnitude(cordic_magnitude),
-      .m_angle    (cordic_angle)
-  );
-
-  // Project early minus late on the prompt alongside the filters
+  // Vector the prompt mean, and project early minus late on the prompt alongside the filters
   // The head entry holds until the write, which keeps the means steady for the discriminator.
+  wire cordic_start = (step_reg == ST_LATCH) && dump_taken;
   wire error_start = (step_reg == ST_LATCH) && dump_taken;
 
-  xt_trk_code_error u_code_error (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (error_start),
-      .s_early_i (head[`XT_DUMP_EI]),
-      .s_early_q (head[`XT_DUMP_EQ]),
-      .s_prompt_i(head[`XT_DUMP_PI]),
-      .s_prompt_q(head[`XT_DUMP_PQ]),
-      .s_late_i  (head[`XT_DUMP_LI]),
-      .s_late_q  (head[`XT_DUMP_LQ]),
-      .done      (error_done),
-      .m_error   (code_error)
-  );
+  // Multiply fcw and pll_int by the aiding ratio, or divide the block unless its count is 1
+  wire multiply_start = (step_reg == ST_MULTIPLY);
+  wire scale_start = (step_reg == ST_MEASURE || spreading) && !scale_one;
+  wire [31:0] scale_value = spreading ? scratch_reg[31:0] : block_total;
 
-  // Note the results of the side units as they finish
+  // Run the side units of the dump
+  wire cordic_ready;
+  wire [MAG_W-1:0] cordic_magnitude;
+  wire [ANGLE_W-1:0] cordic_angle;
   wire multiply_done;
   wire steady_done;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cordic_ready_reg <= 1'b0;
-      error_ready_reg  <= 1'b0;
-    end else if (step_reg == ST_LATCH) begin
-      cordic_ready_reg <= 1'b0;
-      error_ready_reg  <= 1'b0;
-    end else begin
-      if (cordic_done) cordic_ready_reg <= 1'b1;
-      if (error_done) error_ready_reg <= 1'b1;
-    end
-  end
-
-  // Clear the aiding flags as the products start, because the block's products come first
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      steady_ready_reg <= 1'b0;
-      aid_ready_reg    <= 1'b0;
-    end else if (step_reg == ST_MULTIPLY) begin
-      steady_ready_reg <= 1'b0;
-      aid_ready_reg    <= 1'b0;
-    end else begin
-      if (steady_done) steady_ready_reg <= 1'b1;
-      if (multiply_done) aid_ready_reg <= 1'b1;
-    end
-  end
-
-  // Divide the block sum by its pairs, then the indicator step by its gain
-  // A count of 1 has no table word and passes the value through without a product.
-  wire spreading = (step_reg == ST_SPREAD);
-  assign scale_count = spreading ? spread_count : block_pairs_reg;
-  wire scale_one = (scale_count == PAIRS_ONE);
-  wire scale_start = (step_reg == ST_MEASURE || spreading) && !scale_one;
-  wire [31:0] scale_value = spreading ? scratch_reg[31:0] : block_total_reg;
-
-  // Multiply fcw and pll_int by the aiding ratio side by side
-  // One multiplier taking both products in turn would add 33 cycles to every dump the loops take,
-  // and a slot start waits for the dumps of its link.
-  wire multiply_start = (step_reg == ST_MULTIPLY);
   wire [32:0] product;
   wire [32:0] steady_aid;
-
-  xt_trk_multiply u_multiply (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (multiply_start || scale_start),
-      .s_signed  (multiply_start ? fcw_reg : scale_value),
-      .s_unsigned(multiply_start ? cfg_aid : recip),
-      .done      (multiply_done),
-      .m_high    (product)
-  );
-
-  xt_trk_multiply u_steady_multiply (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (multiply_start),
-      .s_signed  (pll_int),
-      .s_unsigned(cfg_aid),
-      .done      (steady_done),
-      .m_high    (steady_aid)
-  );
-
-  // Take the logarithms of the count and the gap, then of sig and dev
-  wire [TIME_W-1:0] elapsed = {elapsed_high_reg, elapsed_low_reg};
-  reg  [TIME_W-1:0] log_input;
-
-  always @(*) begin
-    if (step_reg == ST_LOG_GAP) begin
-      log_input = (count_reg == 2'd0) ? {{(TIME_W - COUNT_W) {1'b0}}, head_count} : elapsed;
-    end else begin
-      log_input = (count_reg == 2'd0) ? {{(TIME_W - FILTER_W) {1'b0}}, ctx_reg[`XT_CTX_SIG]} :
-          {{(TIME_W - FILTER_W) {1'b0}}, ctx_reg[`XT_CTX_DEV]};
-    end
-  end
-
   wire [LOG_W-1:0] log_value;
+  wire [EXP_W-1:0] log_exp;
+  wire step_ready;
+  wire [TIME_W-1:0] elapsed = {elapsed_high_reg, elapsed_low_reg};
 
-  xt_trk_log2 #(
-      .VALUE_W(TIME_W)
-  ) u_log2 (
-      .clk    (clk),
-      .s_value(log_input),
-      .m_log  (log_value)
+  xt_trk_loop_side #(
+      .MAG_W  (MAG_W),
+      .ANGLE_W(ANGLE_W),
+      .Q_W    (Q_W),
+      .LOG_W  (LOG_W),
+      .EXP_W  (EXP_W)
+  ) u_side (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .step            (step_reg),
+      .count           (count_reg),
+      .cordic_start    (cordic_start),
+      .error_start     (error_start),
+      .multiply_start  (multiply_start),
+      .scale_start     (scale_start),
+      .head            (head),
+      .ctx             (ctx_reg),
+      .aid             (cfg_aid),
+      .fcw             (fcw_reg),
+      .scale_value     (scale_value),
+      .recip           (recip),
+      .elapsed         (elapsed),
+      .cordic_ready    (cordic_ready),
+      .cordic_magnitude(cordic_magnitude),
+      .cordic_angle    (cordic_angle),
+      .error_done      (error_done),
+      .code_error      (code_error),
+      .multiply_done   (multiply_done),
+      .steady_done     (steady_done),
+      .product         (product),
+      .steady_aid      (steady_aid),
+      .log_value       (log_value),
+      .log_exp         (log_exp),
+      .ready           (step_ready)
   );
 
-  // Round the logarithm to the nearest power of two
-  // Rounding (lg + 8) >> 4 adds one exactly when the bit below the leading one is set.
-  wire [EXP_W-1:0] log_exp = log_value[LOG_W-1:4] + {{(EXP_W - 1) {1'b0}}, log_value[3]};
-
-  // Hold a step until its inputs are there
-  wire step_ready = (step_reg == ST_RATE0) ? steady_ready_reg :
-      (step_reg == ST_RATE_AID) ? aid_ready_reg :
-      (step_reg == ST_RATE_DLL) ? error_ready_reg : 1'b1;
-
-  // Sign-extend the words to the adder width
-  wire signed [ALU_W-1:0] freq_wide = {{(ALU_W - 32) {freq[31]}}, freq};
-  wire signed [ALU_W-1:0] pll_int_wide = {{(ALU_W - 32) {pll_int[31]}}, pll_int};
-  wire signed [ALU_W-1:0] pll_int_doubled = {{(ALU_W - 33) {pll_int[31]}}, pll_int, 1'b0};
-  wire signed [ALU_W-1:0] pll_old_wide = {{(ALU_W - 32) {pll_old_reg[31]}}, pll_old_reg};
-  wire signed [ALU_W-1:0] fcw_before_wide = {{(ALU_W - 32) {fcw_before[31]}}, fcw_before};
-  wire signed [ALU_W-1:0] fcw_used_wide = {{(ALU_W - 32) {fcw_used[31]}}, fcw_used};
-  wire signed [ALU_W-1:0] steady_aid_wide = {{(ALU_W - 33) {steady_aid[32]}}, steady_aid};
+  // Sign-extend the block sum and the product to the adder width
+  wire signed [ALU_W-1:0] total_wide = {{(ALU_W - 32) {block_total[31]}}, block_total};
   wire signed [ALU_W-1:0] product_wide = {{(ALU_W - 33) {product[32]}}, product};
-  wire signed [ALU_W-1:0] total_wide = {{(ALU_W - 32) {block_total_reg[31]}}, block_total_reg};
-  wire signed [ALU_W-1:0] pending_wide = {
-    {(ALU_W - PHASE_STEP_W) {block_pending_reg[PHASE_STEP_W-1]}}, block_pending_reg
-  };
-  wire signed [ALU_W-1:0] step_wide = {
-    {(ALU_W - PHASE_STEP_W) {head_step[PHASE_STEP_W-1]}}, head_step
-  };
 
-  // Select the adder operands of each step
-  reg alu_step;
-  reg signed [ALU_W-1:0] alu_a;
-  reg signed [ALU_W-1:0] alu_b;
-  reg [SHIFT_W-1:0] alu_shift;
-  reg alu_sub;
-  reg alu_carry;
-
-  always @(*) begin
-    alu_step  = 1'b1;
-    alu_a     = {ALU_W{1'b0}};
-    alu_b     = {ALU_W{1'b0}};
-    alu_shift = {SHIFT_W{1'b0}};
-    alu_sub   = 1'b0;
-    alu_carry = 1'b0;
-    case (step_reg)
-      ST_PENDING: begin
-        alu_a     = pending_wide;
-        alu_b     = step_wide;
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_GAP_LOW: begin
-        alu_a     = {{(ALU_W - HALF_TIME_W) {1'b0}}, head_time[HALF_TIME_W-1:0]};
-        alu_b     = {{(ALU_W - HALF_TIME_W) {1'b0}}, ctx_time[HALF_TIME_W-1:0]};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_GAP_HIGH: begin
-        alu_a     = {{(ALU_W - HALF_TIME_W) {1'b0}}, head_time[TIME_W-1:HALF_TIME_W]};
-        alu_b     = {{(ALU_W - HALF_TIME_W) {1'b0}}, ctx_time[TIME_W-1:HALF_TIME_W]};
-        alu_sub   = 1'b1;
-        alu_carry = !borrow_reg;
-      end
-      ST_PHI: begin
-        alu_a     = {{(ALU_W - ANGLE_W) {1'b0}}, angle_reg};
-        alu_b     = live_dump ? pending_wide : {ALU_W{1'b0}};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_DPHI_STEP: begin
-        alu_a = {{(ALU_W - ANGLE_W) {1'b0}}, angle_reg};
-        alu_b = step_wide;
-      end
-      ST_DPHI: begin
-        alu_a     = scratch_reg;
-        alu_b     = {{(ALU_W - ANGLE_W) {1'b0}}, ctx_reg[`XT_CTX_ANGLE]};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_WORDS: begin
-        alu_a = fcw_before_wide;
-        alu_b = fcw_used_wide;
-      end
-      ST_WORDS_PLL: begin
-        alu_a     = scratch_reg;
-        alu_b     = pll_int_doubled;
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_HALF: begin
-        alu_b     = scratch_reg;
-        alu_shift = 7'd1;
-      end
-      ST_MEAS: begin
-        alu_a     = scratch_reg;
-        alu_b     = dphi_scaled;
-        alu_shift = {3'd0, log2t};
-      end
-      ST_TOTAL: begin
-        alu_a = total_wide;
-        alu_b = pair_dump ? meas_reg : {ALU_W{1'b0}};
-      end
-      ST_FREQ_DIFF: begin
-        alu_a     = meas_reg;
-        alu_b     = freq_wide;
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_FREQ: begin
-        alu_a     = freq_wide;
-        alu_b     = pair_dump ? scratch_reg : {ALU_W{1'b0}};
-        alu_shift = {3'd0, cfg_kf};
-      end
-      ST_PLL_P: begin
-        alu_a     = pll_int_wide;
-        alu_b     = take_reg ? phi_scaled : {ALU_W{1'b0}};
-        alu_shift = integrator_shift_reg;
-      end
-      ST_PLL_F: begin
-        alu_a     = pll_int_wide;
-        alu_b     = pair_dump ? meas_reg : {ALU_W{1'b0}};
-        alu_shift = {3'd0, cfg_kf};
-      end
-      ST_FREQ_ADD: begin
-        alu_a = freq_wide;
-        alu_b = pll_old_wide;
-      end
-      ST_FREQ_SUB: begin
-        alu_a     = scratch_reg;
-        alu_b     = pll_int_wide;
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_BLOCK_DIFF: begin
-        alu_a     = meas_reg;
-        alu_b     = freq_wide;
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_BLOCK_FREQ: begin
-        alu_a = freq_wide;
-        alu_b = scratch_reg;
-      end
-      ST_BLOCK_ABS: begin
-        alu_b     = freq_wide;
-        alu_sub   = freq[31];
-        alu_carry = freq[31];
-      end
-      ST_BLOCK_PLL: begin
-        alu_a     = pll_int_wide;
-        alu_b     = meas_reg;
-        alu_shift = {3'd0, kf_live};
-      end
-      ST_BLOCK_FLL: begin
-        alu_a     = freq_wide;
-        alu_b     = meas_reg;
-        alu_shift = {3'd0, kf_live};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_FCW: begin
-        alu_a     = pll_int_wide;
-        alu_b     = live_first ? {ALU_W{1'b0}} : phi_scaled;
-        alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kp};
-      end
-      ST_RATE0: begin
-        alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
-        alu_b = steady_aid_wide;
-      end
-      ST_RATE_AID: begin
-        alu_a = {{(ALU_W - RATE_W) {1'b0}}, nominal_rate};
-        alu_b = product_wide;
-      end
-      ST_RATE_DLL: begin
-        alu_a     = {{(ALU_W - RATE_W) {1'b0}}, rate_reg};
-        alu_b     = q_scaled;
-        alu_shift = {2'd0, base_shift_reg} + {3'd0, cfg_kd};
-      end
-      ST_SIG_DIFF: begin
-        alu_a     = {{(ALU_W - MAG_W) {1'b0}}, prompt_reg};
-        alu_b     = {2'd0, ctx_reg[`XT_CTX_SIG]};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_SIG: begin
-        alu_a = level_only ? {{(ALU_W - MAG_W) {1'b0}}, prompt_reg} : {2'd0, ctx_reg[`XT_CTX_SIG]};
-        alu_b = level_only ? {ALU_W{1'b0}} : sig_diff_reg;
-        alu_shift = FILTER_SHIFT;
-      end
-      ST_SIG_ABS: begin
-        alu_b     = sig_diff_reg;
-        alu_sub   = sig_diff_reg[ALU_W-1];
-        alu_carry = sig_diff_reg[ALU_W-1];
-      end
-      ST_DEV_DIFF: begin
-        alu_a     = scratch_reg;
-        alu_b     = {2'd0, ctx_reg[`XT_CTX_DEV]};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_DEV: begin
-        alu_a     = filters_restart ? {ALU_W{1'b0}} : {2'd0, ctx_reg[`XT_CTX_DEV]};
-        alu_b     = level_only ? {ALU_W{1'b0}} : scratch_reg;
-        alu_shift = FILTER_SHIFT;
-      end
-      ST_CN0_LOG: begin
-        alu_a     = {{(ALU_W - LOG_W - 1) {1'b0}}, log_sig_reg, 1'b0};
-        alu_b     = {{(ALU_W - LOG_W - 1) {1'b0}}, log_dev_reg, 1'b0};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_CN0: begin
-        alu_a     = scratch_reg;
-        alu_b     = {{(ALU_W - 8) {1'b0}}, log2t, 4'd0};
-        alu_sub   = 1'b1;
-        alu_carry = 1'b1;
-      end
-      ST_CPHASE: begin
-        alu_a = {{(ALU_W - 32) {1'b0}}, head_cphase};
-        alu_b = live_dump ? {{(ALU_W - 32) {1'b0}}, block_pending_reg, 16'd0} : {ALU_W{1'b0}};
-      end
-      default: alu_step = 1'b0;
-    endcase
-  end
-
-  // Register the shifted and inverted operands, then add in the next cycle
-  // A shift past the width gives the sign alone, so the amount is held at 37.
-  wire [SHIFT_W-1:0] shift_amount = (alu_shift > SHIFT_MAX) ? SHIFT_MAX : alu_shift;
-  wire signed [ALU_W-1:0] shifted_b = alu_b >>> shift_amount;
-
-  always @(posedge clk) begin
-    if (alu_step && !phase_reg && step_ready) begin
-      operand_a_reg <= alu_a;
-      operand_b_reg <= alu_sub ? ~shifted_b : shifted_b;
-      carry_reg <= alu_carry;
-    end
-  end
-
-  assign alu_result = operand_a_reg + operand_b_reg + {{(ALU_W - 1) {1'b0}}, carry_reg};
-  assign alu_write  = alu_step && phase_reg;
+  // Add the operands of each step
+  xt_trk_loop_adder #(
+      .ALU_W      (ALU_W),
+      .SHIFT_W    (SHIFT_W),
+      .MAG_W      (MAG_W),
+      .ANGLE_W    (ANGLE_W),
+      .PHASE_ERR_W(PHASE_ERR_W),
+      .Q_W        (Q_W),
+      .LOG_W      (LOG_W)
+  ) u_adder (
+      .clk             (clk),
+      .step            (step_reg),
+      .phase           (phase_reg),
+      .ready           (step_ready),
+      .head            (head),
+      .ctx             (ctx_reg),
+      .cfg             (cfg_reg),
+      .live_dump       (live_dump),
+      .live_first      (live_first),
+      .pair_dump       (pair_dump),
+      .level_only      (level_only),
+      .filters_restart (filters_restart),
+      .borrow          (borrow_reg),
+      .take            (take_reg),
+      .angle           (angle_reg),
+      .prompt          (prompt_reg),
+      .phi             (phi_reg),
+      .dphi            (dphi_reg),
+      .code_error      (code_error),
+      .base_shift      (base_shift_reg),
+      .integrator_shift(integrator_shift_reg),
+      .scratch         (scratch_reg),
+      .meas            (meas_reg),
+      .sig_diff        (sig_diff_reg),
+      .log_sig         (log_sig_reg),
+      .log_dev         (log_dev_reg),
+      .pll_old         (pll_old_reg),
+      .steady_aid      (steady_aid),
+      .product         (product),
+      .rate            (rate_reg),
+      .block_total     (block_total),
+      .block_pending   (block_pending),
+      .result          (alu_result),
+      .write           (alu_write)
+  );
 
   // Pick the step after each adder step
   reg [STEP_W-1:0] alu_next;
@@ -832,7 +437,7 @@ module xt_trk_loop #(
         end
         ST_WEIGHT: step_reg <= ST_CORDIC;
         ST_CORDIC: begin
-          if (cordic_ready_reg) step_reg <= ST_PHI;
+          if (cordic_ready) step_reg <= ST_PHI;
         end
         ST_MEASURE: step_reg <= scale_one ? ST_BLOCK_DIFF : ST_MEASURE_WAIT;
         ST_MEASURE_WAIT: begin
@@ -898,7 +503,7 @@ module xt_trk_loop #(
 
   // Keep the CORDIC and logarithm results
   always @(posedge clk) begin
-    if (step_reg == ST_CORDIC && cordic_ready_reg) begin
+    if (step_reg == ST_CORDIC && cordic_ready) begin
       angle_reg  <= cordic_angle;
       prompt_reg <= cordic_magnitude;
     end

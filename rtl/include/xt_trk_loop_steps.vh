@@ -1,0 +1,55 @@
+// Loop processor steps
+
+// Each module of the loop processor includes the step codes inside its body, so they have no
+// include guard.
+localparam STEP_W = `XT_TRK_LOOP_STEP_W;
+localparam [STEP_W-1:0] ST_IDLE = 6'd0;
+localparam [STEP_W-1:0] ST_READ = 6'd1;
+localparam [STEP_W-1:0] ST_LATCH = 6'd2;
+localparam [STEP_W-1:0] ST_PENDING = 6'd3;
+localparam [STEP_W-1:0] ST_GAP_LOW = 6'd4;
+localparam [STEP_W-1:0] ST_GAP_HIGH = 6'd5;
+localparam [STEP_W-1:0] ST_LOG_GAP = 6'd6;
+localparam [STEP_W-1:0] ST_WEIGHT = 6'd7;
+localparam [STEP_W-1:0] ST_CORDIC = 6'd8;
+localparam [STEP_W-1:0] ST_PHI = 6'd9;
+localparam [STEP_W-1:0] ST_DPHI_STEP = 6'd10;
+localparam [STEP_W-1:0] ST_DPHI = 6'd11;
+localparam [STEP_W-1:0] ST_WORDS = 6'd12;
+localparam [STEP_W-1:0] ST_WORDS_PLL = 6'd13;
+localparam [STEP_W-1:0] ST_HALF = 6'd14;
+localparam [STEP_W-1:0] ST_MEAS = 6'd15;
+localparam [STEP_W-1:0] ST_TOTAL = 6'd16;
+localparam [STEP_W-1:0] ST_FREQ_DIFF = 6'd17;
+localparam [STEP_W-1:0] ST_FREQ = 6'd18;
+localparam [STEP_W-1:0] ST_PLL_P = 6'd19;
+localparam [STEP_W-1:0] ST_PLL_F = 6'd20;
+localparam [STEP_W-1:0] ST_FREQ_ADD = 6'd21;
+localparam [STEP_W-1:0] ST_FREQ_SUB = 6'd22;
+localparam [STEP_W-1:0] ST_MEASURE = 6'd23;
+localparam [STEP_W-1:0] ST_MEASURE_WAIT = 6'd24;
+localparam [STEP_W-1:0] ST_BLOCK_DIFF = 6'd25;
+localparam [STEP_W-1:0] ST_SPREAD = 6'd26;
+localparam [STEP_W-1:0] ST_SPREAD_WAIT = 6'd27;
+localparam [STEP_W-1:0] ST_BLOCK_FREQ = 6'd28;
+localparam [STEP_W-1:0] ST_BLOCK_ABS = 6'd29;
+localparam [STEP_W-1:0] ST_BLOCK_GATE = 6'd30;
+localparam [STEP_W-1:0] ST_BLOCK_PLL = 6'd31;
+localparam [STEP_W-1:0] ST_BLOCK_FLL = 6'd32;
+localparam [STEP_W-1:0] ST_FCW = 6'd33;
+localparam [STEP_W-1:0] ST_MULTIPLY = 6'd34;
+localparam [STEP_W-1:0] ST_SIG_DIFF = 6'd35;
+localparam [STEP_W-1:0] ST_SIG = 6'd36;
+localparam [STEP_W-1:0] ST_SIG_ABS = 6'd37;
+localparam [STEP_W-1:0] ST_DEV_DIFF = 6'd38;
+localparam [STEP_W-1:0] ST_DEV = 6'd39;
+localparam [STEP_W-1:0] ST_LOG = 6'd40;
+localparam [STEP_W-1:0] ST_CN0_LOG = 6'd41;
+localparam [STEP_W-1:0] ST_CN0 = 6'd42;
+localparam [STEP_W-1:0] ST_LOCK = 6'd43;
+localparam [STEP_W-1:0] ST_RATE0 = 6'd44;
+localparam [STEP_W-1:0] ST_RATE_AID = 6'd45;
+localparam [STEP_W-1:0] ST_RATE_DLL = 6'd46;
+localparam [STEP_W-1:0] ST_CPHASE = 6'd47;
+localparam [STEP_W-1:0] ST_STATE = 6'd48;
+localparam [STEP_W-1:0] ST_WRITE = 6'd49;
