@@ -134,6 +134,7 @@ module xt_trk_loop #(
   wire [3:0] cfg_ks = cfg_reg[`XT_TCFG_KS];
   wire [31:0] cfg_aid = cfg_reg[`XT_TCFG_AID];
   wire [15:0] cfg_cn0_thr = cfg_reg[`XT_TCFG_CN0_THR];
+  wire [15:0] cfg_cn0_pull = cfg_reg[`XT_TCFG_CN0_PULL];
   wire [7:0] cfg_lock_count = cfg_reg[`XT_TCFG_LOCK_COUNT];
   wire [3:0] cfg_min_shift = cfg_reg[`XT_TCFG_MIN_SHIFT];
   wire [STATE_W-1:0] old_state = ctx_reg[`XT_CTX_STATE];
@@ -368,8 +369,9 @@ module xt_trk_loop #(
   // Leave the block for the answer, or for the write of a dump left out
   wire [STEP_W-1:0] after_block = dump_taken ? ST_FCW : ST_CPHASE;
 
-  // Update the code lock detector
-  wire code_in_lock = $signed(ctx_reg[`XT_CTX_CN0]) >= $signed(cfg_cn0_thr);
+  // Update the code lock detector, on the pull-in threshold outside track
+  wire [15:0] code_thr = (old_state == `XT_TSTATE_TRACK) ? cfg_cn0_thr : cfg_cn0_pull;
+  wire code_in_lock = $signed(ctx_reg[`XT_CTX_CN0]) >= $signed(code_thr);
   wire code_lock_next;
   wire [7:0] code_count_next;
   wire code_fell;
