@@ -652,6 +652,7 @@ periods of 256 to 4,096 samples like pull-in, and its link goes on to
 pull-in, so it takes the pull-in threshold. The dump after a change of
 state still runs on the period of the state before, and it is compared with
 the threshold of the new state.
+
 Carrier lock is decided per block of a live slot (``agrees`` above): it is
 set after ``gain_run`` (``TRK_LOCK_COUNT[11:8]``) agreeing blocks in a row
 and cleared after ``lose_run`` (``[15:12]``) disagreeing ones. An
