@@ -3,11 +3,13 @@
 #
 # Usage: tools/synth_unit.sh TOP [FILE_LIST]
 # Runs gatesyn on one unit with the RVT slow-corner NLDM cells and the
-# fakeram macros, under syn/unit.sdc, and prints cells, area, the worst
-# setup slack and the worst path. Output goes to build/synth/TOP/.
+# fakeram macros, under syn/unit.sdc, and prints cells, area, the slack of
+# the layout estimate and its latest paths. Output goes to build/synth/TOP/.
 # With OpenSTA on PATH the netlist is also timed there, with ideal clocks
 # and no wires, as a check that does not rest on the synthesis estimate,
 # for setup at the slow corner and, with HOLD=1, for hold at the fast one.
+# gatesyn's own timing of the netlist is printed apart, and the run ends
+# with the figures that judge it.
 # KEEP names modules that stay apart in the netlist, for figures by module.
 # PARAMS sets top-level module parameters, as NAME=VALUE words.
 # Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT, STA (0 skips),
@@ -89,15 +91,25 @@ echo "synth_unit: done in $(($(date +%s) - start)) s"
 # Summarize
 echo "synth_unit: result by the layout estimate"
 grep -E 'FLOW-04[0-2]|FLOW-046|SDC-00|SEQ-0|LIB-0' "$out/synth.log" || true
-echo "synth_unit: netlist timing, ideal clock and fan-out wires before repair"
-grep -E '^(cells|registers|area|worst slack|total negative slack) ' "$out/synth.log" || true
+echo "synth_unit: size of the netlist"
+grep -E '^(cells|registers|area) ' "$out/synth.log" || true
 echo "synth_unit: latest paths of the estimate ($out/estimate.txt)"
 grep -E '^Path from' "$out/estimate.txt" || true
-echo "synth_unit: worst netlist path ($out/worst_path.txt)"
+
+# Print gatesyn's own timing apart from OpenSTA's
+# gatesyn's report_checks adds a wire by fan-out to every net before layout
+# buffers any, so its slack lies far below both the estimate and OpenSTA on
+# the same cells. It is kept for its paths and is not a timing figure.
+echo "synth_unit: gatesyn netlist timing, ideal clock, wires by fan-out, no buffers ($out/worst_path.txt)"
+grep -E '^(worst slack|total negative slack) ' "$out/synth.log" | sed 's/^/gatesyn /' || true
 cat "$out/worst_path.txt"
+estimate=$(sed -nE 's/.*FLOW-040.* met with (-?[0-9.]+ ps) to spare.*/\1/p' "$out/synth.log" | tail -1)
+gatesyn_slack=$(sed -nE 's/^worst slack (-?[0-9.]+).*/\1 ps/p' "$out/synth.log" | tail -1)
 
 # Time the netlist again in OpenSTA
+sta_ran=0
 if [ "${STA:-1}" != 0 ] && command -v sta >/dev/null; then
+  sta_ran=1
   sta_tcl=$out/sta.tcl
   {
     if [ "${HOLD:-0}" = 1 ]; then
@@ -115,14 +127,14 @@ if [ "${STA:-1}" != 0 ] && command -v sta >/dev/null; then
     echo "link_design $top"
     echo "read_sdc $sdc"
     echo "puts \"sta worst slack [format %.1f [expr {[sta::worst_slack_cmd max] * 1e12}]] ps\""
-    echo "report_checks -scenes slow -path_delay max -digits 1 -fields {fanout cap slew}"
+    echo "report_checks -scenes slow -path_delay max -digits 1 -fields {fanout cap slew input_pins}"
     if [ "${HOLD:-0}" = 1 ]; then
       echo "puts \"sta worst hold slack [format %.1f [expr {[sta::worst_slack_cmd min] * 1e12}]] ps\""
       echo "set hold_ends [find_timing_paths -scenes fast -path_delay min -slack_max 0 -group_path_count 1000000]"
       echo "set macro_ends 0"
       echo "foreach path \$hold_ends { catch { if {[string match fakeram* [get_property [get_cells -of_objects [get_property \$path endpoint]] ref_name]]} { incr macro_ends } } }"
       echo "puts \"sta hold violations [llength \$hold_ends] endpoints, \$macro_ends at macro pins\""
-      echo "report_checks -scenes fast -path_delay min -digits 1 -fields {fanout cap slew}"
+      echo "report_checks -scenes fast -path_delay min -digits 1 -fields {fanout cap slew input_pins}"
       echo "puts \"sta register hold paths\""
       echo "report_checks -scenes fast -path_delay min -from [all_registers] -to [all_registers] -digits 1"
     fi
@@ -131,3 +143,16 @@ if [ "${STA:-1}" != 0 ] && command -v sta >/dev/null; then
   echo "synth_unit: OpenSTA, ideal clocks and no wires ($out/sta.txt)"
   grep -E '^sta (worst|hold)|^Startpoint|^Endpoint' "$out/sta.txt" || echo "synth_unit: OpenSTA gave no result"
 fi
+
+# Print the figures that judge the netlist
+echo "synth_unit: figures of $top"
+printf '  %-44s %s\n' "setup slack by the layout estimate" "${estimate:-not met (FLOW-040)}"
+if [ "$sta_ran" = 1 ]; then
+  sta_setup=$(sed -nE 's/^sta worst slack (.*)$/\1/p' "$out/sta.txt")
+  printf '  %-44s %s\n' "OpenSTA setup slack, slow corner" "${sta_setup:-none}"
+  if [ "${HOLD:-0}" = 1 ]; then
+    sta_hold=$(sed -nE 's/^sta worst hold slack (.*)$/\1/p' "$out/sta.txt")
+    printf '  %-44s %s\n' "OpenSTA hold slack, fast corner" "${sta_hold:-none}"
+  fi
+fi
+printf '  %-44s %s\n' "gatesyn's own slack (not a timing figure)" "${gatesyn_slack:-none}"
