@@ -22,6 +22,7 @@ import cores
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve()
 KNOWN = ROOT / "dv" / "tests" / "known_failing.txt"
+ONE_SIMULATOR = ROOT / "dv" / "tests" / "one_simulator.txt"
 TIMES = BUILD / "runs" / "times.json"
 TABLE = ROOT / "dv" / "tests" / "run_times.tsv"
 BUILD_THREADS = 4
@@ -37,11 +38,12 @@ GUESS_RATE = 20000.0
 GUESS_BUILD = 120.0
 
 
-def measured_run(cmd, timeout=None, log=None, **kwargs):
+def measured_run(cmd, timeout=None, log=None, stop=None, **kwargs):
     """Run a command and return its exit status (None on a time-out), output, errors and processor seconds.
 
     The processor seconds are those of the command and every process it waited for, so they stay
-    near the run's wall time on an idle core however loaded the machine is.
+    near the run's wall time on an idle core however loaded the machine is. The command is also
+    killed, with the status None, once the stop event is set.
     """
     with tempfile.TemporaryFile() as out, tempfile.TemporaryFile() as err:
         process = subprocess.Popen(cmd, stdout=log or out, stderr=subprocess.STDOUT if log else err, **kwargs)
@@ -53,7 +55,7 @@ def measured_run(cmd, timeout=None, log=None, **kwargs):
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 break
-            if deadline and time.time() > deadline and not killed:
+            if ((deadline and time.time() > deadline) or (stop is not None and stop.is_set())) and not killed:
                 os.kill(process.pid, signal.SIGKILL)
                 killed = True
             time.sleep(0.1)
@@ -93,6 +95,19 @@ def known_failing():
     return {line.split()[0] for line in read_lines(KNOWN)}
 
 
+def one_simulator():
+    """Return the name pattern and reason of every test that runs in Verilator only."""
+    rules = []
+    if not ONE_SIMULATOR.exists():
+        return rules
+    for line in read_lines(ONE_SIMULATOR):
+        words = line.split(None, 1)
+        if len(words) < 2:
+            sys.exit("%s: a pattern without a reason: %s" % (ONE_SIMULATOR.name, line))
+        rules.append((re.compile(words[0]), words[1]))
+    return rules
+
+
 def build_verilator(folder, top, coverage):
     tag = folder.relative_to(ROOT / "dv").as_posix().replace("/", "_") + "_" + top
     obj = BUILD / ("cov" if coverage else "verilator") / tag
@@ -118,8 +133,8 @@ def build_key(folder, top, coverage):
     return "build/%s/%s" % ("cov" if coverage else "verilator", tag)
 
 
-def run_one(test, binary, sim, timeout, coverage):
-    """Run one test and return whether it passed, a note, and its processor seconds."""
+def run_one(test, binary, sim, timeout, coverage, stop=None):
+    """Run one test and return whether it passed (None if stopped), a note, and its processor seconds."""
     work = BUILD / "runs" / sim / test["name"]
     work.mkdir(parents=True, exist_ok=True)
     if sim == "verilator":
@@ -142,8 +157,10 @@ def run_one(test, binary, sim, timeout, coverage):
     else:
         cmd = shlex.split(os.environ["XT_ALT_SIM"]) + [str(test["dir"] / "files.f"), test["top"], test["seed"]] + plusargs
     start = time.time()
-    status, output, errors, cpu = measured_run(cmd, timeout, cwd=ROOT)
+    status, output, errors, cpu = measured_run(cmd, timeout, stop=stop, cwd=ROOT)
     cpu += generated
+    if status is None and stop is not None and stop.is_set():
+        return None, "stopped after the first failure", None
     if status is None:
         return False, "wall-clock time-out after %d s" % timeout, None
     output += errors
@@ -217,7 +234,11 @@ def load_table():
 
 
 def run_all(args, sims):
-    """Run every listed test on every simulator in one pool, longest first by the last run's times."""
+    """Run every listed test on every simulator in one pool, longest first by the last run's times.
+
+    With args.quickest_first the quickest start first instead, and with args.first_failure the run
+    stops at its first failure that is not a time-out.
+    """
     tests = discover(args.filter)
     known = known_failing()
     times = load_times()
@@ -225,10 +246,24 @@ def run_all(args, sims):
     slots = Slots(max(1, args.jobs))
     work = queue.PriorityQueue()
     lock = threading.Lock()
-    tally = {sim: {"passed": 0, "failed": 0, "known": 0, "left": len(tests), "end": 0.0,
+
+    # Leave the tests of the one-simulator list out of the second simulator while Verilator runs them
+    runs = {sim: list(tests) for sim in sims}
+    single = {}
+    if "alt" in sims and "verilator" in sims and not args.all_simulators:
+        rules = one_simulator()
+        for test in tests:
+            reasons = [reason for pattern, reason in rules if pattern.fullmatch(test["name"])]
+            if reasons:
+                single[test["name"]] = reasons[0]
+        runs["alt"] = [test for test in tests if test["name"] not in single]
+
+    tally = {sim: {"passed": 0, "failed": 0, "known": 0, "stopped": 0, "left": len(runs[sim]), "end": 0.0,
                    "cpu": 0.0} for sim in sims}
-    left = [len(tests) * len(sims)]
+    left = [sum(len(runs[sim]) for sim in sims)]
     done = threading.Event()
+    stop = threading.Event()
+    sign = 1 if args.quickest_first else -1
     start = time.time()
     order = itertools.count()
 
@@ -272,7 +307,10 @@ def run_all(args, sims):
     def report(sim, test, ok, info, seconds, cpu):
         with lock:
             counts = tally[sim]
-            if ok:
+            if ok is None:
+                counts["stopped"] += 1
+                print("NOT RUN %s %s (%s)" % (sim, test["name"], info), flush=True)
+            elif ok:
                 counts["passed"] += 1
                 print("PASS %s %s (%s)" % (sim, test["name"], info), flush=True)
             elif test["name"] in known:
@@ -281,6 +319,10 @@ def run_all(args, sims):
             else:
                 counts["failed"] += 1
                 print("FAIL %s %s (%s)" % (sim, test["name"], info), flush=True)
+                # A time-out is no verdict on the design, so the run goes on after one
+                if args.first_failure and not info.startswith("wall-clock time-out") and not stop.is_set():
+                    stop.set()
+                    print("stopping at the first failure: no further test starts", flush=True)
             if cpu is not None:
                 times[sim + "/" + test["name"]] = {"wall": round(seconds, 1), "cpu": round(cpu, 1)}
                 counts["cpu"] += cpu
@@ -293,17 +335,23 @@ def run_all(args, sims):
                 done.set()
 
     def queue_test(sim, test, binary):
-        work.put((-estimate(sim, test), sim != "verilator", next(order), sim, test, binary))
+        work.put((sign * estimate(sim, test), sim != "verilator", next(order), sim, test, binary))
 
     def worker():
         while True:
             sim, test, binary = work.get()[3:]
             if test is None:
                 return
+            if stop.is_set():
+                report(sim, test, None, "not started after the first failure", None, None)
+                continue
             taken = slots.take(1, build=False)
             began = time.time()
             try:
-                ok, info, cpu = run_one(test, binary, sim, args.timeout, args.coverage)
+                if stop.is_set():
+                    ok, info, cpu = None, "not started after the first failure", None
+                else:
+                    ok, info, cpu = run_one(test, binary, sim, args.timeout, args.coverage, stop)
             except Exception as error:  # noqa: BLE001, a runner fault fails the test instead of hanging
                 ok, info, cpu = False, "runner error: %r" % error, None
             finally:
@@ -311,9 +359,13 @@ def run_all(args, sims):
             report(sim, test, ok, info, time.time() - began, cpu)
 
     def build(folder, top):
+        if stop.is_set():
+            return None, None, 0.0, 0.0
         taken = slots.take(BUILD_SLOTS, build=True)
         began = time.time()
         try:
+            if stop.is_set():
+                return None, None, 0.0, 0.0
             binary, log, cpu = build_verilator(folder, top, args.coverage)
         finally:
             slots.give(taken)
@@ -325,31 +377,39 @@ def run_all(args, sims):
         return binary, log, time.time() - began, cpu
 
     for sim in sims:
-        print("running %d tests on %s%s" % (len(tests), sim, " with coverage" if sim == "verilator" and args.coverage
+        print("running %d tests on %s%s" % (len(runs[sim]), sim, " with coverage" if sim == "verilator" and args.coverage
                                             else ""), flush=True)
+    for name, reason in single.items():
+        print("VERILATOR ONLY %s (%s: %s)" % (name, ONE_SIMULATOR.relative_to(ROOT), reason), flush=True)
+    if args.first_failure:
+        print("stopping at the first failure that is not a time-out", flush=True)
     threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, args.jobs))]
     for thread in threads:
         thread.start()
-    if not tests:
+    if not left[0]:
         done.set()
     if "alt" in sims:
-        for test in tests:
+        for test in runs["alt"]:
             queue_test("alt", test, None)
 
-    # Build first the testbenches whose build and longest test take longest, and queue their tests as
-    # each build ends
+    # Build first the testbenches whose build and longest test take longest (quickest first: whose
+    # build and quickest test take least), and queue their tests as each build ends
     if "verilator" in sims and tests:
         groups = collections.defaultdict(list)
         for test in tests:
             groups[(test["dir"], test["top"])].append(test)
-        keys = sorted(groups, key=lambda key: -(build_estimate(*key)
-                                                + max(estimate("verilator", t) for t in groups[key])))
+        pick = min if args.quickest_first else max
+        keys = sorted(groups, key=lambda key: sign * (build_estimate(*key)
+                                                      + pick(estimate("verilator", t) for t in groups[key])))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // BUILD_THREADS)) as pool:
             futures = {pool.submit(build, folder, top): (folder, top) for folder, top in keys}
             for future in concurrent.futures.as_completed(futures):
                 key = futures[future]
                 binary, log, seconds, cpu = future.result()
-                if binary:
+                if log is None:
+                    for test in groups[key]:
+                        report("verilator", test, None, "not built after the first failure", None, None)
+                elif binary:
                     print("built %s %s (%.1f s, %.1f s processor)" % (key[0].relative_to(ROOT), key[1], seconds, cpu),
                           flush=True)
                     for test in groups[key]:
@@ -367,8 +427,9 @@ def run_all(args, sims):
     save_times(times)
     for sim in sims:
         counts = tally[sim]
-        print("%s: %d passed, %d failed, %d known failures, last result after %.0f s, %.0f processor seconds" % (
-            sim, counts["passed"], counts["failed"], counts["known"], counts["end"], counts["cpu"]), flush=True)
+        stopped = ", %d not run after the first failure" % counts["stopped"] if counts["stopped"] else ""
+        print("%s: %d passed, %d failed, %d known failures%s, last result after %.0f s, %.0f processor seconds" % (
+            sim, counts["passed"], counts["failed"], counts["known"], stopped, counts["end"], counts["cpu"]), flush=True)
     print("wall time %.0f s on %d jobs" % (time.time() - start, args.jobs), flush=True)
     return sum(tally[sim]["passed"] for sim in sims), sum(tally[sim]["failed"] for sim in sims)
 
@@ -380,6 +441,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--all-simulators", action="store_true",
+                        help="run the tests of dv/tests/one_simulator.txt in the second simulator too")
+    parser.add_argument("--first-failure", action="store_true",
+                        help="stop at the first failure that is not a time-out: start no further test or build "
+                        "and kill the runs under way (the mutant rows use it)")
+    parser.add_argument("--quickest-first", action="store_true",
+                        help="start the quickest builds and tests first instead of the longest")
     args = parser.parse_args()
     sims = []
     total_failed = 0
