@@ -110,8 +110,10 @@ def main():
 
             # Point the copy's runner at a build folder inside the copy, whatever XT_BUILD says
             env = dict(os.environ, XT_BUILD=str(copy / "build"))
+            # One failing test kills the row, so the row stops there and runs its quickest tests first
             status, output, _, cpu = measured_run([sys.executable, "dv/run_tests.py", "--sim", "verilator", "--jobs",
-                                                str(args.row_jobs), "--filter", row["test"]], cwd=copy, env=env)
+                                                str(args.row_jobs), "--first-failure", "--quickest-first",
+                                                "--filter", row["test"]], cwd=copy, env=env)
         finally:
             shutil.rmtree(copy)
         print("  %s ran in %.0f s, %.0f s processor" % (row["id"], time.time() - began, cpu), flush=True)
