@@ -16,22 +16,24 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve()
 LOGS = BUILD / "ci"
 
-# Stages: name, the stages it waits for, the priority of its slots (0 is served first), and the
-# slots it holds for its whole run (none for a stage whose runner takes a slot per job). The
-# tests hold the longest chain, so they come first, and the proofs and mutants fill the cores
-# that the tests leave idle.
+# Stages: name, the stages it waits for, the priority of its slots, the slots it holds for its whole
+# run (none for a stage whose runner takes a slot per job), and the processor seconds of the stages
+# that wait for it. Every request for slots gives the seconds of the work it starts, and the longest
+# is served first whatever its stage, so that a long proof or mutant row does not start at the end
+# behind the short tests. The priority only breaks ties. The tail of the tests is about the time of
+# the coverage report, which cannot start before the last test ends.
 STAGES = [
-    ("lint", [], 0, 1),
-    ("elab", [], 0, 1),
-    ("test", [], 0, 0),
-    ("coverage", ["test"], 0, 1),
-    ("formal", [], 1, 0),
-    ("mutants", [], 2, 0),
+    ("lint", [], 0, 1, 0),
+    ("elab", [], 0, 1, 0),
+    ("test", [], 0, 0, 300),
+    ("coverage", ["test"], 0, 1, 0),
+    ("formal", [], 1, 0, 0),
+    ("mutants", [], 2, 0, 0),
 ]
 
 
 class Broker:
-    """Hands out the run's processor slots to the stages, by priority and then in order of asking."""
+    """Hands out the run's processor slots to the stages, longest work first, then by priority and order of asking."""
 
     def __init__(self, total, address):
         self.total = total
@@ -58,9 +60,11 @@ class Broker:
                 if not chunk:
                     return
                 request += chunk
-            count, priority = (int(word) for word in request.split())
+            words = request.split()
+            count, priority = int(words[0]), int(words[1])
+            seconds = float(words[2]) if len(words) > 2 else 0.0
             count = max(1, min(count, self.total))
-            self.take(count, priority)
+            self.take(count, priority, seconds)
             try:
                 client.sendall(b"ok\n")
                 while client.recv(64):
@@ -72,8 +76,8 @@ class Broker:
         finally:
             client.close()
 
-    def take(self, count, priority):
-        ticket = (priority, next(self.order))
+    def take(self, count, priority, seconds):
+        ticket = (-seconds, priority, next(self.order))
         with self.cond:
             heapq.heappush(self.waiting, ticket)
             self.cond.wait_for(lambda: self.waiting[0] == ticket and self.free >= count)
@@ -89,11 +93,12 @@ class Broker:
 
 def run_stage(stage, broker, address, lock, start, results):
     """Run one make target, print its lines with the stage name in front, and keep its log."""
-    name, _, priority, held = stage
-    env = dict(os.environ, XT_CORES=address, XT_CORES_PRIORITY=str(priority))
+    name, _, priority, held, tail = stage
+    env = dict(os.environ, XT_CORES=address, XT_CORES_PRIORITY=str(priority), XT_CORES_TAIL=str(tail))
     log_path = LOGS / (name + ".log")
     if held:
-        broker.take(held, priority)
+        # A stage that holds its slots is served before any job
+        broker.take(held, priority, float("inf"))
     began = time.time()
     with lock:
         print("[%s] started at %.0f s" % (name, began - start), flush=True)

@@ -181,7 +181,7 @@ class Slots:
         self.builds_waiting = 0
         self.cond = threading.Condition()
 
-    def take(self, wanted, build):
+    def take(self, wanted, build, seconds=0.0):
         wanted = min(wanted, self.count)
         with self.cond:
             if build:
@@ -191,7 +191,7 @@ class Slots:
                 self.builds_waiting -= 1
             self.free -= wanted
         try:
-            handle = cores.take(wanted)
+            handle = cores.take(wanted, seconds)
         except BaseException:
             self.give((wanted, None))
             raise
@@ -345,7 +345,7 @@ def run_all(args, sims):
             if stop.is_set():
                 report(sim, test, None, "not started after the first failure", None, None)
                 continue
-            taken = slots.take(1, build=False)
+            taken = slots.take(1, build=False, seconds=estimate(sim, test))
             began = time.time()
             try:
                 if stop.is_set():
@@ -358,10 +358,10 @@ def run_all(args, sims):
                 slots.give(taken)
             report(sim, test, ok, info, time.time() - began, cpu)
 
-    def build(folder, top):
+    def build(folder, top, chain):
         if stop.is_set():
             return None, None, 0.0, 0.0
-        taken = slots.take(BUILD_SLOTS, build=True)
+        taken = slots.take(BUILD_SLOTS, build=True, seconds=chain)
         began = time.time()
         try:
             if stop.is_set():
@@ -402,7 +402,9 @@ def run_all(args, sims):
         keys = sorted(groups, key=lambda key: sign * (build_estimate(*key)
                                                       + pick(estimate("verilator", t) for t in groups[key])))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // BUILD_THREADS)) as pool:
-            futures = {pool.submit(build, folder, top): (folder, top) for folder, top in keys}
+            futures = {pool.submit(build, folder, top, build_estimate(folder, top)
+                                   + max(estimate("verilator", t) for t in groups[(folder, top)])): (folder, top)
+                       for folder, top in keys}
             for future in concurrent.futures.as_completed(futures):
                 key = futures[future]
                 binary, log, seconds, cpu = future.result()

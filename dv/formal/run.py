@@ -63,13 +63,13 @@ class Slots:
         self.free = total
         self.cond = threading.Condition()
 
-    def take(self, count):
+    def take(self, count, seconds):
         count = min(count, self.total)
         with self.cond:
             while self.free < count:
                 self.cond.wait()
             self.free -= count
-        return count, cores.take(count)
+        return count, cores.take(count, seconds)
 
     def give(self, taken):
         count, handle = taken
@@ -182,7 +182,7 @@ def main():
     # Start each task in turn once it has its cores
     threads = []
     for unit in units:
-        taken = slots.take(unit["slots"])
+        taken = slots.take(unit["slots"], unit["expect"])
         thread = threading.Thread(target=worker, args=(unit, taken))
         thread.start()
         threads.append(thread)
