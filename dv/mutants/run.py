@@ -65,32 +65,37 @@ def main():
         return 1
     start = time.time()
 
-    # Rerun the equivalence proofs beside the rows, and wait for them only where a row needs them
-    proved = {"ok": False}
-    proofs_done = threading.Event()
+    # Rerun the equivalence proofs beside the rows, each on its own slots, and wait for them only where a
+    # row needs them
+    proved = {}
+    proofs_done = {}
 
-    def prove():
-        # Take one slot of a CI run for the proofs, because the proof of M16 runs far longer than the others
+    def prove(ident):
         try:
-            handle = cores.take(1)
+            # Give a k-induction proof two slots, because it runs its base case and its step at once
+            engines = (ROOT / "dv" / "mutants" / "equiv" / ident / "proof.sby").read_text()
+            count = 2 if "smtbmc" in engines else 1
+            handle = cores.take(count)
             try:
-                status, output, errors, cpu = measured_run(["bash", str(PROOFS)], cwd=ROOT)
+                status, output, errors, cpu = measured_run(["sh", str(PROOFS), ident], cwd=ROOT)
             finally:
                 cores.give(handle)
-            proved["ok"] = status == 0
-            print("equivalence proofs %s after %.0f s, %.0f s processor" % (
-                "passed" if proved["ok"] else "FAILED", time.time() - start, cpu), flush=True)
-            if not proved["ok"]:
+            proved[ident] = status == 0
+            print("equivalence proof of %s %s after %.0f s, %.0f s processor" % (
+                ident, "passed" if proved[ident] else "FAILED", time.time() - start, cpu), flush=True)
+            if not proved[ident]:
                 print(output[-2000:] + errors[-2000:])
-                print("the equivalence proofs did not all pass, so their rows count as survivors", flush=True)
+                print("the equivalence proof of %s did not pass, so its row counts as a survivor" % ident, flush=True)
         finally:
-            proofs_done.set()
+            proofs_done[ident].set()
 
-    if any(row["id"] in equivalent for row in rows):
-        print("rerunning the equivalence proofs", flush=True)
-        threading.Thread(target=prove, daemon=True).start()
-    else:
-        proofs_done.set()
+    needed = [row["id"] for row in rows if row["id"] in equivalent]
+    for ident in needed:
+        proofs_done[ident] = threading.Event()
+    if needed:
+        print("rerunning the equivalence proofs of %s" % " ".join(needed), flush=True)
+        for ident in needed:
+            threading.Thread(target=prove, args=(ident,), daemon=True).start()
 
     # Start the rows whose build and tests take longest first
     table = load_table()
@@ -116,7 +121,11 @@ def main():
                                                 "--filter", row["test"]], cwd=copy, env=env)
         finally:
             shutil.rmtree(copy)
-        print("  %s ran in %.0f s, %.0f s processor" % (row["id"], time.time() - began, cpu), flush=True)
+        tally = [line for line in output.splitlines() if line.startswith("verilator: ")]
+        built = [line for line in output.splitlines() if line.startswith(("built ", "BUILD FAILED "))]
+        print("  %s ran in %.0f s, %.0f s processor, %s%s" % (
+            row["id"], time.time() - began, cpu, "; ".join(built) + "; " if built else "",
+            tally[0][len("verilator: "):] if tally else "no tally"), flush=True)
         last = output.strip().splitlines()[-1] if output.strip() else ""
         counts = last.replace(",", "").split()
         failed = int(counts[2]) if len(counts) == 4 and counts[3] == "failed" else -1
@@ -131,8 +140,8 @@ def main():
         if row["id"] in waived and not timed_out:
             return True, "WAIVED %s: %s" % (row["id"], waived[row["id"]])
         if row["id"] in equivalent:
-            proofs_done.wait()
-            if proved["ok"]:
+            proofs_done[row["id"]].wait()
+            if proved.get(row["id"]):
                 return True, "EQUIVALENT %s: proved by %s" % (row["id"], equivalent[row["id"]])
         if timed_out:
             return False, "SURVIVED %s: its tests only ran out of wall-clock time, which is no kill" % row["id"]
@@ -146,7 +155,8 @@ def main():
             verdicts[futures[future]] = future.result()
 
     # Give the verdicts in table order
-    proofs_done.wait()
+    for event in proofs_done.values():
+        event.wait()
     for row in rows:
         ok, message = verdicts[row["id"]]
         print(message, flush=True)

@@ -1,5 +1,5 @@
 #!/bin/sh
-# Rerun every equivalence proof listed in equivalent.tsv
+# Rerun the equivalence proofs of the given rows, or of every row of equivalent.tsv
 set -u
 cd "$(dirname "$0")/../../.." || exit 1
 
@@ -28,7 +28,7 @@ prove() {
 }
 
 # Run the rows in parallel and collect their verdicts
-ids=$(tail -n +2 dv/mutants/equivalent.tsv | cut -f1)
+ids=${*:-$(tail -n +2 dv/mutants/equivalent.tsv | cut -f1)}
 for id in $ids; do
   echo "proving $id"
   mkdir -p "build/equiv/$id"
