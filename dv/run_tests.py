@@ -37,6 +37,10 @@ GUESS_RATE = 20000.0
 # Build-time guess of a testbench never built before, in processor seconds
 GUESS_BUILD = 120.0
 
+# A build of fewer processor seconds found its testbench up to date and compiled nothing, so its time
+# is no estimate of a build
+UP_TO_DATE = 5.0
+
 
 def measured_run(cmd, timeout=None, log=None, stop=None, **kwargs):
     """Run a command and return its exit status (None on a time-out), output, errors and processor seconds.
@@ -133,7 +137,24 @@ def build_key(folder, top, coverage):
     return "build/%s/%s" % ("cov" if coverage else "verilator", tag)
 
 
-def run_one(test, binary, sim, timeout, coverage, stop=None):
+def write_cases(test):
+    """Run a test's case generator and return the folder of its cases, an error or None, and its processor seconds.
+
+    A test without a generator reads its (empty) run folder, as before.
+    """
+    gen = test["dir"] / "gen.py"
+    if not gen.exists():
+        return None, None, 0.0
+    folder = BUILD / "runs" / "cases" / test["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    status, output, errors, cpu = measured_run(
+        [sys.executable, str(gen), "--out", str(folder), "--seed", test["seed"]] + test["args"], cwd=ROOT)
+    if status != 0:
+        return folder, "case generator failed:\n" + output + errors, cpu
+    return folder, None, cpu
+
+
+def run_one(test, binary, sim, timeout, coverage, stop=None, cases=write_cases):
     """Run one test and return whether it passed (None if stopped), a note, and its processor seconds."""
     work = BUILD / "runs" / sim / test["name"]
     work.mkdir(parents=True, exist_ok=True)
@@ -142,14 +163,10 @@ def run_one(test, binary, sim, timeout, coverage, stop=None):
         # coverage leaves none behind
         (work / "coverage.dat").unlink(missing_ok=True)
         (work / "sim.log").unlink(missing_ok=True)
-    gen = test["dir"] / "gen.py"
-    plusargs = list(test["args"]) + ["+seed=" + test["seed"], "+cases=" + str(work)]
-    generated = 0.0
-    if gen.exists():
-        status, output, errors, generated = measured_run(
-            [sys.executable, str(gen), "--out", str(work), "--seed", test["seed"]] + test["args"], cwd=ROOT)
-        if status != 0:
-            return False, "case generator failed:\n" + output + errors, None
+    folder, error, generated = cases(test)
+    if error:
+        return False, error, None
+    plusargs = list(test["args"]) + ["+seed=" + test["seed"], "+cases=" + str(folder or work)]
     if sim == "verilator":
         cmd = [str(binary), "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2"] + plusargs
         if coverage:
@@ -229,7 +246,8 @@ def load_table():
     table = {}
     for line in read_lines(TABLE):
         key, seconds = line.split()
-        table[key] = float(seconds)
+        if not (key.startswith("build/") and float(seconds) < UP_TO_DATE):
+            table[key] = float(seconds)
     return table
 
 
@@ -263,6 +281,21 @@ def run_all(args, sims):
     left = [sum(len(runs[sim]) for sim in sims)]
     done = threading.Event()
     stop = threading.Event()
+
+    # Write each test's cases once for both simulators, because its generator gives the same files for
+    # the same seed and plusargs, and the second run of a test waits for the first one's files
+    generated = {}
+    generating = collections.defaultdict(threading.Lock)
+
+    def cases(test):
+        with lock:
+            guard = generating[test["name"]]
+        with guard:
+            if test["name"] in generated:
+                folder, error, _ = generated[test["name"]]
+                return folder, error, 0.0
+            generated[test["name"]] = write_cases(test)
+            return generated[test["name"]]
     sign = 1 if args.quickest_first else -1
     start = time.time()
     order = itertools.count()
@@ -301,7 +334,10 @@ def run_all(args, sims):
         return scale * cycle_guess(test)
 
     def build_estimate(folder, top):
+        # A coverage build takes longer than a plain one, so it stands in when the plain one is unknown
         seconds = known_seconds(build_key(folder, top, args.coverage))
+        if seconds is None:
+            seconds = known_seconds(build_key(folder, top, True))
         return (GUESS_BUILD if seconds is None else seconds) / BUILD_THREADS
 
     def report(sim, test, ok, info, seconds, cpu):
@@ -351,7 +387,7 @@ def run_all(args, sims):
                 if stop.is_set():
                     ok, info, cpu = None, "not started after the first failure", None
                 else:
-                    ok, info, cpu = run_one(test, binary, sim, args.timeout, args.coverage, stop)
+                    ok, info, cpu = run_one(test, binary, sim, args.timeout, args.coverage, stop, cases)
             except Exception as error:  # noqa: BLE001, a runner fault fails the test instead of hanging
                 ok, info, cpu = False, "runner error: %r" % error, None
             finally:
@@ -371,14 +407,15 @@ def run_all(args, sims):
             slots.give(taken)
         if binary:
             with lock:
-                times[build_key(folder, top, args.coverage)] = {"wall": round(time.time() - began, 1),
-                                                                "cpu": round(cpu, 1)}
+                if cpu >= UP_TO_DATE:
+                    times[build_key(folder, top, args.coverage)] = {"wall": round(time.time() - began, 1),
+                                                                    "cpu": round(cpu, 1)}
                 tally["verilator"]["cpu"] += cpu
         return binary, log, time.time() - began, cpu
 
     for sim in sims:
-        print("running %d tests on %s%s" % (len(runs[sim]), sim, " with coverage" if sim == "verilator" and args.coverage
-                                            else ""), flush=True)
+        covered = " with coverage" if sim == "verilator" and args.coverage else ""
+        print("running %d tests on %s%s" % (len(runs[sim]), sim, covered), flush=True)
     for name, reason in single.items():
         print("VERILATOR ONLY %s (%s: %s)" % (name, ONE_SIMULATOR.relative_to(ROOT), reason), flush=True)
     if args.first_failure:
@@ -431,7 +468,8 @@ def run_all(args, sims):
         counts = tally[sim]
         stopped = ", %d not run after the first failure" % counts["stopped"] if counts["stopped"] else ""
         print("%s: %d passed, %d failed, %d known failures%s, last result after %.0f s, %.0f processor seconds" % (
-            sim, counts["passed"], counts["failed"], counts["known"], stopped, counts["end"], counts["cpu"]), flush=True)
+            sim, counts["passed"], counts["failed"], counts["known"], stopped, counts["end"], counts["cpu"]),
+            flush=True)
     print("wall time %.0f s on %d jobs" % (time.time() - start, args.jobs), flush=True)
     return sum(tally[sim]["passed"] for sim in sims), sum(tally[sim]["failed"] for sim in sims)
 
