@@ -110,7 +110,9 @@ The test is chosen with ``+test=NAME``. Every test has a cycle watchdog
 seed in ``dv/tb/tests.txt``. Acquisition tests take their stimulus from
 ``dv/tb/gen.py``, which the runner calls with the test's plusargs. It writes
 ``stream.hex`` (one beat per line), ``job.txt`` (register writes) and
-``expected.txt`` (the bit-exact model's outcome) into the test's run folder.
+``expected.txt`` (the bit-exact model's outcome) into the test's case
+folder (``build/runs/cases/<test>``). The runner calls a test's generator
+once per call, and both simulators read the same files.
 
 Running the tests
 -----------------
@@ -131,12 +133,46 @@ test is longest at their head. Each result line gives the wall and the
 processor seconds of the run, and the processor seconds are what an idle
 core would take.
 
+The tests of ``dv/tests/one_simulator.txt`` run in Verilator only whenever
+Verilator runs in the same call. Each line of that file gives a regular
+expression on the whole test name and its reason. They are tracking tests
+of several minutes each, and a shorter test of the same mode and
+testbench still runs in both simulators, so the second simulator still
+sees every tracking mode. Verilator keeps them because it measures
+coverage. A new long tracking test is listed there by a pattern (its
+``tests.txt`` line stays as it is), and ``--all-simulators`` runs the
+listed tests in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verilator only
+     - Shorter test of the same mode in both simulators
+   * - ``trk_eight_links_hold100_m10db``
+     - ``trk_eight_links_m10db`` (20 slots held instead of 100)
+   * - ``trk_eight_links_96lsb``
+     - ``trk_two_links_96lsb``
+   * - ``trk_eight_links_pullin_*``
+     - ``trk_pullin_period_256`` to ``trk_pullin_period_4096`` (two
+       links), ``trk_uneven_slots_m10db``
+   * - ``trk_pullin_steps_n4096``, ``trk_pullin_steps_n8192``
+     - ``trk_pullin_steps_n1024``
+   * - ``trk_false_lock_two_spacings*``, ``trk_freq_step_*``
+     - ``trk_false_lock_one_spacing``,
+       ``trk_false_lock_one_spacing_m10db``
+
 ``make ci`` runs its stages side by side through ``dv/ci.py``. Lint, elab,
 the tests, the proofs and the mutants start at once, and coverage starts
-when the tests end. The stages share ``JOBS`` processor slots that the
-driver hands out to the tests first, then to the proofs, then to the
-mutants, so the proofs and the mutants take the cores that the tests leave
-idle and no stage runs more jobs than there are slots. Every output line
+when the tests end. The stages share ``JOBS`` processor slots, and no
+stage runs more jobs than there are slots. Every request for slots gives
+the processor seconds of the work it starts: a test, a testbench build
+together with its longest test, a proof task or an equivalence proof. The
+builds and tests of a mutant row ask in the same way. The driver serves
+the longest first,
+whatever its stage, so a long proof never starts at the end behind the
+short tests. The tests' requests count 300 s more, so that the coverage
+report, which can only start after the last test, is not left waiting
+behind the other stages. Every output line
 starts with its stage name, each stage's log is kept in
 ``build/ci/<stage>.log``, and the run ends with a table of every stage's
 result and times. A stage that fails fails the run.
