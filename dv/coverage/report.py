@@ -47,10 +47,12 @@ def parse_record(text):
     return fields, int(count)
 
 
-def read_points(path):
+def read_points(path, skip_code=False):
+    # Skipping the line and branch records unparsed saves most of the time of a per-test read
+    code = tuple("\x01t\x02%s\x01" % kind for kind in KINDS) if skip_code else ()
     points = []
     for text in path.read_text(errors="replace").splitlines():
-        if text.startswith("C '"):
+        if text.startswith("C '") and not any(marker in text for marker in code):
             points.append(parse_record(text))
     return points
 
@@ -301,7 +303,7 @@ def main():
             plan_hits[(name, label)] = (plan_hits[(name, label)] or 0) + count
     # Name the tests whose own data hits each point
     for data in files:
-        for fields, count in read_points(data):
+        for fields, count in read_points(data, skip_code=True):
             point = (fields.get("f", "?"), fields.get("o", ""))
             if count and fields.get("t") not in KINDS and point in plan_hits:
                 if data.parent.name not in plan_tests[point]:
