@@ -20,8 +20,8 @@ LOGS = BUILD / "ci"
 # run (none for a stage whose runner takes a slot per job), and the processor seconds of the stages
 # that wait for it. Every request for slots gives the seconds of the work it starts, and the longest
 # is served first whatever its stage, so that a long proof or mutant row does not start at the end
-# behind the short tests. The priority only breaks ties. The tail of the tests is about the time of
-# the coverage report, which cannot start before the last test ends.
+# behind the short tests. The priority only breaks ties. The tests get a tail because the coverage
+# report cannot start before the last test ends.
 STAGES = [
     ("lint", [], 0, 1, 0),
     ("elab", [], 0, 1, 0),

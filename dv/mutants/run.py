@@ -23,6 +23,12 @@ WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "equiv" / "run.sh"
 
+# Processor seconds of each equivalence proof with its vacuity run (sh dv/mutants/equiv/run.sh ID on a
+# loaded machine), which a CI run needs to start the longest work first. A proof missing here counts as
+# PROOF_GUESS.
+PROOF_SECONDS = {"M16": 382, "M25": 7, "M28": 27, "M29": 31}
+PROOF_GUESS = 600.0
+
 
 def apply(copy, row):
     path = copy / row["file"]
@@ -75,7 +81,7 @@ def main():
             # Give a k-induction proof two slots, because it runs its base case and its step at once
             engines = (ROOT / "dv" / "mutants" / "equiv" / ident / "proof.sby").read_text()
             count = 2 if "smtbmc" in engines else 1
-            handle = cores.take(count)
+            handle = cores.take(count, PROOF_SECONDS.get(ident, PROOF_GUESS))
             try:
                 status, output, errors, cpu = measured_run(["sh", str(PROOFS), ident], cwd=ROOT)
             finally:
