@@ -264,6 +264,7 @@ def run_all(args, sims):
     slots = Slots(max(1, args.jobs))
     work = queue.PriorityQueue()
     lock = threading.Lock()
+    progress = threading.Condition(lock)
 
     # Leave the tests of the one-simulator list out of the second simulator while Verilator runs them
     runs = {sim: list(tests) for sim in sims}
@@ -369,6 +370,7 @@ def run_all(args, sims):
             left[0] -= 1
             if left[0] == 0:
                 done.set()
+            progress.notify_all()
 
     def queue_test(sim, test, binary):
         work.put((sign * estimate(sim, test), sim != "verilator", next(order), sim, test, binary))
@@ -429,34 +431,48 @@ def run_all(args, sims):
         for test in runs["alt"]:
             queue_test("alt", test, None)
 
-    # Build first the testbenches whose build and longest test take longest (quickest first: whose
-    # build and quickest test take least), and queue their tests as each build ends
-    if "verilator" in sims and tests:
-        groups = collections.defaultdict(list)
-        for test in tests:
-            groups[(test["dir"], test["top"])].append(test)
-        pick = min if args.quickest_first else max
-        keys = sorted(groups, key=lambda key: sign * (build_estimate(*key)
-                                                      + pick(estimate("verilator", t) for t in groups[key])))
+    def built(key, binary, log, seconds, cpu):
+        # Queue the tests of a testbench once it is built, or settle them
+        if log is None:
+            for test in groups[key]:
+                report("verilator", test, None, "not built after the first failure", None, None)
+        elif binary:
+            print("built %s %s (%.1f s, %.1f s processor)" % (key[0].relative_to(ROOT), key[1], seconds, cpu),
+                  flush=True)
+            for test in groups[key]:
+                queue_test("verilator", test, binary)
+        else:
+            print("BUILD FAILED %s %s, log %s" % (key[0].relative_to(ROOT), key[1], log), flush=True)
+            for test in groups[key]:
+                report("verilator", test, False, "build failed", None, None)
+
+    # Build first the testbenches whose build and longest test take longest, and queue their tests as
+    # each build ends
+    groups = collections.defaultdict(list)
+    for test in tests:
+        groups[(test["dir"], test["top"])].append(test)
+
+    def chain(key):
+        return build_estimate(*key) + max(estimate("verilator", t) for t in groups[key])
+
+    if "verilator" in sims and tests and not args.quickest_first:
+        keys = sorted(groups, key=lambda key: -chain(key))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // BUILD_THREADS)) as pool:
-            futures = {pool.submit(build, folder, top, build_estimate(folder, top)
-                                   + max(estimate("verilator", t) for t in groups[(folder, top)])): (folder, top)
-                       for folder, top in keys}
+            futures = {pool.submit(build, key[0], key[1], chain(key)): key for key in keys}
             for future in concurrent.futures.as_completed(futures):
-                key = futures[future]
-                binary, log, seconds, cpu = future.result()
-                if log is None:
-                    for test in groups[key]:
-                        report("verilator", test, None, "not built after the first failure", None, None)
-                elif binary:
-                    print("built %s %s (%.1f s, %.1f s processor)" % (key[0].relative_to(ROOT), key[1], seconds, cpu),
-                          flush=True)
-                    for test in groups[key]:
-                        queue_test("verilator", test, binary)
-                else:
-                    print("BUILD FAILED %s %s, log %s" % (key[0].relative_to(ROOT), key[1], log), flush=True)
-                    for test in groups[key]:
-                        report("verilator", test, False, "build failed", None, None)
+                built(futures[future], *future.result())
+
+    # Quickest first, build one testbench at a time, the one whose build and quickest test take least
+    # first, and run its tests before the next build, which a first failure can then spare
+    if "verilator" in sims and tests and args.quickest_first:
+        keys = sorted(groups, key=lambda key: build_estimate(*key) + min(estimate("verilator", t)
+                                                                         for t in groups[key]))
+        queued = 0
+        for key in keys:
+            built(key, *build(key[0], key[1], chain(key)))
+            queued += len(groups[key])
+            with progress:
+                progress.wait_for(lambda: len(runs["verilator"]) - tally["verilator"]["left"] >= queued)
 
     done.wait()
     for _ in threads:
@@ -487,7 +503,8 @@ def main():
                         help="stop at the first failure that is not a time-out: start no further test or build "
                         "and kill the runs under way (the mutant rows use it)")
     parser.add_argument("--quickest-first", action="store_true",
-                        help="start the quickest builds and tests first instead of the longest")
+                        help="start the quickest tests first instead of the longest, and build one testbench "
+                        "at a time, running its tests before the next build")
     args = parser.parse_args()
     sims = []
     total_failed = 0
