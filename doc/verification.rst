@@ -168,14 +168,14 @@ stage runs more jobs than there are slots. Every request for slots gives
 the processor seconds of the work it starts: a test, a testbench build
 together with its longest test, a proof task or an equivalence proof. The
 builds and tests of a mutant row ask in the same way. The driver serves
-the longest first,
-whatever its stage, so a long proof never starts at the end behind the
-short tests. The tests' requests count 300 s more, so that the coverage
-report, which can only start after the last test, is not left waiting
-behind the other stages. Every output line
-starts with its stage name, each stage's log is kept in
-``build/ci/<stage>.log``, and the run ends with a table of every stage's
-result and times. A stage that fails fails the run.
+the longest first, whatever its stage, so a long proof never starts at
+the end behind the short tests. The tests' requests count 300 s more, so
+that the coverage report, which can only start after the last test, is
+not left waiting behind the other stages. Lint, elab and coverage hold
+their slot from their start. Every output line starts with its stage
+name, each stage's log is kept in ``build/ci/<stage>.log``, and the run
+ends with a table of every stage's result and times. A stage that fails
+fails the run.
 
 Tests
 -----
