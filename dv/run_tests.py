@@ -22,6 +22,7 @@ import cores
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve()
 KNOWN = ROOT / "dv" / "tests" / "known_failing.txt"
+ONE_SIMULATOR = ROOT / "dv" / "tests" / "one_simulator.txt"
 TIMES = BUILD / "runs" / "times.json"
 TABLE = ROOT / "dv" / "tests" / "run_times.tsv"
 BUILD_THREADS = 4
@@ -36,12 +37,17 @@ GUESS_RATE = 20000.0
 # Build-time guess of a testbench never built before, in processor seconds
 GUESS_BUILD = 120.0
 
+# A build of fewer processor seconds found its testbench up to date and compiled nothing, so its time
+# is no estimate of a build
+UP_TO_DATE = 5.0
 
-def measured_run(cmd, timeout=None, log=None, **kwargs):
+
+def measured_run(cmd, timeout=None, log=None, stop=None, **kwargs):
     """Run a command and return its exit status (None on a time-out), output, errors and processor seconds.
 
     The processor seconds are those of the command and every process it waited for, so they stay
-    near the run's wall time on an idle core however loaded the machine is.
+    near the run's wall time on an idle core however loaded the machine is. The command is also
+    killed, with the status None, once the stop event is set.
     """
     with tempfile.TemporaryFile() as out, tempfile.TemporaryFile() as err:
         process = subprocess.Popen(cmd, stdout=log or out, stderr=subprocess.STDOUT if log else err, **kwargs)
@@ -53,7 +59,7 @@ def measured_run(cmd, timeout=None, log=None, **kwargs):
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 break
-            if deadline and time.time() > deadline and not killed:
+            if ((deadline and time.time() > deadline) or (stop is not None and stop.is_set())) and not killed:
                 os.kill(process.pid, signal.SIGKILL)
                 killed = True
             time.sleep(0.1)
@@ -93,6 +99,19 @@ def known_failing():
     return {line.split()[0] for line in read_lines(KNOWN)}
 
 
+def one_simulator():
+    """Return the name pattern and reason of every test that runs in Verilator only."""
+    rules = []
+    if not ONE_SIMULATOR.exists():
+        return rules
+    for line in read_lines(ONE_SIMULATOR):
+        words = line.split(None, 1)
+        if len(words) < 2:
+            sys.exit("%s: a pattern without a reason: %s" % (ONE_SIMULATOR.name, line))
+        rules.append((re.compile(words[0]), words[1]))
+    return rules
+
+
 def build_verilator(folder, top, coverage):
     tag = folder.relative_to(ROOT / "dv").as_posix().replace("/", "_") + "_" + top
     obj = BUILD / ("cov" if coverage else "verilator") / tag
@@ -118,8 +137,25 @@ def build_key(folder, top, coverage):
     return "build/%s/%s" % ("cov" if coverage else "verilator", tag)
 
 
-def run_one(test, binary, sim, timeout, coverage):
-    """Run one test and return whether it passed, a note, and its processor seconds."""
+def write_cases(test):
+    """Run a test's case generator and return the folder of its cases, an error or None, and its processor seconds.
+
+    A test without a generator reads its (empty) run folder, as before.
+    """
+    gen = test["dir"] / "gen.py"
+    if not gen.exists():
+        return None, None, 0.0
+    folder = BUILD / "runs" / "cases" / test["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    status, output, errors, cpu = measured_run(
+        [sys.executable, str(gen), "--out", str(folder), "--seed", test["seed"]] + test["args"], cwd=ROOT)
+    if status != 0:
+        return folder, "case generator failed:\n" + output + errors, cpu
+    return folder, None, cpu
+
+
+def run_one(test, binary, sim, timeout, coverage, stop=None, cases=write_cases):
+    """Run one test and return whether it passed (None if stopped), a note, and its processor seconds."""
     work = BUILD / "runs" / sim / test["name"]
     work.mkdir(parents=True, exist_ok=True)
     if sim == "verilator":
@@ -127,14 +163,10 @@ def run_one(test, binary, sim, timeout, coverage):
         # coverage leaves none behind
         (work / "coverage.dat").unlink(missing_ok=True)
         (work / "sim.log").unlink(missing_ok=True)
-    gen = test["dir"] / "gen.py"
-    plusargs = list(test["args"]) + ["+seed=" + test["seed"], "+cases=" + str(work)]
-    generated = 0.0
-    if gen.exists():
-        status, output, errors, generated = measured_run(
-            [sys.executable, str(gen), "--out", str(work), "--seed", test["seed"]] + test["args"], cwd=ROOT)
-        if status != 0:
-            return False, "case generator failed:\n" + output + errors, None
+    folder, error, generated = cases(test)
+    if error:
+        return False, error, None
+    plusargs = list(test["args"]) + ["+seed=" + test["seed"], "+cases=" + str(folder or work)]
     if sim == "verilator":
         cmd = [str(binary), "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2"] + plusargs
         if coverage:
@@ -142,8 +174,10 @@ def run_one(test, binary, sim, timeout, coverage):
     else:
         cmd = shlex.split(os.environ["XT_ALT_SIM"]) + [str(test["dir"] / "files.f"), test["top"], test["seed"]] + plusargs
     start = time.time()
-    status, output, errors, cpu = measured_run(cmd, timeout, cwd=ROOT)
+    status, output, errors, cpu = measured_run(cmd, timeout, stop=stop, cwd=ROOT)
     cpu += generated
+    if status is None and stop is not None and stop.is_set():
+        return None, "stopped after the first failure", None
     if status is None:
         return False, "wall-clock time-out after %d s" % timeout, None
     output += errors
@@ -164,7 +198,7 @@ class Slots:
         self.builds_waiting = 0
         self.cond = threading.Condition()
 
-    def take(self, wanted, build):
+    def take(self, wanted, build, seconds=0.0):
         wanted = min(wanted, self.count)
         with self.cond:
             if build:
@@ -174,7 +208,7 @@ class Slots:
                 self.builds_waiting -= 1
             self.free -= wanted
         try:
-            handle = cores.take(wanted)
+            handle = cores.take(wanted, seconds)
         except BaseException:
             self.give((wanted, None))
             raise
@@ -212,12 +246,17 @@ def load_table():
     table = {}
     for line in read_lines(TABLE):
         key, seconds = line.split()
-        table[key] = float(seconds)
+        if not (key.startswith("build/") and float(seconds) < UP_TO_DATE):
+            table[key] = float(seconds)
     return table
 
 
 def run_all(args, sims):
-    """Run every listed test on every simulator in one pool, longest first by the last run's times."""
+    """Run every listed test on every simulator in one pool, longest first by the last run's times.
+
+    With args.quickest_first the quickest start first instead, and with args.first_failure the run
+    stops at its first failure that is not a time-out.
+    """
     tests = discover(args.filter)
     known = known_failing()
     times = load_times()
@@ -225,10 +264,40 @@ def run_all(args, sims):
     slots = Slots(max(1, args.jobs))
     work = queue.PriorityQueue()
     lock = threading.Lock()
-    tally = {sim: {"passed": 0, "failed": 0, "known": 0, "left": len(tests), "end": 0.0,
+    progress = threading.Condition(lock)
+
+    # Leave the tests of the one-simulator list out of the second simulator while Verilator runs them
+    runs = {sim: list(tests) for sim in sims}
+    single = {}
+    if "alt" in sims and "verilator" in sims and not args.all_simulators:
+        rules = one_simulator()
+        for test in tests:
+            reasons = [reason for pattern, reason in rules if pattern.fullmatch(test["name"])]
+            if reasons:
+                single[test["name"]] = reasons[0]
+        runs["alt"] = [test for test in tests if test["name"] not in single]
+
+    tally = {sim: {"passed": 0, "failed": 0, "known": 0, "stopped": 0, "left": len(runs[sim]), "end": 0.0,
                    "cpu": 0.0} for sim in sims}
-    left = [len(tests) * len(sims)]
+    left = [sum(len(runs[sim]) for sim in sims)]
     done = threading.Event()
+    stop = threading.Event()
+
+    # Write each test's cases once for both simulators, because its generator gives the same files for
+    # the same seed and plusargs, and the second run of a test waits for the first one's files
+    generated = {}
+    generating = collections.defaultdict(threading.Lock)
+
+    def cases(test):
+        with lock:
+            guard = generating[test["name"]]
+        with guard:
+            if test["name"] in generated:
+                folder, error, _ = generated[test["name"]]
+                return folder, error, 0.0
+            generated[test["name"]] = write_cases(test)
+            return generated[test["name"]]
+    sign = 1 if args.quickest_first else -1
     start = time.time()
     order = itertools.count()
 
@@ -266,13 +335,19 @@ def run_all(args, sims):
         return scale * cycle_guess(test)
 
     def build_estimate(folder, top):
+        # A coverage build takes longer than a plain one, so it stands in when the plain one is unknown
         seconds = known_seconds(build_key(folder, top, args.coverage))
+        if seconds is None:
+            seconds = known_seconds(build_key(folder, top, True))
         return (GUESS_BUILD if seconds is None else seconds) / BUILD_THREADS
 
     def report(sim, test, ok, info, seconds, cpu):
         with lock:
             counts = tally[sim]
-            if ok:
+            if ok is None:
+                counts["stopped"] += 1
+                print("NOT RUN %s %s (%s)" % (sim, test["name"], info), flush=True)
+            elif ok:
                 counts["passed"] += 1
                 print("PASS %s %s (%s)" % (sim, test["name"], info), flush=True)
             elif test["name"] in known:
@@ -281,6 +356,10 @@ def run_all(args, sims):
             else:
                 counts["failed"] += 1
                 print("FAIL %s %s (%s)" % (sim, test["name"], info), flush=True)
+                # A time-out is no verdict on the design, so the run goes on after one
+                if args.first_failure and not info.startswith("wall-clock time-out") and not stop.is_set():
+                    stop.set()
+                    print("stopping at the first failure: no further test starts", flush=True)
             if cpu is not None:
                 times[sim + "/" + test["name"]] = {"wall": round(seconds, 1), "cpu": round(cpu, 1)}
                 counts["cpu"] += cpu
@@ -291,73 +370,109 @@ def run_all(args, sims):
             left[0] -= 1
             if left[0] == 0:
                 done.set()
+            progress.notify_all()
 
     def queue_test(sim, test, binary):
-        work.put((-estimate(sim, test), sim != "verilator", next(order), sim, test, binary))
+        work.put((sign * estimate(sim, test), sim != "verilator", next(order), sim, test, binary))
 
     def worker():
         while True:
             sim, test, binary = work.get()[3:]
             if test is None:
                 return
-            taken = slots.take(1, build=False)
+            if stop.is_set():
+                report(sim, test, None, "not started after the first failure", None, None)
+                continue
+            taken = slots.take(1, build=False, seconds=estimate(sim, test))
             began = time.time()
             try:
-                ok, info, cpu = run_one(test, binary, sim, args.timeout, args.coverage)
+                if stop.is_set():
+                    ok, info, cpu = None, "not started after the first failure", None
+                else:
+                    ok, info, cpu = run_one(test, binary, sim, args.timeout, args.coverage, stop, cases)
             except Exception as error:  # noqa: BLE001, a runner fault fails the test instead of hanging
                 ok, info, cpu = False, "runner error: %r" % error, None
             finally:
                 slots.give(taken)
             report(sim, test, ok, info, time.time() - began, cpu)
 
-    def build(folder, top):
-        taken = slots.take(BUILD_SLOTS, build=True)
+    def build(folder, top, chain):
+        if stop.is_set():
+            return None, None, 0.0, 0.0
+        taken = slots.take(BUILD_SLOTS, build=True, seconds=chain)
         began = time.time()
         try:
+            if stop.is_set():
+                return None, None, 0.0, 0.0
             binary, log, cpu = build_verilator(folder, top, args.coverage)
         finally:
             slots.give(taken)
         if binary:
             with lock:
-                times[build_key(folder, top, args.coverage)] = {"wall": round(time.time() - began, 1),
-                                                                "cpu": round(cpu, 1)}
+                if cpu >= UP_TO_DATE:
+                    times[build_key(folder, top, args.coverage)] = {"wall": round(time.time() - began, 1),
+                                                                    "cpu": round(cpu, 1)}
                 tally["verilator"]["cpu"] += cpu
         return binary, log, time.time() - began, cpu
 
     for sim in sims:
-        print("running %d tests on %s%s" % (len(tests), sim, " with coverage" if sim == "verilator" and args.coverage
-                                            else ""), flush=True)
+        covered = " with coverage" if sim == "verilator" and args.coverage else ""
+        print("running %d tests on %s%s" % (len(runs[sim]), sim, covered), flush=True)
+    for name, reason in single.items():
+        print("VERILATOR ONLY %s (%s: %s)" % (name, ONE_SIMULATOR.relative_to(ROOT), reason), flush=True)
+    if args.first_failure:
+        print("stopping at the first failure that is not a time-out", flush=True)
     threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, args.jobs))]
     for thread in threads:
         thread.start()
-    if not tests:
+    if not left[0]:
         done.set()
     if "alt" in sims:
-        for test in tests:
+        for test in runs["alt"]:
             queue_test("alt", test, None)
+
+    def built(key, binary, log, seconds, cpu):
+        # Queue the tests of a testbench once it is built, or settle them
+        if log is None:
+            for test in groups[key]:
+                report("verilator", test, None, "not built after the first failure", None, None)
+        elif binary:
+            print("built %s %s (%.1f s, %.1f s processor)" % (key[0].relative_to(ROOT), key[1], seconds, cpu),
+                  flush=True)
+            for test in groups[key]:
+                queue_test("verilator", test, binary)
+        else:
+            print("BUILD FAILED %s %s, log %s" % (key[0].relative_to(ROOT), key[1], log), flush=True)
+            for test in groups[key]:
+                report("verilator", test, False, "build failed", None, None)
 
     # Build first the testbenches whose build and longest test take longest, and queue their tests as
     # each build ends
-    if "verilator" in sims and tests:
-        groups = collections.defaultdict(list)
-        for test in tests:
-            groups[(test["dir"], test["top"])].append(test)
-        keys = sorted(groups, key=lambda key: -(build_estimate(*key)
-                                                + max(estimate("verilator", t) for t in groups[key])))
+    groups = collections.defaultdict(list)
+    for test in tests:
+        groups[(test["dir"], test["top"])].append(test)
+
+    def chain(key):
+        return build_estimate(*key) + max(estimate("verilator", t) for t in groups[key])
+
+    if "verilator" in sims and tests and not args.quickest_first:
+        keys = sorted(groups, key=lambda key: -chain(key))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // BUILD_THREADS)) as pool:
-            futures = {pool.submit(build, folder, top): (folder, top) for folder, top in keys}
+            futures = {pool.submit(build, key[0], key[1], chain(key)): key for key in keys}
             for future in concurrent.futures.as_completed(futures):
-                key = futures[future]
-                binary, log, seconds, cpu = future.result()
-                if binary:
-                    print("built %s %s (%.1f s, %.1f s processor)" % (key[0].relative_to(ROOT), key[1], seconds, cpu),
-                          flush=True)
-                    for test in groups[key]:
-                        queue_test("verilator", test, binary)
-                else:
-                    print("BUILD FAILED %s %s, log %s" % (key[0].relative_to(ROOT), key[1], log), flush=True)
-                    for test in groups[key]:
-                        report("verilator", test, False, "build failed", None, None)
+                built(futures[future], *future.result())
+
+    # Quickest first, build one testbench at a time, the one whose build and quickest test take least
+    # first, and run its tests before the next build, which a first failure can then spare
+    if "verilator" in sims and tests and args.quickest_first:
+        keys = sorted(groups, key=lambda key: build_estimate(*key) + min(estimate("verilator", t)
+                                                                         for t in groups[key]))
+        queued = 0
+        for key in keys:
+            built(key, *build(key[0], key[1], chain(key)))
+            queued += len(groups[key])
+            with progress:
+                progress.wait_for(lambda: len(runs["verilator"]) - tally["verilator"]["left"] >= queued)
 
     done.wait()
     for _ in threads:
@@ -367,8 +482,10 @@ def run_all(args, sims):
     save_times(times)
     for sim in sims:
         counts = tally[sim]
-        print("%s: %d passed, %d failed, %d known failures, last result after %.0f s, %.0f processor seconds" % (
-            sim, counts["passed"], counts["failed"], counts["known"], counts["end"], counts["cpu"]), flush=True)
+        stopped = ", %d not run after the first failure" % counts["stopped"] if counts["stopped"] else ""
+        print("%s: %d passed, %d failed, %d known failures%s, last result after %.0f s, %.0f processor seconds" % (
+            sim, counts["passed"], counts["failed"], counts["known"], stopped, counts["end"], counts["cpu"]),
+            flush=True)
     print("wall time %.0f s on %d jobs" % (time.time() - start, args.jobs), flush=True)
     return sum(tally[sim]["passed"] for sim in sims), sum(tally[sim]["failed"] for sim in sims)
 
@@ -380,6 +497,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--all-simulators", action="store_true",
+                        help="run the tests of dv/tests/one_simulator.txt in the second simulator too")
+    parser.add_argument("--first-failure", action="store_true",
+                        help="stop at the first failure that is not a time-out: start no further test or build "
+                        "and kill the runs under way (the mutant rows use it)")
+    parser.add_argument("--quickest-first", action="store_true",
+                        help="start the quickest tests first instead of the longest, and build one testbench "
+                        "at a time, running its tests before the next build")
     args = parser.parse_args()
     sims = []
     total_failed = 0
