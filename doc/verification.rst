@@ -157,9 +157,10 @@ listed tests in both simulators.
        links), ``trk_uneven_slots_m10db``
    * - ``trk_pullin_steps_n4096``, ``trk_pullin_steps_n8192``
      - ``trk_pullin_steps_n1024``
-   * - ``trk_false_lock_two_spacings*``, ``trk_freq_step_*``
+   * - ``trk_false_lock_two_spacings`` (noise-free), ``trk_freq_step_*``
      - ``trk_false_lock_one_spacing``,
-       ``trk_false_lock_one_spacing_m10db``
+       ``trk_false_lock_one_spacing_m10db``,
+       ``trk_false_lock_two_spacings_m10db``
 
 ``make ci`` runs its stages side by side through ``dv/ci.py``. Lint, elab,
 the tests, the proofs and the mutants start at once, and coverage starts
