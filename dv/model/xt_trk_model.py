@@ -398,8 +398,10 @@ def loop(ctx, dump, settings, block=None):
     t = dump["log2t"]
     count = dump["count"]
     if left_out(count, t, settings.min_shift):
-        out.angle_valid = 0
-        out.skipped = min(255, ctx.skipped + 1)
+        # An end mark without samples only closes the block
+        if count:
+            out.angle_valid = 0
+            out.skipped = min(255, ctx.skipped + 1)
         # A left-out slot end still closes the block
         if live and dump["last"] and block.pairs:
             block_update(out, block, settings, {})
@@ -590,13 +592,15 @@ class Tracker:
         self.order += 1
         return True
 
-    def _run(self, link, xi, xq, t0, live, stop_at=None, stop_in=None, marked=True):
+    def _run(self, link, xi, xq, t0, live, stop_at=None, stop_in=None, marked=True, ended=True):
         """Run one slot or pass from the context of the link; returns the list of dumps.
 
         A stop command arrives before the loop processor takes dump stop_at, which then reads the stopped
         context, or while it processes dump stop_in, whose write is then dropped. A slot whose last beat
         carries no last mark (marked false) and that ends on a period boundary hands its last full dump
-        without the last flag, because the lane closes that period before it sees the end.
+        without the last flag, because the lane closes that period before it sees the end. When the lane
+        sees the end (ended), it hands an end mark: that dump again, with no samples, the last flag and no
+        step, which closes the open block.
         """
         settings = self.settings[link]
         ctx = self.ctx[link]
@@ -619,7 +623,10 @@ class Tracker:
         position = 0
         period = 0
         total = len(xi)
-        while position < total:
+        while position < total or (live and ended and dumps and not dumps[-1]["last"]):
+            if position == total:
+                self._end_mark(link, dumps, settings, gen)
+                break
             step = 0
             if period >= 2 and (period - 2) in answers:
                 rate, fcw, log2t, step = answers[period - 2]
@@ -680,6 +687,20 @@ class Tracker:
             period += 1
         return dumps
 
+    def _end_mark(self, link, dumps, settings, gen):
+        """Hand the end mark of a live slot that ended on a period boundary without a last mark."""
+        dump = dict(dumps[-1])
+        dump.update({"full": False, "last": True, "first": False, "settled": False, "count": 0, "step": 0,
+                     "end_mark": True, "block": self.block.pairs > 0})
+        new, _, _ = loop(self.ctx[link], dump, settings, self.block)
+        new.gen = gen
+        new.coarse = 0
+        dump["terms"] = None
+        dump["written"] = self._write(link, new, dump["time"], dump["lane"])
+        dump["state_after"] = self.state[link]
+        dumps.append(dump)
+        self.dumps.append(dump)
+
     def handoff(self, link, code, log2n, log2k, chips, frac256, fcw, cap_time, qi, qq, stop_at=None, stop_in=None):
         """Handoff pass over the 4*N*K capture samples (4-bit components)."""
         count = 4 << (log2n + log2k)
@@ -694,13 +715,13 @@ class Tracker:
         qq = np.asarray(qq[:count], dtype=np.int64)
         return self._run(link, qi, qq, cap_time, live=False, stop_at=stop_at, stop_in=stop_in)
 
-    def live_slot(self, link, xi, xq, t0, stop_at=None, stop_in=None, marked=True):
+    def live_slot(self, link, xi, xq, t0, stop_at=None, stop_in=None, marked=True, ended=True):
         """A live slot of a link from sample time t0; served only in states 2 and 3. marked tells whether its
-        last beat carries the last mark."""
+        last beat carries the last mark, and ended whether a later beat or marker shows its end."""
         if self.state[link] not in (PULL, TRACK):
             return None
         return self._run(link, np.asarray(xi, dtype=np.int64), np.asarray(xq, dtype=np.int64), t0, live=True,
-                         stop_at=stop_at, stop_in=stop_in, marked=marked)
+                         stop_at=stop_at, stop_in=stop_in, marked=marked, ended=ended)
 
     def run_stream(self, beats, start=0, stop=None):
         """Serve every slot of a beat stream (arrays i8, q8, link, active, last, time) from index start."""
@@ -720,7 +741,7 @@ class Tracker:
             while finish < end and not lasts[finish - 1] and active[finish] and links[finish] == link:
                 finish += 1
             dumps = self.live_slot(link, beats["i8"][index:finish], beats["q8"][index:finish], int(times[index]),
-                                   marked=bool(lasts[finish - 1]))
+                                   marked=bool(lasts[finish - 1]), ended=finish < len(active))
             served.append((link, int(times[index]), finish - index, dumps is not None))
             index = finish
         return served
