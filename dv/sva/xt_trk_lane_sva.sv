@@ -83,6 +83,20 @@ module xt_trk_lane_sva (
     if (taken_answer) answer_step_reg[answers_reg[1:0]] <= upd_step;
   end
 
+  // Keep the marks of the slot's latest handed dump
+  reg last_full_reg;
+  reg last_marked_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start_load) begin
+      last_full_reg   <= 1'b0;
+      last_marked_reg <= 1'b0;
+    end else if (handed) begin
+      last_full_reg   <= m_dump[`XT_DUMP_FULL];
+      last_marked_reg <= m_dump[`XT_DUMP_LAST];
+    end
+  end
+
   // Load only an idle lane
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> idle);
@@ -131,7 +145,16 @@ module xt_trk_lane_sva (
 
   a_short_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dump_valid && !m_dump[`XT_DUMP_FULL] |-> dump_count != 17'd0 && dump_count < dump_length);
+      m_dump_valid && !m_dump[`XT_DUMP_FULL] |-> dump_count < dump_length);
+
+  // Carry no samples only in the end mark of a slot that stopped on a
+  // period boundary: a last dump after a full one, without a step
+  wire end_mark = m_dump_valid && dump_count == 17'd0;
+
+  a_end_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_mark |-> m_dump[`XT_DUMP_LAST] && !m_dump[`XT_DUMP_FULL] && !m_dump[`XT_DUMP_FIRST] &&
+      m_dump[`XT_DUMP_STEP] == '0 && last_full_reg);
 
   a_short_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,7 +189,7 @@ module xt_trk_lane_sva (
 
   a_step_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dump_valid && dumps_reg >= 32'd2 |-> answers_reg > step_index &&
+      m_dump_valid && !end_mark && dumps_reg >= 32'd2 |-> answers_reg > step_index &&
       m_dump[`XT_DUMP_STEP] == answer_step_reg[step_index[1:0]]);
 
   // Mark the first dump of each slot and carry the generation of its start
@@ -201,6 +224,11 @@ module xt_trk_lane_sva (
 
   a_written_awaited :
   assert property (@(posedge clk) disable iff (!rst_n) dump_written |-> wait_written_reg && !m_dump_valid);
+
+  // End every slot, however it ends, with a dump that carries the last
+  // mark, so that the loop closes the slot's open block
+  a_slot_end_closes_block :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(idle) && dumps_reg != 32'd0 |-> last_marked_reg);
 
   // Dump every sample taken exactly once by the end of the slot
   a_dump_count :

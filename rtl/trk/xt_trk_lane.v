@@ -195,6 +195,11 @@ module xt_trk_lane #(
   wire running = (state_reg == STATE_RUN);
   wire accept = s_valid && s_ready;
   wire end_slot = running && (close || (accept && s_last));
+
+  // A slot that ends on a period boundary without a last mark has already
+  // handed its last full dump. Hand that dump again as an end mark, with no
+  // samples and no step, so that the loop closes the open block.
+  wire end_mark = running && close && count_zero_reg && !PASS;
   wire start_load = load && idle;
   wire gen_load = (state_reg == STATE_START);
   wire step = accept || (state_reg == STATE_PRIME);
@@ -623,7 +628,7 @@ module xt_trk_lane #(
   // no other dump enters the pipeline before this one has left.
   always @(posedge clk) begin
     if (!rst_n) dump_valid_reg <= 1'b0;
-    else if (tok_dump_reg[DEPTH]) dump_valid_reg <= 1'b1;
+    else if (tok_dump_reg[DEPTH] || end_mark) dump_valid_reg <= 1'b1;
     else if (m_dump_ready) dump_valid_reg <= 1'b0;
   end
 
@@ -643,6 +648,12 @@ module xt_trk_lane #(
       dump_fcw_reg    <= meta_fcw_reg;
       dump_fcw_before_reg <= meta_fcw_before_reg;
       dump_step_reg   <= meta_step_reg;
+    end else if (end_mark) begin
+      dump_full_reg  <= 1'b0;
+      dump_last_reg  <= 1'b1;
+      dump_first_reg <= 1'b0;
+      dump_count_reg <= {COUNT_W{1'b0}};
+      dump_step_reg  <= {STEP_W{1'b0}};
     end
   end
 
