@@ -291,7 +291,11 @@ taken when the period starts:
 The pass period does not depend on ``TRK_PERIODS``. The lane dumps at the
 end of each period and at the end of the slot or pass. A dump of ``T``
 samples is full and a dump of fewer samples is short. A slot or pass that
-ends on a period boundary ends with that full dump and no short one. Every
+ends on a period boundary ends with that full dump and no short one. When
+the last sample of such a live slot carries no last mark, the lane has
+handed that full dump on before it learns of the end. It then hands an
+end mark when the end arrives: the same dump again with ``count`` of 0,
+``step`` of 0, ``full`` and ``first`` clear and the last flag set. Every
 dump carries the six means, formed with the ``t`` of its period whether it
 is full or short::
 
@@ -367,6 +371,12 @@ increments ``skipped`` (saturating at 255), so its samples advance the
 phases but do not reach the filters or the C/N0 estimate. A left-out live
 dump that ends its slot also closes the open block (see Blocks and the
 frequency indicator).
+
+An end mark has no samples and is left out in the same way, but it keeps
+``angle_valid`` and ``skipped``. It writes the phases and time of the dump
+that it repeats, so apart from closing the open block it leaves the
+context as it was. Like every dump left out, it keeps ``rate0``, which the
+next taken dump of the link forms again from ``pll_int``.
 
 Every other dump, full or short, runs the steps below and then writes the
 phases and time from the dump, together with every field it computed.
@@ -554,14 +564,28 @@ slot::
     total = total + meas,  pairs = pairs + 1           each pair (wraps at
                                                         32 bits)
 
-A block closes on the last dump of its slot, full, short or left out, and
-on the dump that brings ``pairs`` to 16, when ``pairs`` is at least 1. A
-slot that ends exactly on a period boundary without a last mark (``tlast``)
-hands its last full dump before the lane sees the end, so that dump is not
-the slot's last and the slot's open block is dropped at the next slot start.
-End every slot with ``tlast`` to avoid this. A
-long slot is therefore served as blocks of 16 pairs. Closing a block does
-the following, in this order, after the code lock detector::
+A block closes on the dump that brings ``pairs`` to 16 and at the end of
+its slot, when ``pairs`` is at least 1, however the slot ends:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot end
+     - Dump that closes the block
+   * - Last mark (``tlast``)
+     - The last dump, full, short or left out
+   * - ``tuser[3]`` low, another link, or a FIFO drop, inside a period
+     - The short dump of the samples since the last period boundary, or
+       that dump left out
+   * - The same, exactly on a period boundary
+     - The end mark that follows the last full dump
+
+The end mark closes the block with the same sum and pairs as the full dump
+before it would have done with the last flag, so the indicator, the gate,
+the FLL step and the carrier lock decision of a slot do not depend on
+whether its last sample carries ``tlast``. A slot that a reset cuts short
+closes no block. A long slot is served as blocks of 16 pairs. Closing a
+block does the following, in this order, after the code lock detector::
 
     measured = scale(total, pairs)
     slots    = min(15, slots + 1)
