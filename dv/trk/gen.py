@@ -336,7 +336,9 @@ class Scenario:
         while end < limit and not lasts[end - 1] and active[end] and links[end] == link:
             end += 1
         closed = end < self.count or lasts[end - 1] or self.final or end == limit
-        return position, end, link, closed
+        # The lane learns of an unmarked end only from a later beat before any reset
+        ended = end < limit
+        return position, end, link, closed, ended
 
     def model_to(self, index):
         """Run the model over every event and finished slot up to beat index."""
@@ -350,15 +352,16 @@ class Scenario:
                 self.event_pos += 1
                 continue
             if slot is not None and slot[1] <= index and slot[3]:
-                begin, end, link, _ = slot
+                begin, end, link, _, ended = slot
                 stop_at = self._stop_in_slot(link, begin, end)
                 marked = bool(data["last"][end - 1])
                 if stop_at is None:
                     self.tracker.live_slot(link, data["i8"][begin:end], data["q8"][begin:end],
-                                           int(data["times"][begin]), marked=marked)
+                                           int(data["times"][begin]), marked=marked, ended=ended)
                 else:
                     self.tracker.live_slot(link, data["i8"][begin:end], data["q8"][begin:end],
-                                           int(data["times"][begin]), stop_at=stop_at, marked=marked)
+                                           int(data["times"][begin]), stop_at=stop_at, marked=marked,
+                                           ended=ended)
                 self.model_pos = end
                 continue
             while event is not None and event[0] <= index:
@@ -1245,7 +1248,7 @@ def check_states(sc, links, what, require=None):
 
 
 def run_slotted(sc, links, max_rounds, hold=HOLD_ROUNDS, frame=FRAME, lengths=None, kinds=None,
-                check_every=5, bounds=None):
+                check_every=5, bounds=None, last=True):
     """Slots of the links in turn, one per link in every frame, with a strobe in each slot, until every
     link has been in track for hold rounds. Returns the round in which each link first reached track.
 
@@ -1260,7 +1263,7 @@ def run_slotted(sc, links, max_rounds, hold=HOLD_ROUNDS, frame=FRAME, lengths=No
         for link in links:
             size = lengths(link, rounds) if lengths else SLOT_LENGTH
             kind = kinds(link, rounds) if kinds else "signal"
-            start = sc.slot(link, size, kind, sigma=NOISE_SIGMA)
+            start = sc.slot(link, size, kind, last=last, sigma=NOISE_SIGMA)
             if per > size:
                 sc.idle(per - size)
             offset = int(sc.rng.integers(64, min(size, per - 1200 - 64)))
@@ -1319,10 +1322,12 @@ def test_slotted(sc, args):
     slot = int(args.get("slot", str(SLOT_LENGTH)))
     frame = int(args.get("frame", str(FRAME)))
     freq_thr = int(args.get("freq_thr", "0x%x" % RESET_FREQ_THR), 0)
+    marked = args.get("no_last", "0") != "1"
     sc.say("%d links in turn, slots of %d samples in every %d, %s, %d LSB, periods 0x%08x, gains 0x%08x, "
-           "TRK_FREQ_THR 0x%08x%s" % (
+           "TRK_FREQ_THR 0x%08x%s%s" % (
                count, slot, frame, "noise-free" if snr_db is None else "%g dB per sample" % snr_db, amplitude,
-               periods, gains, freq_thr, ", uneven slots that end just after a period starts" if uneven else ""))
+               periods, gains, freq_thr, ", uneven slots that end just after a period starts" if uneven else "",
+               "" if marked else ", slots ended by tuser[3] falling without tlast"))
     rule = max(1 << Settings(periods).t, 1 << Settings(periods).t_pull)
     if not uneven and slot < 3 * rule:
         sc.say("slots of %d samples hold fewer than three periods of %d" % (slot, rule))
@@ -1349,7 +1354,17 @@ def test_slotted(sc, args):
 
         def lengths(link, number):
             return 1024 * (3 + (number + link) % 2) + tails[(number * 3 + link) % len(tails)]
-    run_slotted(sc, links, max_rounds, frame=frame, lengths=lengths, bounds=bounds)
+    if not marked:
+        ends = [lengths(link, 0) for link in links]
+        if any(length % (1 << Settings(periods).t_pull) or length >= frame // count for length in ends):
+            raise SystemExit("slots without tlast must end on a period boundary before an idle beat")
+    run_slotted(sc, links, max_rounds, frame=frame, lengths=lengths, bounds=bounds, last=marked)
+    if not marked:
+        marks = [dump for dump in sc.tracker.dumps if dump.get("end_mark")]
+        sc.say("model: %d slot ends on a period boundary without tlast, %d of them close a block" % (
+            len(marks), sum(1 for dump in marks if dump["block"])))
+        if not any(dump["block"] for dump in marks):
+            raise SystemExit("model: no slot end closes a block")
     if "hold_closures" in args:
         for link in links:
             sc.check_hold(link, 0, "held in the slot schedule", int(args["hold_closures"]),

@@ -238,10 +238,6 @@ class Case:
                                            marked=last)
             self.expect_dumps[0] += len(dumps or [])
             self.answers(dumps or [], self.tracker.settings[link], None)
-            # A slot closed by the next beat on a period boundary ends on a full dump that the lane closed
-            # before it knew of the end, so that dump carries no last mark
-            if dumps and dumps[-1]["full"] and not last:
-                dumps[-1]["closed"] = True
             self.stamp(None)
         return t0
 
@@ -454,7 +450,7 @@ class Case:
                     lane = int(dump["lane"] == "handoff")
                     if not self.count_dumps[lane]:
                         continue
-                    fields = [lane, self.phys(dump["link"]), int(dump["full"]), int(dump["last"] and "closed" not in dump),
+                    fields = [lane, self.phys(dump["link"]), int(dump["full"]), int(dump["last"]),
                               int(dump["first"]), dump["gen"], dump["count"], dump["log2t"]]
                     if self.perturb == "dump":
                         fields[6] ^= 1
@@ -544,6 +540,31 @@ def test_slot_end_mid_period(case, args):
         marks = {length // 3: (1,)} if length > 300 else {}
         case.slot(2, length, last=(number % 2 == 0), strobes=marks)
         case.idle(2600, strobe_at=2100)
+
+
+def test_slot_end_link_change(case, args):
+    case.say("slots of whole periods without a last mark, ended by the other link's first beat or by idle")
+    for link, phase in ((3, 5555.5), (5, 44444.25)):
+        case.signals[link] = TrackSignal(code_of(17), 1, code_phase=phase, fcw=0.00015 * (link - 4),
+                                         amplitude=64.0, carrier_phase=0.7 * link)
+        case.commit(link, cn0_thr=CN0_THR_HANDOFF)
+        case.idle(100)
+        case.handoff(link)
+    case.idle(2000)
+    order = [3, 5, 3, 5, 5, 3, 5, 3, 3, 5]
+    for number, link in enumerate(order):
+        # Three or four periods of 1,024 samples, so each slot has pairs
+        length = 1024 * (3 + number % 2)
+        strobes = {length // 2: (1,)} if number % 3 == 1 else {}
+        case.slot(link, length, last=False, strobes=strobes)
+        if number % 4 == 3:
+            case.idle(1500, strobe_at=1000)
+    case.idle(3000, strobe_at=2500)
+    marks = [dump for dump in case.tracker.dumps if dump.get("end_mark")]
+    closed = sum(1 for dump in marks if dump["block"])
+    print("model: %d slots, %d end marks, %d of them close a block" % (len(order), len(marks), closed))
+    if len(marks) != len(order) or closed != len(order):
+        raise SystemExit("model: not every slot end closes a block")
 
 
 def test_strobe_overlap(case, args):
@@ -954,6 +975,7 @@ TESTS = {
     "no_pair": test_no_pair,
     "live_back_to_back": test_live_back_to_back,
     "slot_end_mid_period": test_slot_end_mid_period,
+    "slot_end_link_change": test_slot_end_link_change,
     "strobe_overlap": test_strobe_overlap,
     "strobe_around_slot_end": test_strobe_around_slot_end,
     "fifo_overflow": test_fifo_overflow,
