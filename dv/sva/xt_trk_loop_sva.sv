@@ -247,9 +247,12 @@ module xt_trk_loop_sva #(
       read_state == `XT_TSTATE_TRACK;
 
   // Keep the angle for the FLL after every dump the loops take
+  wire served_end_mark = served[`XT_DUMP_COUNT] == '0;
+
   a_angle_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_wr_valid |-> ctx_wr_data[`XT_CTX_ANGLE_VALID] == !dump_left_out);
+      ctx_wr_valid |-> ctx_wr_data[`XT_CTX_ANGLE_VALID] ==
+      (served_end_mark ? read_ctx_reg[`XT_CTX_ANGLE_VALID] : !dump_left_out));
 
   wire pass_end = served_lane_reg == LANE_HANDOFF && served[`XT_DUMP_LAST];
 
@@ -316,6 +319,13 @@ module xt_trk_loop_sva #(
       ctx_wr_valid && busy_reg |->
       ctx_wr_data[`XT_CTX_SLOTS] == (block_closes ? counted_slots : read_slots));
 
+  // Close an open block at every slot end, an end mark included
+  a_slot_end_closes_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && served_live && served[`XT_DUMP_LAST] |->
+      block_pairs == 5'd0 && block_total == 32'd0 &&
+      (pairs_counted == 5'd0 || ctx_wr_data[`XT_CTX_SLOTS] == counted_slots));
+
   a_gate_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_wr_valid && busy_reg && !block_closes && !(served_live && served_first && !dump_left_out)
@@ -380,7 +390,7 @@ module xt_trk_loop_sva #(
   a_skipped :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_wr_valid |-> ctx_wr_data[`XT_CTX_SKIPPED] ==
-      ((dump_left_out && read_skipped != '1) ? read_skipped + 1'b1 : read_skipped));
+      ((dump_left_out && !served_end_mark && read_skipped != '1) ? read_skipped + 1'b1 : read_skipped));
 
   // Change only the phases, time and marks for a dump left out
   // The last dump of a pass also settles the state and the carrier lock.

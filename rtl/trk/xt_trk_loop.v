@@ -150,6 +150,9 @@ module xt_trk_loop #(
   wire dump_left_out = (head_count >> short_shift) == {COUNT_W{1'b0}};
   wire dump_taken = !dump_left_out;
 
+  // An end mark carries no samples and only closes the block
+  wire end_mark = head_count == {COUNT_W{1'b0}};
+
   // Discriminator terms
   wire error_done;
   wire [Q_W-1:0] code_error;
@@ -575,15 +578,15 @@ module xt_trk_loop #(
       ctx_reg[`XT_CTX_KCOUNT] <= code_count_next;
     end
     if (step_reg == ST_STATE) begin
-      ctx_reg[`XT_CTX_CHIP] <= head[`XT_DUMP_CHIP];
-      ctx_reg[`XT_CTX_FRAC] <= head[`XT_DUMP_FRAC];
-      ctx_reg[`XT_CTX_TIME] <= head_time;
+      ctx_reg[`XT_CTX_CHIP]  <= head[`XT_DUMP_CHIP];
+      ctx_reg[`XT_CTX_FRAC]  <= head[`XT_DUMP_FRAC];
+      ctx_reg[`XT_CTX_TIME]  <= head_time;
       ctx_reg[`XT_CTX_STATE] <= state_next;
-      ctx_reg[`XT_CTX_GEN] <= head[`XT_DUMP_GEN];
-      ctx_reg[`XT_CTX_ANGLE_VALID] <= dump_taken;
+      ctx_reg[`XT_CTX_GEN]   <= head[`XT_DUMP_GEN];
+      if (!end_mark) ctx_reg[`XT_CTX_ANGLE_VALID] <= dump_taken;
       if (dump_taken) ctx_reg[`XT_CTX_ANGLE] <= angle_reg;
       if (head_full) ctx_reg[`XT_CTX_SIG_VALID] <= 1'b1;
-      if (dump_left_out && skipped != SKIP_MAX) begin
+      if (dump_left_out && !end_mark && skipped != SKIP_MAX) begin
         ctx_reg[`XT_CTX_SKIPPED] <= skipped + 1'b1;
       end
       if (live_dump) ctx_reg[`XT_CTX_COARSE] <= 1'b0;
