@@ -200,6 +200,7 @@ module xt_trk_lane #(
   // handed its last full dump. Hand that dump again as an end mark, with no
   // samples and no step, so that the loop closes the open block.
   wire end_mark = running && close && count_zero_reg && !PASS;
+
   wire start_load = load && idle;
   wire gen_load = (state_reg == STATE_START);
   wire step = accept || (state_reg == STATE_PRIME);
