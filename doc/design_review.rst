@@ -424,6 +424,22 @@ performance only.
      - ``trk_pullin_period_2048`` and ``trk_pullin_period_4096`` (slots of
        three periods or more) and ``trk_slots_without_pair_m10db`` (slots
        of fewer than two full dumps against the stated behaviour).
+   * - T24
+     - A slot that ended exactly on a period boundary without ``tlast``
+       (ended by ``tuser[3]`` falling or by another link) lost its last
+       block, because the lane had handed the last full dump on before it
+       saw the end. A source that never sends ``tlast`` on such slots never
+       moved the indicator and never reached carrier lock.
+     - high
+     - The lane follows that dump with an end mark, the same dump with no
+       samples and the last flag, which the loop processor takes like a
+       left-out last dump without counting it. Every slot end now closes
+       the open block, and the lane and loop checkers assert it.
+     - ``trk_eight_links_no_tlast_m10db`` (eight links at -10 dB on slots of
+       four periods ended by ``tuser[3]``, in track after 8 to 11 slots and
+       held for 20, the bound of ``trk_eight_links_m10db``),
+       ``trk_slot_end_link_change`` (every dump and end mark against the
+       model) and ``trk_live_back_to_back``.
    * - E1
      - The inverse output cannot be packed into the capture as it streams.
        At N = 4,096 the four samples of one capture word leave the engine

@@ -716,6 +716,12 @@ the gate closures and the state changes.
        after a period starts, with the skipped count read against the
        model. ``trk_two_links_m10db`` and ``trk_uneven_slots_m10db`` check
        the same bounds as ``trk_eight_links_m10db``
+   * - ``trk_eight_links_no_tlast_m10db``
+     - Eight links in turn at -10 dB per sample on slots of four whole
+       periods (4,096 samples in every 36,000) that end by ``tuser[3]``
+       falling without ``tlast``. Every slot end closes a block through the
+       lane's end mark, and the test checks the same bounds as
+       ``trk_eight_links_m10db``
    * - ``trk_eight_links_hold100_m10db``
      - Eight links in turn at -10 dB per sample and the reset settings:
        track within 30 slots, then 100 slots in track with both locks. No
@@ -795,11 +801,13 @@ the gate closures and the state changes.
    * - ``trk_handoff_k1``, ``trk_handoff_k2``, ``trk_handoff_k4`` (unit)
      - Passes of ``4*N*K`` reads, then live slots and strobes
    * - ``trk_live_back_to_back``, ``trk_slot_end_mid_period``,
-       ``trk_strobe_overlap``, ``trk_strobe_around_slot_end``,
-       ``trk_fifo_overflow``, ``trk_stop``, ``trk_reset_mid_slot``,
-       ``trk_lock_loss`` (unit)
-     - Slot switches, short dumps, strobe overlap, backward propagation,
-       FIFO drops against its rule, stop, reset and lock loss
+       ``trk_slot_end_link_change``, ``trk_strobe_overlap``,
+       ``trk_strobe_around_slot_end``, ``trk_fifo_overflow``, ``trk_stop``,
+       ``trk_reset_mid_slot``, ``trk_lock_loss`` (unit)
+     - Slot switches, short dumps, slots of whole periods ended without
+       ``tlast`` by the other link or by idle (every dump and end mark
+       against the model), strobe overlap, backward propagation, FIFO drops
+       against its rule, stop, reset and lock loss
    * - ``trk_stop_generation``, ``trk_pass_during_live``,
        ``trk_pull_short``, ``trk_short_left_out``, ``trk_strobe_races``,
        ``trk_handoff_noise``, ``trk_slots_without_pair``,
