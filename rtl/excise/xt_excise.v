@@ -168,8 +168,9 @@ module xt_excise (
   // ---------------------------------------------------------------------------
   // Power sums and exponents on the engine output
   wire eng_excise = s_eng_desc[`XT_DESC_KIND] == `XT_KIND_E;
-  wire [INDEX_W-1:0] eng_index = {s_eng_desc[4:3], 1'b0, 1'b0} - {2'b00, s_eng_desc[4:3]} +
-      {2'b00, s_eng_desc[13:12]};
+  wire [1:0] eng_phase = s_eng_desc[`XT_DESC_PHASE];
+  wire [1:0] eng_frame = s_eng_desc[`XT_DESC_FRAME];
+  wire [INDEX_W-1:0] eng_index = {eng_phase, 1'b0, 1'b0} - {2'b00, eng_phase} + {2'b00, eng_frame};
   reg forward_reg;
   reg [INDEX_W-1:0] forward_index_reg;
   reg [INDEX_W-1:0] done_index_reg;

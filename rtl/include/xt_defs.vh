@@ -81,6 +81,9 @@
 `define XT_DESC_FCW       124:93
 `define XT_DESC_TAG       127:125
 
+// Excision frame number, the low bits of the step
+`define XT_DESC_FRAME     13:12
+
 // Shared memory
 `define XT_BANKS          28
 `define XT_LANE_BANKS     14
