@@ -312,16 +312,14 @@ module xt_seq_control #(
         end
         S_CAPTURE: begin
           // An excision job past cap_half stops its stage and drains it in S_EXCISE
-          if (abort_here || error_here) begin
-            cap_abort <= 1'b1;
-            outcome_reg <= stop_outcome;
-            quiet_reg <= 6'd63;
-            sched_stop <= !half_reg;
-            excise_stop <= half_reg;
-            excise_stop_reg <= half_reg;
-            state_reg <= half_reg ? S_EXCISE : S_STOP;
-          end else if (cap_drop) begin
-            outcome_reg <= OUT_DROP;
+          if (abort_here || error_here || cap_drop) begin
+            if (abort_here || error_here) begin
+              cap_abort   <= 1'b1;
+              outcome_reg <= stop_outcome;
+              quiet_reg   <= 6'd63;
+            end else begin
+              outcome_reg <= OUT_DROP;
+            end
             sched_stop <= !half_reg;
             excise_stop <= half_reg;
             excise_stop_reg <= half_reg;
