@@ -466,11 +466,12 @@ performance only.
        Frames 1 and 2 wait for ``cap_done``. A slot end, abort or memory
        error after ``cap_half`` stops and drains the stage. The search-rate
        target is measured with excision off.
-     - ``top_exc_search_rate_nth2_slow`` and
-       ``top_exc_search_rate_nth4_slow`` (40 MS/s) check the cycles added
-       after the capture end against the bound of the remaining frames and
-       passes; ``top_exc_search_rate_nth2_fast`` and
-       ``top_exc_search_rate_nth4_fast`` (one sample per cycle) print them.
+     - ``top_exc_search_rate_nth2_slow``,
+       ``top_exc_search_rate_nth4_slow`` (40 MS/s),
+       ``top_exc_search_rate_nth2_fast`` and
+       ``top_exc_search_rate_nth4_fast`` (one sample per cycle) check the
+       cycles added after the capture end against the bound of the
+       remaining frames and passes.
        ``top_exc_abort_capture``, ``top_exc_memerr_capture``,
        ``top_exc_slot_end`` and the ``top_exc_slow_*`` interruption tests
        abort, reset, force a memory error or end the slot 0 to 300 samples

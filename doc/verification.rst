@@ -315,8 +315,8 @@ figures below, in cycles from the capture end (``top_exc_search_rate_*``,
 each run with excision off and then on in one test). Excision adds
 nothing to the later bins, and the one-bin job is the same at 40 MS/s as
 at one sample per cycle. The frames 0 run while channel 2 is captured, and
-the tests at 40 MS/s check the added cycles against the bound given in the
-xt_excise page (58,204 at Nth = 2 and 66,524 at Nth = 4).
+the tests at both rates check the added cycles against the bound given in
+the xt_excise page (58,204 at Nth = 2 and 66,524 at Nth = 4).
 
 .. list-table::
    :header-rows: 1
@@ -638,9 +638,8 @@ through.
        ``top_exc_search_rate_nth2_fast``, ``top_exc_search_rate_nth4_fast``
      - The search-rate jobs with excision off and then on, at 40 MS/s and
        at one sample per cycle. They print the cycles that excision adds
-       and the cycles per bin beside those without it, and the two at
-       40 MS/s check the added cycles against the bound of the xt_excise
-       page.
+       and the cycles per bin beside those without it, and check the added
+       cycles against the bound of the xt_excise page.
 
 Tracking tests
 --------------

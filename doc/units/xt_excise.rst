@@ -255,10 +255,14 @@ most::
     (5K + 5 + S) * N + 12L + 64 * (5K + 2 + S)
 
 The replica frames count because a job without excision computes them
-during the capture. The search-rate tests of ``make test`` check this bound
-at 40 MS/s (``top_exc_search_rate_nth2_slow`` and
-``top_exc_search_rate_nth4_slow``, N = 4,096, K = 1) and print it in all
-four ``top_exc_search_rate_*`` tests.
+during the capture.
+
+At one sample per cycle channel 2 arrives in ``2NK`` cycles, still longer
+than the ``KN`` cycles in which the frames 0 enter the engine, and the
+frames 0 and their scans end before the first frame 1 is written. The path
+after ``cap_done`` is then the one above, so the same bound holds at that
+rate. The four ``top_exc_search_rate_*`` tests of ``make test``
+(N = 4,096, K = 1) check it at 40 MS/s and at one sample per cycle.
 
 .. list-table:: Cycles added by excision to a one-bin job after the capture end (``make test FILTER=top_exc_search_rate``)
    :header-rows: 1
@@ -282,20 +286,19 @@ four ``top_exc_search_rate_*`` tests.
      - one sample a cycle
      - 4
      - 57,404
-     - not checked
+     - 58,204
    * - ``top_exc_search_rate_nth4_fast``
      - one sample a cycle
      - 6
      - 57,404
-     - not checked
+     - 66,524
 
 With ``K = 1`` only one of the three forward frames hides, about ``N``
 cycles. With ``K = 4`` the four frames 0 and their scans hide, a third of
-the forward pass. The fast tests capture one sample a cycle, so their
-channel 2 arrives in ``2NK`` cycles and frame 0 ends just after
-``cap_done``. Their jobs without excision also compute only part of the
-replica frames during the capture, which is why the bound is not checked
-there.
+the forward pass. The fast tests add the same cycles at ``S = 4`` and
+``S = 6`` because their jobs without excision compute only part of the
+replica frames during the capture, and the replica frames left after the
+capture end count in both jobs.
 
 Frame descriptors
 ~~~~~~~~~~~~~~~~~

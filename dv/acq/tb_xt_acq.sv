@@ -297,9 +297,9 @@ xt_env env;
         longint'(rec[3][63:32]) - capture_cycles);
   endtask
 
-  // Excision cycles that cannot hide behind a 40 MS/s capture: frames 1 and 2, the last scan,
-  // the inverse frames and the last pack pass, then the kept replica frames that wait for the
-  // last pack write, with 64 cycles of command and write latency per frame or pass
+  // Excision cycles that cannot hide behind the capture: frames 1 and 2, the last scan, the
+  // inverse frames and the last pack pass, then the kept replica frames that wait for the last
+  // pack write, with 64 cycles of command and write latency per frame or pass
   function automatic longint excision_bound(longint n, int log2k, longint steps);
     longint k = longint'(1) << log2k;
     longint log2m = $clog2(2 * n);
@@ -329,11 +329,10 @@ xt_env env;
       // The rate jobs capture 4N samples, so K = 1
       bound = excision_bound(job_n[2], 0, job_steps[2]);
       $display(
-          "excision: %0d cycles added after the capture end, bound %0d with the frames 0 hidden (N %0d, K 1, %0d replica frames)",
-          first_on - first, bound, job_n[2], job_steps[2]);
-      if (sample_gap >= 92)
-        env.sb.check(first_on - first <= bound,
-                     "excision cycles added after a 40 MS/s capture end within the bound");
+          "excision: %0d cycles added after the capture end, bound %0d (N %0d, K 1, %0d replica frames, sample gap %0d)",
+          first_on - first, bound, job_n[2], job_steps[2], sample_gap);
+      env.sb.check(first_on - first <= bound,
+                   "excision cycles added after the capture end within the bound");
       env.sb.check(steady <= RATE_TARGET, "steady-state cycles per bin without excision within the target");
       env.sb.check(steady_on - steady <= 64 && steady - steady_on <= 64,
                    "excision adds nothing per later bin");
