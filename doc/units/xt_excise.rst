@@ -305,8 +305,9 @@ Frame descriptors
 
 Excision frames use kind ``XT_KIND_E`` (3). ``inverse`` tells a forward
 frame from an inverse one, ``phase`` is ``i``, the low two bits of ``step``
-are ``f``, ``wbase`` is the lane word address of the frame buffer (below),
-and ``log2n`` and ``log2k`` are the job's. ``chan`` and ``bin`` are zero.
+are ``f`` (field ``XT_DESC_FRAME``), ``wbase`` is the lane word address of
+the frame buffer (below), and ``log2n`` and ``log2k`` are the job's.
+``chan`` and ``bin`` are zero.
 
 Buffers
 -------
