@@ -237,6 +237,16 @@ module xt_trk #(
   wire [2*8-1:0] lane_q;
   wire [1:0] lane_last;
 
+  // Pass the live control only the periods of each link
+  wire [LINKS*`XT_TRK_PERIODS_W-1:0] trk_periods;
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_periods
+      assign trk_periods[link*`XT_TRK_PERIODS_W+:`XT_TRK_PERIODS_W] =
+          trk_cfg[link*`XT_TRK_CFG_W+:`XT_TRK_PERIODS_W];
+    end
+  endgenerate
+
   xt_trk_live #(
       .LINKS (LINKS),
       .LINK_W(LINK_W)
@@ -250,7 +260,7 @@ module xt_trk #(
       .s_last(fifo_last),
       .s_marker(fifo_marker),
       .s_time(fifo_time),
-      .trk_cfg(trk_cfg),
+      .trk_periods(trk_periods),
       .link_state(link_state),
       .pending(pending),
       .ctx_rd_valid(live_ctx_rd_valid),

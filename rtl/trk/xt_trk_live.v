@@ -16,9 +16,9 @@ module xt_trk_live #(
     input  wire                  s_marker,
     input  wire [`XT_TIME_W-1:0] s_time,
 
-    input wire [LINKS*`XT_TRK_CFG_W-1:0] trk_cfg,
-    input wire [ LINKS*`XT_TSTATE_W-1:0] link_state,
-    input wire [              LINKS-1:0] pending,
+    input wire [LINKS*`XT_TRK_PERIODS_W-1:0] trk_periods,
+    input wire [     LINKS*`XT_TSTATE_W-1:0] link_state,
+    input wire [                  LINKS-1:0] pending,
 
     output wire                 ctx_rd_valid,
     output wire [   LINK_W-1:0] ctx_rd_link,
@@ -63,7 +63,7 @@ module xt_trk_live #(
 
   localparam TIME_W = `XT_TIME_W;
   localparam STATE_W = `XT_TSTATE_W;
-  localparam CFG_W = `XT_TRK_CFG_W;
+  localparam PERIODS_W = `XT_TRK_PERIODS_W;
   localparam [1:0] SETTLE_LAST = 2'd2;
 
   // Slot steps
@@ -95,10 +95,9 @@ module xt_trk_live #(
 
   wire [STATE_W-1:0] head_state = link_state[s_link*STATE_W+:STATE_W];
   wire [STATE_W-1:0] read_state = ctx_rd_data[`XT_CTX_STATE];
-  wire [CFG_W-1:0] link_cfg = trk_cfg[link_reg*CFG_W+:CFG_W];
-  wire [3:0] track_log2t = link_cfg[`XT_TCFG_LOG2T];
-  wire [3:0] pull_log2t = link_cfg[`XT_TCFG_LOG2TP];
-  wire unused_cfg = ^link_cfg;
+  wire [PERIODS_W-1:0] link_periods = trk_periods[link_reg*PERIODS_W+:PERIODS_W];
+  wire [3:0] track_log2t = link_periods[`XT_TCFG_LOG2T];
+  wire [3:0] pull_log2t = link_periods[`XT_TCFG_LOG2TP];
   wire start = (state_reg == L_IDLE) && s_valid && s_first && !s_marker && served(head_state);
   wire load_start = (state_reg == L_READ_WAIT) && served(read_state);
 
