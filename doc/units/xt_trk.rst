@@ -134,7 +134,8 @@ Context
      - Prompt angle of the previous dump, and whether the FLL may use it
    * - ``slots``
      - 4
-     - Blocks that have moved ``freq`` since the handoff, 0 to 15
+     - Blocks that have moved ``freq`` since the handoff or since the gate
+       last shut, 0 to 15
    * - ``gate``
      - 1
      - First-dump gate, open or shut (see Slot-rate loop)
@@ -533,7 +534,8 @@ measurement of the frequency to that accuracy (about 0.018 cycle rms at
   + 1)``). The gap is taken to its nearest power of two, ``2^(t + g)``,
   so the first term is within a factor of 1.41 of the whole.
 * A slot-rate dump whose gate is open but whose ``|phi|`` is 12,288 or more
-  shuts the gate (``gate = 0, sched = 0``). A carried phase past 3/16
+  shuts the gate and restarts the indicator (``gate = 0, sched = 0, slots =
+  0``). A carried phase past 3/16
   cycle inside the gate means that the indicator, near its threshold,
   misjudges the integrator, and the FLL must take over. Without this a
   link can sit at an error of nearly ``1/(4 G)``, where the carried phase
@@ -570,7 +572,7 @@ the following, in this order, after the code lock detector::
     gate     = 0                       when slots < n_min
              = |freq| < FT             when the gate is open
              = |freq| < (FT >> 1)      when it is shut
-    sched    = 0                       when the gate closes here
+    sched    = 0,  slots = 0           when the gate shuts here
 
     pll_int  = pll_int + (measured >>> kf_live),  freq = freq - that step
                                        when the gate is shut
@@ -595,6 +597,17 @@ from the indicator in the same update. The gate and carrier lock stay off
 until ``slots`` reaches ``n_min``. The gate opens at half ``FT`` and
 shuts only above ``FT``, so a locked link whose indicator wanders does not
 shut it on noise, and the schedule and the FLL restart only when it does.
+
+Every closure of the gate, by the indicator or by a carried phase past 3/16
+cycle, also restarts the indicator, so the next block replaces it and the
+gate stays shut until ``slots`` reaches ``n_min`` again, as after a
+handoff. At its
+floor gain the indicator lags a change of the error by about ``n_floor``
+blocks. After a false lock it still holds part of the alias that it
+left while the FLL steps the integrator back, so it can read within ``FT /
+2`` of zero while the integrator is more than half a spacing off. The
+first gated slot would then pull the integrator onto the alias next to the
+carrier, and carrier lock would follow there.
 
 Outside the gate the live FLL steps once per block by the block's mean
 measurement, so its gain and noise per slot do not depend on ``t_pull``.
@@ -717,7 +730,7 @@ and slots of 4,500 samples in every 36,000:
    * - Indicator at the floor gain 1/15, rms
      - 1.23e-6 cycle per sample
    * - Probability per slot that a locked link disagrees
-     - 1.2e-3 measured (18 of 15,500 blocks); 6.8e-4 from the phase noise
+     - 1.2e-3 measured (18 of 15,445 blocks); 6.8e-4 from the phase noise
        and 1.6e-8 from the indicator's
    * - Probability per slot that a link one alias spacing off agrees
      - 7.8e-9, from the indicator's noise at the floor gain
@@ -740,8 +753,9 @@ phase and most of the remaining error, and carrier lock needs ``gain_run``
 more agreeing blocks. The expected first slot in track is therefore
 ``n_min + gain_run - 1 = 8`` slots after the first live slot (slot 8
 counting from 0), later by a slot or two where the indicator's noise keeps
-the gate shut at ``n_min``. The study measures a median of slot 9 and a
-worst of 16.
+the gate shut at ``n_min``, and by ``n_min`` slots or more where a carried
+phase past 3/16 cycle shuts the gate and restarts the indicator. The study
+measures a median of slot 9 and a worst of 21.
 
 Slot schedule at the reset settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -753,7 +767,7 @@ The reset ``TRK_GAINS`` of 0x12340202 (``kd`` 2, ``kp`` 2, ``ki`` 4,
 29,826, ``n_min`` 6, ``n_floor`` 15) were set with the settings study of
 the bit-exact model::
 
-    python3 dv/model/trk_schedule_study.py settings --jobs 8
+    python3 dv/model/trk_schedule_study.py settings --jobs 3
 
 It runs 16 noise seeds of eight links in turn (128 links), slots of 4,500
 samples in every 36,000, 32 LSB at -10 dB per sample, each link handed off
@@ -764,8 +778,8 @@ rounds, and prints every link that misses. Its summary:
 
     settings study: 128 of 128 links in track within 30 slots and held for
       100 slots after, 0 links left track after reaching it
-      first slot in track: median 9, worst 16; 0 gate closures and 18
-      disagreeing blocks of 15500 in track
+      first slot in track: median 9, worst 21; 0 gate closures and 18
+      disagreeing blocks of 15445 in track
       per block in track: frequency measurement error 6.61e-06 rms,
       carried phase 0.0184 cycle rms; indicator at the floor gain 1/15
       1.23e-06 rms
@@ -779,9 +793,13 @@ and every link tracks and holds.
 
 A link moved a whole number of alias spacings off while in track, with its
 carrier phase lined up at every slot start, loses carrier lock and returns
-to track at the true frequency within these slots
-(``python3 dv/model/trk_schedule_study.py false-lock``, link 3 of eight in
-turn, both signs):
+to track at the true frequency. The false-lock study moves link 3 of eight
+in turn by 1, 2 and 3 spacings up and down, noise-free on one seed and at
+-10 dB per sample on 16 seeds (96 cases), and prints every case with the
+slot in which carrier lock clears and the first of ten slots in track within
+``1 / (4 G)`` of the true frequency, counted from the move::
+
+    python3 dv/model/trk_schedule_study.py false-lock --jobs 3
 
 .. list-table::
    :header-rows: 1
@@ -791,21 +809,33 @@ turn, both signs):
      - Back in track at the true frequency
    * - One spacing, noise-free
      - 12 slots
-     - 25 slots
+     - 18 slots
    * - Two spacings, noise-free
      - 6 slots
-     - 33 slots
-   * - One spacing, -10 dB
-     - 12 to 13 slots
-     - 15 to 16 slots
-   * - Two spacings, -10 dB
-     - 6 to 7 slots
-     - 26 slots
+     - 12 slots
+   * - Three spacings, noise-free
+     - 5 slots
+     - 11 slots
+   * - One spacing, -10 dB (32 cases)
+     - 8 to 16 slots
+     - 14 to 34 slots
+   * - Two spacings, -10 dB (32 cases)
+     - 5 to 8 slots
+     - 11 to 21 slots
+   * - Three spacings, -10 dB (32 cases)
+     - 3 to 6 slots
+     - 8 to 18 slots
 
-A false lock keeps the gate open until the indicator, at gain 1/15, has
-moved past ``FT``, and carrier lock then clears after ``lose_run`` blocks.
-The gate stays shut and the FLL steps until the indicator is back within
-``FT / 2``.
+No case gains carrier lock at a wrong alias. A false lock keeps the gate
+open until the indicator, at gain 1/15, has moved past ``FT``, and carrier
+lock then clears after ``lose_run`` blocks. The closure restarts the
+indicator, and the FLL steps until the gate opens again at ``n_min``
+blocks. ``--trace`` adds every slot of the moved link after the move: the
+state, carrier lock and its count, the indicator in spacings and its
+``slots``, the gate and ``sched``, the carried phase of the first dump and
+the slot-rate term it gave or whether it was refused, the block's
+measurement, the FLL step and the integrator's error in spacings.
+``--seeds`` and ``--spacings`` select the cases.
 
 Handoff
 -------

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Slotted-schedule studies on the tracker model"""
 import argparse
+import copy
 import math
 import os
 import sys
@@ -123,7 +124,8 @@ def serve(tracker, link, count, t0, r, present=True):
         dump["error"] = code_error_256(link, dump)
     link.slots.append({"round": r, "t0": t0, "count": count, "state": tracker.state[link.number], "dumps": dumps,
                        "carrier_lock": ctx.carrier_lock, "code_lock": ctx.code_lock, "cn0": signed(ctx.cn0, 16),
-                       "gate": ctx.gate, "slots": ctx.slots, "pll_int": ctx.pll_int, "freq": signed(ctx.freq, 32), "skipped": ctx.skipped,
+                       "gate": ctx.gate, "sched": ctx.sched, "carrier_count": ctx.carrier_count, "slots": ctx.slots,
+                       "pll_int": ctx.pll_int, "freq": signed(ctx.freq, 32), "skipped": ctx.skipped,
                        "present": present})
 
 
@@ -484,49 +486,100 @@ def study_disappear(args, cn0_thr, lock_count=RESET_LOCK_COUNT, gains=RESET_GAIN
     return worst
 
 
-def study_false_lock(args, snr=None, spacings=(1, 2), settle=None, rounds=100, link_number=3):
-    """A tracked link moved a whole number of alias spacings 1/(2G) off, its phase lined up at every slot start."""
+def trace_line(number, slot, link, spacing):
+    """One slot of a moved link: locks, indicator, gate, schedule, carried phase and integrator steps."""
+    first = slot["dumps"][0]["terms"] if slot["dumps"] else None
+    blocks = [d["terms"] for d in slot["dumps"] if d["terms"] is not None and d["terms"].get("block")]
+    fll = sum(b["fll_step"] for b in blocks)
+    measured = ",".join("%+.2f" % (b["measured"] / spacing) for b in blocks) or "-"
+    if first is None:
+        carried = "left out"
+    else:
+        carried = "phi %+.3f %s" % (first["phi"] / 65536.0, "slot-rate %+.2f" % (first["int_step"] / spacing)
+                                    if first["slot_rate"] and first["take"] else "refused")
+    return ("    slot %3d: state %d, carrier lock %d count %d, indicator %+.2f n %2d, gate %d sched %d, %s, "
+            "block %s, FLL %+.2f, integrator %+.2f spacings off" % (
+                number, slot["state"], slot["carrier_lock"], slot["carrier_count"], slot["freq"] / spacing,
+                slot["slots"], slot["gate"], slot["sched"], carried, measured, fll / spacing,
+                freq_error(link, slot["pll_int"]) * 2 * FRAME))
+
+
+def false_lock_seed(task):
+    """Every move of one noise seed from one settled schedule; returns the figures and trace of each case."""
+    seed, snr, spacings, settle, rounds, link_number, trace = task
     amplitude = 96.0 if snr is None else 32.0
-    settle = settle or (40 if snr is None else 80)
-    print("false lock: link %d of eight in turn moved 1/(2G) steps off after %d rounds, %s, %s" % (
-        link_number, settle, "noise-free" if snr is None else "%g dB per sample" % snr, make_settings()))
-    worst_clear = worst_back = 0
-    ok = True
-    for spacing in spacings:
+    links = make_links(8, amplitude, snr_db=snr, seed=seed, settings=make_settings())
+    tracker = Tracker()
+    start = 1_000_000
+    start_links_quiet(tracker, links, start, FRAME, 1e-4, seed)
+    run_turns(tracker, links, settle, start)
+    tracker.dumps = []
+    spacing = (1 << 32) / (2 * FRAME)
+    cases = []
+    for moved in spacings:
         for sign in (1, -1):
-            links = make_links(8, amplitude, snr_db=snr, seed=args.seed, settings=make_settings())
-            tracker = Tracker()
-            start = 1_000_000
-            start_links_quiet(tracker, links, start, FRAME, 1e-4, args.seed)
-            run_turns(tracker, links, settle, start)
-            link = links[link_number]
+            case_tracker = copy.deepcopy(tracker)
+            case_links = copy.deepcopy(links)
+            link = case_links[link_number]
             before = link.slots[-1]
-            ctx = tracker.ctx[link_number]
-            alias = sign * spacing * (1 << 32) // (2 * FRAME)
+            ctx = case_tracker.ctx[link_number]
+            alias = sign * moved * (1 << 32) // (2 * FRAME)
             ctx.pll_int = (ctx.pll_int + alias) & MASK32
             ctx.rate0 = steady_rate(ctx.pll_int, ctx.log2k, link.settings.aid)
-            run_turns(tracker, links, rounds, start + settle * FRAME)
+            run_turns(case_tracker, case_links, rounds, start + settle * FRAME)
             after = link.slots[settle:]
             cleared = next((n for n, slot in enumerate(after) if not slot["carrier_lock"]), None)
-            back = None
+            back = wrong = None
             if cleared is not None:
+                near = [abs(freq_error(link, slot["pll_int"])) < 1.0 / (4 * FRAME) for slot in after]
                 back = next((n for n in range(cleared, len(after))
-                             if all(locked(slot) and abs(freq_error(link, slot["pll_int"])) < 1.0 / (4 * FRAME)
-                                    for slot in after[n:n + 10])), None)
-            good = locked(before) and cleared is not None and back is not None
-            ok = ok and good
-            if cleared is not None:
-                worst_clear = max(worst_clear, cleared + 1)
-            if back is not None:
-                worst_back = max(worst_back, back + 1)
-            states = "".join(str(slot["state"]) for slot in after[:70])
-            print("  %+d spacings (%+.2e): before %s, carrier lock cleared in slot %s, back in track at the true "
-                  "frequency from slot %s, frequency error at the end %+.1e; states %s%s" % (
-                      sign * spacing, alias / 2 ** 32, "in track" if locked(before) else "NOT in track",
-                      "never" if cleared is None else cleared + 1, "never" if back is None else back + 1,
-                      freq_error(link, after[-1]["pll_int"]), states, "" if good else "  MISS"), flush=True)
-    print("false lock, %s: carrier lock cleared within %d slots, back in track within %d slots%s" % (
-        "noise-free" if snr is None else "%g dB" % snr, worst_clear, worst_back, "" if ok else ", MISSED"))
+                             if all(locked(slot) and near[m] for m, slot in enumerate(after[n:n + 10], n))), None)
+                wrong = next((n for n in range(cleared, len(after)) if after[n]["carrier_lock"] and not near[n]),
+                             None)
+            lines = [trace_line(n + 1, slot, link, spacing) for n, slot in enumerate(after)] if trace else []
+            cases.append({"seed": seed, "move": sign * moved, "alias": alias, "before": locked(before),
+                          "cleared": cleared, "back": back, "wrong": wrong,
+                          "end": freq_error(link, after[-1]["pll_int"]),
+                          "states": "".join(str(slot["state"]) for slot in after[:70]), "trace": lines})
+    return seed, cases
+
+
+def study_false_lock(args, snr=None, settle=None, rounds=100, link_number=3):
+    """A tracked link moved a whole number of alias spacings 1/(2G) off, its phase lined up at every slot start."""
+    seeds = [args.seed] if snr is None else args.seeds
+    settle = settle or (40 if snr is None else 80)
+    print("false lock: link %d of eight in turn moved %s alias spacings 1/(2G) off after %d rounds, both signs, %s, "
+          "seeds %s, %s" % (link_number, ",".join(str(n) for n in args.spacings), settle,
+                            "noise-free" if snr is None else "%g dB per sample" % snr,
+                            ",".join(str(seed) for seed in seeds), make_settings()), flush=True)
+    tasks = [(seed, snr, args.spacings, settle, rounds, link_number, args.trace) for seed in seeds]
+    worst_clear = worst_back = 0
+    wrong_count = missed = 0
+    ok = True
+    with Pool(max(1, args.jobs)) as pool:
+        for seed, cases in pool.imap(false_lock_seed, tasks):
+            for case in cases:
+                cleared, back, wrong = case["cleared"], case["back"], case["wrong"]
+                good = case["before"] and cleared is not None and back is not None and wrong is None
+                ok = ok and good
+                missed += not good
+                wrong_count += wrong is not None
+                if cleared is not None:
+                    worst_clear = max(worst_clear, cleared + 1)
+                if back is not None:
+                    worst_back = max(worst_back, back + 1)
+                print("  seed %2d, %+d spacings (%+.2e): before %s, carrier lock cleared in slot %s, back in track at "
+                      "the true frequency from slot %s, %s, frequency error at the end %+.1e; states %s%s" % (
+                          seed, case["move"], case["alias"] / 2 ** 32, "in track" if case["before"] else "NOT in track",
+                          "never" if cleared is None else cleared + 1, "never" if back is None else back + 1,
+                          "no lock at a wrong alias" if wrong is None else "carrier lock at a wrong alias in slot %d"
+                          % (wrong + 1), case["end"], case["states"], "" if good else "  MISS"), flush=True)
+                for line in case["trace"]:
+                    print(line)
+    print("false lock, %s: %d cases, carrier lock cleared within %d slots, back in track within %d slots, %d with "
+          "carrier lock at a wrong alias, %d missed" % ("noise-free" if snr is None else "%g dB" % snr,
+                                                        2 * len(args.spacings) * len(seeds), worst_clear, worst_back,
+                                                        wrong_count, missed), flush=True)
     return ok
 
 
@@ -706,8 +759,11 @@ def main():
     parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=list(range(1, 17)),
                         help="noise seeds of settings, comma separated")
     parser.add_argument("--rounds", type=int, default=130, help="rounds of settings at -10 dB")
-    parser.add_argument("--jobs", type=int, default=4, help="processes of settings")
+    parser.add_argument("--jobs", type=int, default=4, help="processes of settings and false-lock")
     parser.add_argument("--verbose", action="store_true", help="print every link of settings")
+    parser.add_argument("--spacings", type=lambda v: [int(x) for x in v.split(",")], default=[1, 2, 3],
+                        help="alias spacings of false-lock, comma separated")
+    parser.add_argument("--trace", action="store_true", help="print every slot of the moved link of false-lock")
     args = parser.parse_args()
     studies = args.study
     every = "all" in studies

@@ -362,7 +362,9 @@ def block_update(out, block, settings, terms):
         gate = int(magnitude < settings.freq_thr)
     else:
         gate = int(magnitude < (settings.freq_thr >> 1))
-    if out.gate and not gate:
+    # Shutting the gate restarts the schedule and the indicator, which lags the error that shut it
+    shut = out.gate and not gate
+    if shut:
         out.sched = 0
 
     # Step the FLL once per block outside the gate
@@ -371,14 +373,15 @@ def block_update(out, block, settings, terms):
         pll_int = signed(pll_int + (measured >> settings.kf_live), 32)
     out.pll_int = pll_int & MASK32
     out.freq = (freq - (pll_int - pll_before)) & MASK32
-    out.slots = slots
+    out.slots = 0 if shut else slots
     out.gate = gate
 
     # Decide carrier lock on the block
     agrees = bool(gate) and abs(block.phase) < settings.pll_thr
     limit = settings.lose_run if out.carrier_lock else settings.gain_run
     out.carrier_lock, out.carrier_count, _ = update_lock(out.carrier_lock, out.carrier_count, agrees, limit)
-    terms.update({"block": True, "measured": measured, "agrees": agrees, "pairs": block.pairs})
+    terms.update({"block": True, "measured": measured, "agrees": agrees, "pairs": block.pairs,
+                  "fll_step": pll_int - pll_before})
     block.total = 0
     block.pairs = 0
 
@@ -451,6 +454,7 @@ def loop(ctx, dump, settings, block=None):
     if slot_rate and ctx.gate and not take:
         out.gate = 0
         out.sched = 0
+        out.slots = 0
     if not live and d["fll"]:
         pll_int = signed(pll_int + (meas >> settings.kf), 32)
     # The first dump of a live slot answers with a phase step instead of a proportional term
@@ -502,7 +506,8 @@ def loop(ctx, dump, settings, block=None):
     out.cphase = (dump["cphase"] + ((block.pending if live else 0) << 16)) & MASK32
     terms.update({"a": d["a"], "mp": mp, "phi": phi, "dphi": dphi, "fll": d["fll"], "q": q, "dll": dll,
                   "fell": fell, "restart": restart, "weight": w, "gap": gap, "take": take, "elapsed": elapsed,
-                  "meas": meas, "slot_rate": slot_rate, "fcw": fcw, "rate": rate, "step": step})
+                  "meas": meas, "slot_rate": slot_rate, "fcw": fcw, "rate": rate, "step": step,
+                  "int_step": pll_int - pll_old})
     return out, lost, terms
 
 
