@@ -8,7 +8,7 @@ the rewritten tracking plan added T1 to T5. A second review of the
 tracking plan, after the first tracker build, added T6 to T12. Reviews of
 the carrier loop for the slot schedule and of interference excision added
 T13 to T16 and E1 to E5, and the review of the slot-rate carrier loop
-T17 to T21. Each row gives the failing case, its severity, the
+T17 to T21. T22 came from a false lock in a top-level tracking test. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. A row whose test does not exist yet says so.
 
 Severity is *high* where the block would give a wrong result or never
@@ -424,6 +424,27 @@ performance only.
      - ``trk_pullin_period_2048`` and ``trk_pullin_period_4096`` (slots of
        three periods or more) and ``trk_slots_without_pair_m10db`` (slots
        of fewer than two full dumps against the stated behaviour).
+   * - T22
+     - After a false lock the gate reopened on a stale indicator. The
+       indicator kept its floor gain of 1/15 when the gate shut, so it
+       still held part of the alias that it had left while the FLL stepped
+       the integrator back, and it read inside half the threshold with the
+       integrator 0.67 spacing off. The first gated slot then pulled
+       the integrator onto the alias one spacing from a carrier moved by
+       two spacings at -10 dB, and carrier lock followed there. The
+       false-lock study caught a wrong alias in 10 of 96 moves of 2 and 3
+       spacings.
+     - high
+     - Every closure of the gate, by the indicator or by a carried phase
+       past 3/16 cycle, sets ``slots`` to 0. The next block replaces the
+       indicator, and the gate stays shut until ``slots`` reaches
+       ``n_min`` again, as after a handoff.
+     - ``trk_false_lock_two_spacings_m10db`` and
+       ``trk_false_lock_three_spacings_m10db`` (moves up and down at
+       -10 dB); ``dv/model/trk_schedule_study.py false-lock`` (16 seeds,
+       moves of 1 to 3 spacings in both directions, no carrier lock at a
+       wrong alias) and the settings study (pull-in unchanged within 30
+       slots).
    * - E1
      - The inverse output cannot be packed into the capture as it streams.
        At N = 4,096 the four samples of one capture word leave the engine

@@ -761,11 +761,12 @@ the gate closures and the state changes.
        track on full slots
    * - ``trk_false_lock_one_spacing``, ``trk_false_lock_two_spacings``,
        ``trk_false_lock_one_spacing_m10db``,
-       ``trk_false_lock_two_spacings_m10db``
+       ``trk_false_lock_two_spacings_m10db``,
+       ``trk_false_lock_three_spacings_m10db``
      - Two links in turn, noise-free at 96 LSB and at -10 dB per sample.
        Once both are in track (within 60 slots, a set-up step whose bound
-       is the pull-in tests' check), each carrier moves at a slot start by one or
-       two alias spacings ``1/(2*G)`` (``G`` of 36,000 samples), one link up
+       is the pull-in tests' check), each carrier moves at a slot start by one,
+       two or three alias spacings ``1/(2*G)`` (``G`` of 36,000 samples), one link up
        and one down, with its phase at that slot start kept. The phase then
        lines up at every later slot start with what the tracker carries,
        which is the false lock that the handoff cannot produce, because the
