@@ -311,10 +311,18 @@ module xt_trk_loop_sva #(
   wire [3:0] read_slots = read_ctx_reg[`XT_CTX_SLOTS];
   wire [3:0] counted_slots = (read_slots == SLOTS_MAX) ? SLOTS_MAX : read_slots + 4'd1;
 
+  wire gate_shut = read_ctx_reg[`XT_CTX_GATE] && !ctx_wr_data[`XT_CTX_GATE];
+
   a_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_wr_valid && busy_reg |->
+      ctx_wr_valid && busy_reg && !gate_shut |->
       ctx_wr_data[`XT_CTX_SLOTS] == (block_closes ? counted_slots : read_slots));
+
+  // Restart the indicator and the schedule whenever the gate shuts
+  a_shut_restarts_indicator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && gate_shut |->
+      ctx_wr_data[`XT_CTX_SLOTS] == 4'd0 && ctx_wr_data[`XT_CTX_SCHED] == 4'd0);
 
   a_gate_moves :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -199,6 +199,7 @@ module xt_trk_loop #(
   wire scale_one;
   wire [3:0] slots_next;
   wire gate_next;
+  wire gate_shuts = gate && !gate_next;
   wire carrier_lock_next;
   wire [7:0] carrier_count_next;
   wire alu_write;
@@ -558,16 +559,19 @@ module xt_trk_loop #(
       end else if (gate) begin
         ctx_reg[`XT_CTX_GATE]  <= 1'b0;
         ctx_reg[`XT_CTX_SCHED] <= 4'd0;
+        ctx_reg[`XT_CTX_SLOTS] <= 4'd0;
       end
     end
 
     // Count the block, move the gate and decide carrier lock
+    // A closure restarts the indicator as well as the schedule, because the indicator lags the error
+    // that shut the gate and would reopen it too early.
     if (step_reg == ST_BLOCK_GATE) begin
-      ctx_reg[`XT_CTX_SLOTS]  <= slots_next;
+      ctx_reg[`XT_CTX_SLOTS]  <= gate_shuts ? 4'd0 : slots_next;
       ctx_reg[`XT_CTX_GATE]   <= gate_next;
       ctx_reg[`XT_CTX_CLOCK]  <= carrier_lock_next;
       ctx_reg[`XT_CTX_CCOUNT] <= carrier_count_next;
-      if (gate && !gate_next) ctx_reg[`XT_CTX_SCHED] <= 4'd0;
+      if (gate_shuts) ctx_reg[`XT_CTX_SCHED] <= 4'd0;
     end
 
     if (step_reg == ST_LOCK && head_full) begin
