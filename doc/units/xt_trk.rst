@@ -598,7 +598,8 @@ that dump use ``pll_int`` after the FLL step.
 
 The indicator ``freq`` estimates the true frequency minus the integrator
 as it stands. It moves once per block at gain ``1/slots``, the mean of
-every block since the handoff, down to the floor ``1/n_floor``, so its
+every block since the handoff or since the gate last shut, down to the
+floor ``1/n_floor``, so its
 noise does not depend on the period. ``slots`` is 0 in the pass context,
 so the first live block replaces whatever the pass left. Every integrator
 step (pass FLL, slot-rate term, in-slot term and block FLL step) is taken
@@ -610,13 +611,12 @@ shut it on noise, and the schedule and the FLL restart only when it does.
 Every closure of the gate, by the indicator or by a carried phase past 3/16
 cycle, also restarts the indicator, so the next block replaces it and the
 gate stays shut until ``slots`` reaches ``n_min`` again, as after a
-handoff. At its
-floor gain the indicator lags a change of the error by about ``n_floor``
-blocks. After a false lock it still holds part of the alias that it
-left while the FLL steps the integrator back, so it can read within ``FT /
-2`` of zero while the integrator is more than half a spacing off. The
-first gated slot would then pull the integrator onto the alias next to the
-carrier, and carrier lock would follow there.
+handoff. At its floor gain the indicator lags a change of the error by
+about ``n_floor`` blocks. After a false lock it still holds part of the
+alias that it left while the FLL steps the integrator back, so it can read
+within ``FT / 2`` of zero while the integrator is more than half a spacing
+off. The first gated slot would then pull the integrator onto the alias
+next to the carrier, and carrier lock would follow there.
 
 Outside the gate the live FLL steps once per block by the block's mean
 measurement, so its gain and noise per slot do not depend on ``t_pull``.
