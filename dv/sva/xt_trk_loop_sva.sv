@@ -314,9 +314,11 @@ module xt_trk_loop_sva #(
   wire [3:0] read_slots = read_ctx_reg[`XT_CTX_SLOTS];
   wire [3:0] counted_slots = (read_slots == SLOTS_MAX) ? SLOTS_MAX : read_slots + 4'd1;
 
+  wire gate_shut = read_ctx_reg[`XT_CTX_GATE] && !ctx_wr_data[`XT_CTX_GATE];
+
   a_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_wr_valid && busy_reg |->
+      ctx_wr_valid && busy_reg && !gate_shut |->
       ctx_wr_data[`XT_CTX_SLOTS] == (block_closes ? counted_slots : read_slots));
 
   // Close an open block at every slot end, an end mark included
@@ -324,7 +326,14 @@ module xt_trk_loop_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_wr_valid && busy_reg && served_live && served[`XT_DUMP_LAST] |->
       block_pairs == 5'd0 && block_total == 32'd0 &&
-      (pairs_counted == 5'd0 || ctx_wr_data[`XT_CTX_SLOTS] == counted_slots));
+      (pairs_counted == 5'd0 ||
+       ctx_wr_data[`XT_CTX_SLOTS] == (gate_shut ? 4'd0 : counted_slots)));
+
+  // Restart the indicator and the schedule whenever the gate shuts
+  a_shut_restarts_indicator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_wr_valid && busy_reg && gate_shut |->
+      ctx_wr_data[`XT_CTX_SLOTS] == 4'd0 && ctx_wr_data[`XT_CTX_SCHED] == 4'd0);
 
   a_gate_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
