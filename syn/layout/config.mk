@@ -42,12 +42,9 @@ export CORE_UTILIZATION = 25
 endif
 
 # The tracker's live and handoff controls carry whole contexts on their
-# ports (2,938 and 2,730 bits on about 400 um2 of cells), and its strobe
+# ports (1,690 and 2,730 bits on about 400 um2 of cells), and its strobe
 # control 1,222 bits on 250 um2, so their cores are made larger still.
-ifeq ($(UNIT),xt_trk_live)
-export CORE_UTILIZATION = 7
-endif
-ifeq ($(UNIT),xt_trk_handoff)
+ifneq ($(filter $(UNIT),xt_trk_live xt_trk_handoff),)
 export CORE_UTILIZATION = 8
 endif
 ifeq ($(UNIT),xt_trk_strobe)
