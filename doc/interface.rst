@@ -416,9 +416,9 @@ counter whose event arrives becomes 1.
    * - 0x000
      - ``ID``
      - RO
-     - 0x58540102
+     - 0x58540103
      - ``[31:16]`` block identifier 0x5854, ``[15:8]`` major and ``[7:0]``
-       minor version (1.2)
+       minor version (1.3)
    * - 0x004
      - ``STATUS``
      - RO

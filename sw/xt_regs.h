@@ -19,7 +19,7 @@
 #define XT_TRK_CMD                 0x034u
 #define XT_TRK_TRACKED             0x038u
 
-#define XT_ID_VALUE                0x58540102u
+#define XT_ID_VALUE                0x58540103u
 #define XT_ID_BLOCK_SHIFT          16
 #define XT_ID_BLOCK_MASK           0xFFFF0000u
 #define XT_ID_MAJOR_SHIFT          8

@@ -107,7 +107,7 @@ package xt_tb_pkg;
     endfunction
 
     function new();
-      add(REG_ID, "ID", ACC_RO, 32'hFFFF_FFFF, 32'h5854_0102);
+      add(REG_ID, "ID", ACC_RO, 32'hFFFF_FFFF, 32'h5854_0103);
       add(REG_STATUS, "STATUS", ACC_RO, 32'h0000_01FF, 0, 1);
       add(REG_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 32'h0000_01FF, 0, 1);
       add(REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 32'h0000_01FF, 0);

@@ -112,7 +112,7 @@ module xt_csr (
   localparam JOB_EXCISE = 15;
 
   // Register values
-  localparam [DATA_W-1:0] ID_VALUE = 32'h5854_0102;
+  localparam [DATA_W-1:0] ID_VALUE = 32'h5854_0103;
   localparam [CODE_W-1:0] TAPS_RESET = 25'h001_0004;
   localparam [DEG_W-1:0] DEGREE_RESET = 5'd17;
   localparam [CODE_W-1:0] INIT_RESET = 25'h001_FFFF;

@@ -285,7 +285,7 @@ module tb_xt_csr;
       rstv[w] = '0;
     end
     kind[W_ID] = K_CONST;
-    rstv[W_ID] = 32'h5854_0102;
+    rstv[W_ID] = 32'h5854_0103;
     for (int w = W_STATUS; w <= W_CAPTURE_DROPS; w++) kind[w] = K_DYN;
     kind[W_IRQ_ENABLE] = K_RW;
     mask[W_IRQ_ENABLE] = 32'h1FF;
