@@ -13,7 +13,7 @@ from xt_code import CodeConfig  # noqa: E402
 from xt_ingress import requantize  # noqa: E402
 from xt_model import Acquisition, check_job, correlate, coverage, wipe_stream  # noqa: E402
 from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, RESET_FREQ_THR, RESET_LOCK_COUNT,  # noqa: E402
-                          RESET_PLL_THR, TRACK, Settings, Tracker, measurement, propagate)
+                          RESET_PLL_THR, TRACK, Context, Settings, Tracker, measurement, propagate)
 from xt_trk_signal import TrackSignal, generate, noise_only  # noqa: E402
 from trk_schedule_study import LONG_FREQ_THR, LONG_LOCK_COUNT  # noqa: E402
 
@@ -1996,6 +1996,246 @@ def test_noise_loss(sc, args):
     track_again(sc, link)
 
 
+# Signal that disappears during pull-in
+
+# Frame of the single-link schedules below: a slot of SLOT_LENGTH samples in every VANISH_FRAME
+VANISH_FRAME = 9000
+# Beats between a loss dump and the poll that sees its interrupt
+LOSS_LATENCY = 600
+
+
+def commit_periods(sc, link, periods):
+    """Commit a link's periods and aiding ratio and leave every other setting at its reset value."""
+    aid = int(round(AID_RATIO * 2 ** 32))
+    sc.write(trk_reg(link, TRK_PERIODS), periods)
+    sc.write(trk_reg(link, TRK_AID), aid)
+    sc.write(TRK_CMD, 1 | (link << 4))
+    settings = Settings(periods=periods, aid=aid)
+    sc.settings[link] = settings
+    sc.event("settings", (link, settings))
+    return settings
+
+
+def full_dump_end(starts, length, log2t, number):
+    """Beat after the last sample of full dump number (from 1) over slots of length at starts."""
+    per_slot = length >> log2t
+    slot, within = divmod(number - 1, per_slot)
+    if slot >= len(starts):
+        return None
+    return starts[slot] + ((within + 1) << log2t)
+
+
+def test_vanish_pullin(sc, args):
+    link = int(args.get("link", "6"))
+    t_pull = int(args.get("t_pull", "9"))
+    signal_slots = int(args.get("signal_slots", "1"))
+    noise_slots = int(args.get("noise_slots", "8"))
+    settings = commit_periods(sc, link, (RESET_PERIODS & ~0xF00) | (t_pull << 8))
+    loss_dumps = settings.lock_count
+    period = 1 << settings.t_pull
+    sc.say("link %d pulls in on %d-sample periods at -10 dB per sample, reset thresholds; its signal disappears "
+           "after %d slots and code lock must be lost within %d full dumps of noise" % (
+               link, period, signal_slots, loss_dumps))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    slotted_signals(sc, [link], 32.0, -10.0)
+    hand_off_slotted(sc, [link], 11)
+    sc.phase_tolerance = 64 << 24
+    sc.fcw_tolerance = 1 << 20
+    sc.rate_tolerance = 1 << 16
+
+    for number in range(signal_slots):
+        start = sc.slot(link, SLOT_LENGTH)
+        sc.idle(VANISH_FRAME - SLOT_LENGTH)
+        sc.strobe_at(start + int(sc.rng.integers(64, SLOT_LENGTH - 64)), tag="signal")
+    check_states(sc, [link], "signal slots")
+    ctx = sc.tracker.ctx[link]
+    if sc.tracker.state[link] != PULL or not ctx.code_lock:
+        raise SystemExit("model: link %d is not pulling in with code lock when its signal disappears (state %d)" %
+                         (link, sc.tracker.state[link]))
+    sc.read(trk_reg(link, TRK_STATUS), PULL | 0x10, 0x17, "link %d pulling in with code lock" % link)
+
+    # Noise of the same power as in the signal slots
+    sig = sc.signals[link]
+    sigma = float(args.get("noise_gain", "1")) * sig.amplitude / np.sqrt(10.0 ** (sig.snr_db / 10.0)) / np.sqrt(2.0)
+    sc.say("noise only from here, %.1f LSB rms per component" % sigma)
+    sc.write(IRQ_STATUS, 0x1FF)
+    lost_before = len(sc.tracker.lost)
+    removal = sc.count
+    starts = []
+    for number in range(noise_slots):
+        starts.append(sc.slot(link, SLOT_LENGTH, "noise", sigma=sigma))
+        sc.idle(VANISH_FRAME - SLOT_LENGTH)
+        if number < 2:
+            sc.strobe_at(starts[-1] + int(sc.rng.integers(64, SLOT_LENGTH - 64)), tag="noise")
+    sc.model_to(sc.count)
+    times = sc.arrays()["times"]
+    lost = [event for event in sc.tracker.lost[lost_before:] if event[0] == link]
+    noise_dumps = [dump for dump in sc.tracker.dumps if dump["link"] == link and dump["lane"] == "live"
+                   and dump["time"] > int(times[removal]) and dump["full"]]
+    bound = full_dump_end(starts, SLOT_LENGTH, settings.t_pull, loss_dumps)
+    if lost:
+        at = lost[0][1] - int(times[0])
+        counted = sum(1 for dump in noise_dumps if dump["time"] <= lost[0][1])
+        sc.say("model: code lock lost at full noise dump %d (beat %d), the specification allows %d (beat %d)" % (
+            counted, at, loss_dumps, bound))
+        print("model: code lock lost at full noise dump %d, the specification allows %d" % (counted, loss_dumps))
+    else:
+        at = None
+        sc.say("model: code lock kept over %d full dumps of noise, the specification allows %d" % (
+            len(noise_dumps), loss_dumps))
+        print("model: code lock kept over %d full dumps of noise, the specification allows %d" % (
+            len(noise_dumps), loss_dumps))
+    sc.stream(background=True)
+    sc.poll(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, noise_slots * (VANISH_FRAME + 1000) + 20000,
+            "interrupt 4 lock lost")
+    allowed = loss_dumps - 1 if sc.perturb == "loss_dumps" else loss_dumps
+    sc.poll_beat(removal, full_dump_end(starts, SLOT_LENGTH, settings.t_pull, allowed) + LOSS_LATENCY,
+                 "lock lost within %d full dumps of noise" % allowed)
+    if at is not None:
+        sc.poll_beat(at, at + LOSS_LATENCY, "lock lost at the dump of the model")
+    sc.join()
+    sc.wait(3000)
+    sc.expect_status(link, "after the noise")
+    sc.read(trk_reg(link, TRK_STATUS), LOST, 0x17, "link %d lost without code lock" % link)
+    sc.read(TRK_TRACKED, 0, 1 << link, "link %d no longer tracked" % link)
+
+
+# Slots that end on a period boundary without tlast
+
+def untagged_block(sc, link, length, what):
+    """A slot of whole periods that ends when tuser[3] falls, with the indicator count the rule asks for.
+
+    The slot must close its block as a slot with tlast does, so the count moves by one. The model's own
+    count is printed beside it, and the design's is read from its context writes.
+    """
+    sc.model_to(sc.count)
+    before = sc.tracker.ctx[link].copy()
+    period = 1 << sc.tracker.settings[link].period_log2(before.state)
+    if length % period:
+        raise SystemExit("slot of %d samples is not a whole number of %d-sample periods" % (length, period))
+    start = sc.slot(link, length, last=False)
+    sc.idle(VANISH_FRAME - length)
+    sc.strobe_at(start + int(sc.rng.integers(64, length - 64)), tag="untagged")
+    sc.model_to(sc.count)
+    after = sc.tracker.ctx[link]
+    wanted = min(15, before.slots + 1)
+
+    # Run the same slot with tlast from the same context, which the rule says it must match
+    data = sc.arrays()
+    tagged = Tracker()
+    tagged.settings[link] = sc.tracker.settings[link]
+    tagged.ctx[link] = before.copy()
+    tagged.state[link] = before.state
+    tagged.live_slot(link, data["i8"][start:start + length], data["q8"][start:start + length],
+                     int(data["times"][start]), marked=True)
+    differ = ["%s %d (with tlast %d)" % (name, getattr(after, name), getattr(tagged.ctx[link], name))
+              for name in Context.FIELDS if getattr(after, name) != getattr(tagged.ctx[link], name)]
+    if sc.perturb == "untagged_count":
+        wanted = before.slots
+    closed = [dump for dump in sc.tracker.dumps if dump["link"] == link and dump["time"] > int(
+        sc.arrays()["times"][start]) and (dump.get("terms") or {}).get("block")]
+    sc.say("model: %s, link %d, %d periods without tlast: indicator count %d to %d (the rule asks %d), %d block "
+           "closed, integrator %+d, indicator %d" % (
+               what, link, length // period, before.slots, after.slots, wanted, len(closed),
+               signed32(after.pll_int - before.pll_int), signed32(after.freq)))
+    print("model: %s: indicator count %d to %d, the specification asks %d" % (what, before.slots, after.slots,
+                                                                            wanted))
+    sc.sample_status([link], what)
+    sc.commands.append("L %d %d %s" % (link, wanted - before.slots, what))
+    if differ:
+        sc.say("model: %s differs from the same slot with tlast in %s" % (what, ", ".join(differ)))
+        print("model: %s differs from the same slot with tlast in %s" % (what, ", ".join(differ)))
+    return not differ and after.slots == wanted
+
+
+def tagged_slot(sc, link, what):
+    sc.model_to(sc.count)
+    before = sc.tracker.ctx[link].slots
+    start = sc.slot(link, SLOT_LENGTH, sigma=NOISE_SIGMA)
+    sc.idle(VANISH_FRAME - SLOT_LENGTH)
+    sc.strobe_at(start + int(sc.rng.integers(64, SLOT_LENGTH - 64)), tag="tagged")
+    sc.model_to(sc.count)
+    sc.say("model: %s, link %d, slot with tlast: indicator count %d to %d" % (what, link, before,
+                                                                           sc.tracker.ctx[link].slots))
+    sc.sample_status([link], what)
+    sc.commands.append("L %d %d %s" % (link, min(15, before + 1) - before, what))
+
+
+def test_untagged_block(sc, args):
+    link = int(args.get("link", "1"))
+    lengths = [int(word) for word in args.get("lengths", "4096,3072").split(",")]
+    sc.say("one link at the reset settings, slots with tlast and slots of %s samples that end on a period "
+           "boundary when tuser[3] falls; every slot closes its block and moves the indicator count by one" %
+           ",".join(str(n) for n in lengths))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[link] = TrackSignal(code_of(18), 1, code_phase=4321.7, fcw=0.00021, aid_ratio=AID_RATIO,
+                                   amplitude=96.0, carrier_phase=0.4)
+    commit_periods(sc, link, RESET_PERIODS)
+    sc.acquire(link, step_fcw=SLOTTED_STEP)
+    sc.sample_status([link], "after the handoff")
+    faults = 0
+    for number in range(2):
+        tagged_slot(sc, link, "slot %d with tlast" % number)
+    for number, length in enumerate(lengths):
+        faults += not untagged_block(sc, link, length, "slot %d without tlast" % (number + 2))
+    tagged_slot(sc, link, "slot %d with tlast" % (len(lengths) + 2))
+    check_states(sc, [link], "end")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
+    if faults:
+        raise SystemExit("model: %d slots without tlast do not close their block as the same slot with tlast does, "
+                         "against the specification" % faults)
+
+
+def untagged_link_change_round(sc, links, length, frame, filler):
+    """One slot of each link back to back with tuser[3] high, each ended by the next link in tuser, then an
+    untracked filler link for the rest of the frame; a strobe in each slot."""
+    for link in links:
+        start = sc.slot(link, length, last=False, sigma=NOISE_SIGMA)
+        sc.strobe_at(start + int(sc.rng.integers(64, length - 64)), tag="untagged", required=False)
+    sc.append(filler, frame - length * len(links), True, False)
+
+
+def test_untagged_link_change(sc, args):
+    links = [int(word) for word in args.get("link_list", "2,5").split(",")]
+    filler = int(args.get("filler", "7"))
+    length = int(args.get("slot", "4096"))
+    bound = int(args.get("track_slots", "30"))
+    hold = int(args.get("hold_slots", "2"))
+    rounds = int(args.get("rounds", "40"))
+    settings = Settings()
+    period = max(1 << settings.t, 1 << settings.t_pull)
+    sc.say("links %s in turn at -10 dB per sample, reset settings, slots of %d samples back to back with tuser[3] "
+           "high, each ended on a period boundary by the next link in tuser (filler link %d untracked), one round "
+           "in every %d samples; track within %d slots, held %d" % (
+               links, length, filler, FRAME, bound, hold))
+    if length % period or filler in links:
+        raise SystemExit("slots of %d samples do not end on a period boundary, or the filler is tracked" % length)
+    sc.write(IRQ_ENABLE, 0x1FF)
+    slotted_signals(sc, links, 32.0, -10.0)
+    for link in links:
+        commit_periods(sc, link, RESET_PERIODS)
+    hand_off_slotted(sc, links, 11)
+    sc.settle_state = TRACK
+    sc.phase_tolerance = 64 << 24
+    sc.fcw_tolerance = 1 << 20
+    sc.rate_tolerance = 1 << 16
+    for number in range(1, rounds + 1):
+        untagged_link_change_round(sc, links, length, FRAME, filler)
+        sc.sample_status(links, "round %d" % number)
+        if all(sc.track_decided(link, 0, bound, hold) for link in links):
+            break
+    closed = sum(1 for dump in sc.tracker.dumps if dump["lane"] == "live" and (dump.get("terms") or {}).get("block"))
+    sc.say("model: %d blocks closed over %d rounds" % (closed, number))
+    print("model: %d blocks closed over %d rounds of slots ended by a link change" % (closed, number))
+    for link in links:
+        sc.check_track(link, 0, bound, hold, "slots ended by a link change")
+    check_states(sc, links, "end", require=TRACK)
+    sc.read(IRQ_STATUS, 0, 1 << IRQ_LOST, "no lock lost")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(TRK_TRACKED, sum(1 << link for link in links), 0xFF, "every link tracked")
+
+
 TESTS = {
     "handoff_track": test_handoff_track,
     "exc_handoff": test_exc_handoff,
@@ -2018,6 +2258,9 @@ TESTS = {
     "false_lock": test_false_lock,
     "handoff_alias": test_handoff_alias,
     "no_pair": test_no_pair,
+    "vanish_pullin": test_vanish_pullin,
+    "untagged_block": test_untagged_block,
+    "untagged_link_change": test_untagged_link_change,
 }
 
 

@@ -31,6 +31,9 @@ xt_scoreboard sb;
   bit [31:0] status_samples[8][$];
   int closure_samples[8][$];
 
+  // Indicator count of each link's last context write, sampled with TRK_STATUS
+  int slot_count_samples[8][$];
+
   // Stop a test that runs too long
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
@@ -229,6 +232,18 @@ xt_scoreboard sb;
              "%s: link %0d falls out of track %0d, %0d allowed", what, link, falls, falls_allowed));
   endtask
 
+  // Check that the indicator count of a link moved by moved between its last two status samples
+  task automatic check_count_moved(int link, int moved, string what);
+    int count = slot_count_samples[link].size();
+    int before = (count >= 2) ? slot_count_samples[link][count-2] : -1;
+    int after = (count >= 1) ? slot_count_samples[link][count-1] : -1;
+    $display("[%0d] %s: link %0d indicator count %0d to %0d, expected a move of %0d", vif.cycle, what,
+             link, before, after, moved);
+    sb.check(count >= 2 && after - before == moved, $sformatf(
+             "%s: link %0d indicator count moved from %0d to %0d, expected by %0d", what, link, before,
+             after, moved));
+  endtask
+
   // Check that carrier lock of a link clears within bound samples from sample from
   task automatic check_clear(int link, int from, int bound, string what);
     int count = status_samples[link].size();
@@ -384,6 +399,12 @@ xt_scoreboard sb;
                    ));
           status_samples[link].push_back(data);
           closure_samples[link].push_back(gate_closures[link]);
+          slot_count_samples[link].push_back(slots_written[link]);
+        end
+        "L": begin
+          int link, moved;
+          void'($sscanf(line, "L %d %d", link, moved));
+          check_count_moved(link, moved, words_after(line, 3));
         end
         "V": begin
           int link, from, bound, hold, after_clear;

@@ -1,4 +1,4 @@
-// Gate closures of the loop processor's context writes
+// Gate closures and indicator counts of the loop processor's context writes
 `include "xt_defs.vh"
 
 module xt_trk_gate_probe #(
@@ -20,11 +20,13 @@ module xt_trk_gate_probe #(
     if (!rst_n) begin
       foreach (gate_written[link]) gate_written[link] = 1'b0;
       foreach (gate_closures[link]) gate_closures[link] = 0;
+      foreach (slots_written[link]) slots_written[link] = 0;
     end else if (ctx_wr_valid && ctx_wr_taken) begin
       if (gate_written[ctx_wr_link] && !ctx_wr_data[`XT_CTX_GATE] &&
           ctx_wr_data[`XT_CTX_STATE] != `XT_TSTATE_HANDOFF)
         gate_closures[ctx_wr_link]++;
       gate_written[ctx_wr_link] = ctx_wr_data[`XT_CTX_GATE];
+      slots_written[ctx_wr_link] = int'(ctx_wr_data[`XT_CTX_SLOTS]);
     end
   end
 endmodule

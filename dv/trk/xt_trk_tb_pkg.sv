@@ -7,6 +7,9 @@ package xt_trk_tb_pkg;
   // Gate closures of each link since reset, counted on the loop processor's context writes
   int gate_closures[8];
 
+  // Indicator count of each link's last taken context write
+  int slots_written[8];
+
   // Sample stream at one beat per cycle, with strobes in idle cycles before chosen beats
   class xt_trk_stream;
     virtual xt_tb_if vif;
