@@ -235,13 +235,13 @@ xt_scoreboard sb;
   // Check that the indicator count of a link moved by moved between its last two status samples
   task automatic check_count_moved(int link, int moved, string what);
     int count = slot_count_samples[link].size();
-    int before = (count >= 2) ? slot_count_samples[link][count-2] : -1;
-    int after = (count >= 1) ? slot_count_samples[link][count-1] : -1;
+    int earlier = (count >= 2) ? slot_count_samples[link][count-2] : -1;
+    int later = (count >= 1) ? slot_count_samples[link][count-1] : -1;
     $display("[%0d] %s: link %0d indicator count %0d to %0d, expected a move of %0d", vif.cycle, what,
-             link, before, after, moved);
-    sb.check(count >= 2 && after - before == moved, $sformatf(
-             "%s: link %0d indicator count moved from %0d to %0d, expected by %0d", what, link, before,
-             after, moved));
+             link, earlier, later, moved);
+    sb.check(count >= 2 && later - earlier == moved, $sformatf(
+             "%s: link %0d indicator count moved from %0d to %0d, expected by %0d", what, link, earlier,
+             later, moved));
   endtask
 
   // Check that carrier lock of a link clears within bound samples from sample from
