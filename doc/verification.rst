@@ -660,6 +660,8 @@ The slot-schedule tests read ``TRK_STATUS`` of every link after each round
 and check the slots to track and the slots held on those readings. A probe
 bound to ``xt_trk_loop`` counts the gate closures of each link on the
 context writes, and the count over the readings must equal the model's.
+The same probe keeps the indicator's slot count of each link's last
+write, which a test can read beside ``TRK_STATUS``.
 Each of these tests prints, per link, the slots to track, the slots held,
 the gate closures and the state changes.
 
@@ -788,6 +790,24 @@ the gate closures and the state changes.
    * - ``trk_lock_loss_noise_reset``
      - Signal removed at the reset settings: code lock lost within the
        stated number of dumps, then a new job for the link
+   * - ``trk_vanish_pullin_512``
+     - One link at -10 dB per sample pulling in on 512-sample periods at
+       the reset thresholds. After its first live slot only noise of the
+       same power arrives, and code lock must be lost (interrupt 4, state 4)
+       within the full dumps of ``TRK_LOCK_COUNT[7:0]`` and at the dump of
+       the model
+   * - ``trk_untagged_link_change_m10db``
+     - Two links at -10 dB per sample whose slots of four periods run back
+       to back with ``tuser[3]`` high and never carry ``tlast``: each slot
+       ends on a period boundary when the next link (or an untracked filler
+       link) starts. Both links must reach track within 30 slots and hold
+       it for 2, with records and ``TRK_STATUS`` as the model's
+   * - ``trk_untagged_block_close``
+     - One link, noise-free, with slots of four and three periods that end
+       on a period boundary when ``tuser[3]`` falls. The generator checks
+       that the model leaves the same context as the same slot with
+       ``tlast``, and the indicator count that the probe reads must move by
+       one over every slot, with and without ``tlast``
    * - ``trk_job_during_handoff``, ``trk_tracked_reject_stop``
      - Reasons 9 and 14, and a job accepted after a stop
    * - ``trk_reset_mid_track``
