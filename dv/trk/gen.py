@@ -2143,12 +2143,15 @@ def untagged_block(sc, link, length, what):
     tagged.state[link] = before.state
     tagged.live_slot(link, data["i8"][start:start + length], data["q8"][start:start + length],
                      int(data["times"][start]), marked=True)
+    # The end mark keeps rate0 as every dump left out does, and the next taken dump forms it again
     differ = ["%s %d (with tlast %d)" % (name, getattr(after, name), getattr(tagged.ctx[link], name))
-              for name in Context.FIELDS if getattr(after, name) != getattr(tagged.ctx[link], name)]
+              for name in Context.FIELDS if name != "rate0" and getattr(after, name) != getattr(tagged.ctx[link], name)]
+    if after.rate0 != tagged.ctx[link].rate0:
+        sc.say("model: %s keeps rate0 %d, the slot with tlast writes %d" % (what, after.rate0, tagged.ctx[link].rate0))
     if sc.perturb == "untagged_count":
         wanted = before.slots
-    closed = [dump for dump in sc.tracker.dumps if dump["link"] == link and dump["time"] > int(
-        sc.arrays()["times"][start]) and (dump.get("terms") or {}).get("block")]
+    closed = [dump for dump in sc.tracker.dumps if dump["link"] == link and dump["time"] > int(data["times"][start])
+              and ((dump.get("terms") or {}).get("block") or (dump.get("end_mark") and dump.get("block")))]
     sc.say("model: %s, link %d, %d periods without tlast: indicator count %d to %d (the rule asks %d), %d block "
            "closed, integrator %+d, indicator %d" % (
                what, link, length // period, before.slots, after.slots, wanted, len(closed),
@@ -2240,7 +2243,8 @@ def test_untagged_link_change(sc, args):
         sc.sample_status(links, "round %d" % number)
         if all(sc.track_decided(link, 0, bound, hold) for link in links):
             break
-    closed = sum(1 for dump in sc.tracker.dumps if dump["lane"] == "live" and (dump.get("terms") or {}).get("block"))
+    closed = sum(1 for dump in sc.tracker.dumps if dump["lane"] == "live" and (
+        (dump.get("terms") or {}).get("block") or (dump.get("end_mark") and dump.get("block"))))
     sc.say("model: %d blocks closed over %d rounds" % (closed, number))
     print("model: %d blocks closed over %d rounds of slots ended by a link change" % (closed, number))
     for link in links:
