@@ -806,8 +806,10 @@ the gate closures and the state changes.
      - One link, noise-free, with slots of four and three periods that end
        on a period boundary when ``tuser[3]`` falls. The generator checks
        that the model leaves the same context as the same slot with
-       ``tlast``, and the indicator count that the probe reads must move by
-       one over every slot, with and without ``tlast``
+       ``tlast``, apart from ``rate0``, which the end mark keeps. The
+       indicator count that the probe reads must move by one over every
+       slot, with and without ``tlast``, and ``TRK_STATUS`` must equal the
+       model's after each slot
    * - ``trk_job_during_handoff``, ``trk_tracked_reject_stop``
      - Reasons 9 and 14, and a job accepted after a stop
    * - ``trk_reset_mid_track``
