@@ -796,10 +796,12 @@ the gate closures and the state changes.
        stated number of dumps, then a new job for the link
    * - ``trk_vanish_pullin_512``
      - One link at -10 dB per sample pulling in on 512-sample periods at
-       the reset thresholds. After its first live slot only noise of the
-       same power arrives, and code lock must be lost (interrupt 4, state 4)
-       within the full dumps of ``TRK_LOCK_COUNT[7:0]`` and at the dump of
-       the model
+       the reset thresholds, one slot of 4,500 samples in every 36,000.
+       After its first live slot only noise of the same power arrives, and
+       code lock must be lost (interrupt 4, state 4) at the dump of the
+       model and within 18 full dumps of noise, the worst that the tracker
+       specification gives for ``t_pull`` of 9 at the reset thresholds. The
+       tracking threshold in pull-in takes 32 dumps at this seed
    * - ``trk_untagged_link_change_m10db``
      - Two links at -10 dB per sample whose slots of four periods run back
        to back with ``tuser[3]`` high and never carry ``tlast``: each slot

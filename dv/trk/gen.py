@@ -2014,7 +2014,7 @@ def test_noise_loss(sc, args):
 
 # Signal that disappears during pull-in
 
-# Frame of the single-link schedules below: a slot of SLOT_LENGTH samples in every VANISH_FRAME
+# Frame of the directed slot-end test: a slot in every VANISH_FRAME samples
 VANISH_FRAME = 9000
 # Beats between a loss dump and the poll that sees its interrupt
 LOSS_LATENCY = 600
@@ -2046,12 +2046,13 @@ def test_vanish_pullin(sc, args):
     t_pull = int(args.get("t_pull", "9"))
     signal_slots = int(args.get("signal_slots", "1"))
     noise_slots = int(args.get("noise_slots", "8"))
+    frame = int(args.get("frame", str(FRAME)))
     settings = commit_periods(sc, link, (RESET_PERIODS & ~0xF00) | (t_pull << 8))
-    loss_dumps = settings.lock_count
+    loss_dumps = int(args.get("loss_dumps", str(settings.lock_count)))
     period = 1 << settings.t_pull
-    sc.say("link %d pulls in on %d-sample periods at -10 dB per sample, reset thresholds; its signal disappears "
-           "after %d slots and code lock must be lost within %d full dumps of noise" % (
-               link, period, signal_slots, loss_dumps))
+    sc.say("link %d pulls in on %d-sample periods at -10 dB per sample, reset thresholds (%d in pull-in); its "
+           "signal disappears after %d slots of %d in every %d and code lock must be lost within %d full dumps of "
+           "noise" % (link, period, settings.code_threshold(PULL), signal_slots, SLOT_LENGTH, frame, loss_dumps))
     sc.write(IRQ_ENABLE, 0x1FF)
     slotted_signals(sc, [link], 32.0, -10.0)
     hand_off_slotted(sc, [link], 11)
@@ -2061,7 +2062,7 @@ def test_vanish_pullin(sc, args):
 
     for number in range(signal_slots):
         start = sc.slot(link, SLOT_LENGTH)
-        sc.idle(VANISH_FRAME - SLOT_LENGTH)
+        sc.idle(frame - SLOT_LENGTH)
         sc.strobe_at(start + int(sc.rng.integers(64, SLOT_LENGTH - 64)), tag="signal")
     check_states(sc, [link], "signal slots")
     ctx = sc.tracker.ctx[link]
@@ -2080,7 +2081,7 @@ def test_vanish_pullin(sc, args):
     starts = []
     for number in range(noise_slots):
         starts.append(sc.slot(link, SLOT_LENGTH, "noise", sigma=sigma))
-        sc.idle(VANISH_FRAME - SLOT_LENGTH)
+        sc.idle(frame - SLOT_LENGTH)
         if number < 2:
             sc.strobe_at(starts[-1] + int(sc.rng.integers(64, SLOT_LENGTH - 64)), tag="noise")
     sc.model_to(sc.count)
@@ -2102,7 +2103,7 @@ def test_vanish_pullin(sc, args):
         print("model: code lock kept over %d full dumps of noise, the specification allows %d" % (
             len(noise_dumps), loss_dumps))
     sc.stream(background=True)
-    sc.poll(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, noise_slots * (VANISH_FRAME + 1000) + 20000,
+    sc.poll(IRQ_STATUS, 1 << IRQ_LOST, 1 << IRQ_LOST, noise_slots * (frame + 1000) + 20000,
             "interrupt 4 lock lost")
     allowed = loss_dumps - 1 if sc.perturb == "loss_dumps" else loss_dumps
     sc.poll_beat(removal, full_dump_end(starts, SLOT_LENGTH, settings.t_pull, allowed) + LOSS_LATENCY,
