@@ -2014,8 +2014,6 @@ def test_noise_loss(sc, args):
 
 # Signal that disappears during pull-in
 
-# Frame of the directed slot-end test: a slot in every VANISH_FRAME samples
-VANISH_FRAME = 9000
 # Beats between a loss dump and the poll that sees its interrupt
 LOSS_LATENCY = 600
 
@@ -2073,7 +2071,7 @@ def test_vanish_pullin(sc, args):
 
     # Noise of the same power as in the signal slots
     sig = sc.signals[link]
-    sigma = float(args.get("noise_gain", "1")) * sig.amplitude / np.sqrt(10.0 ** (sig.snr_db / 10.0)) / np.sqrt(2.0)
+    sigma = sig.amplitude / np.sqrt(10.0 ** (sig.snr_db / 10.0)) / np.sqrt(2.0)
     sc.say("noise only from here, %.1f LSB rms per component" % sigma)
     sc.write(IRQ_STATUS, 0x1FF)
     lost_before = len(sc.tracker.lost)
@@ -2090,6 +2088,8 @@ def test_vanish_pullin(sc, args):
     noise_dumps = [dump for dump in sc.tracker.dumps if dump["link"] == link and dump["lane"] == "live"
                    and dump["time"] > int(times[removal]) and dump["full"]]
     bound = full_dump_end(starts, SLOT_LENGTH, settings.t_pull, loss_dumps)
+    if bound is None:
+        raise SystemExit("%d noise slots hold fewer than %d full dumps" % (noise_slots, loss_dumps))
     if lost:
         at = lost[0][1] - int(times[0])
         counted = sum(1 for dump in noise_dumps if dump["time"] <= lost[0][1])
@@ -2119,6 +2119,10 @@ def test_vanish_pullin(sc, args):
 
 # Slots that end on a period boundary without tlast
 
+# Frame of the directed slot-end test: a slot in every BLOCK_FRAME samples
+BLOCK_FRAME = 9000
+
+
 def untagged_block(sc, link, length, what):
     """A slot of whole periods that ends when tuser[3] falls, with the indicator count the rule asks for.
 
@@ -2131,7 +2135,7 @@ def untagged_block(sc, link, length, what):
     if length % period:
         raise SystemExit("slot of %d samples is not a whole number of %d-sample periods" % (length, period))
     start = sc.slot(link, length, last=False)
-    sc.idle(VANISH_FRAME - length)
+    sc.idle(BLOCK_FRAME - length)
     sc.strobe_at(start + int(sc.rng.integers(64, length - 64)), tag="untagged")
     sc.model_to(sc.count)
     after = sc.tracker.ctx[link]
@@ -2172,7 +2176,7 @@ def tagged_slot(sc, link, what):
     sc.model_to(sc.count)
     before = sc.tracker.ctx[link].slots
     start = sc.slot(link, SLOT_LENGTH, sigma=NOISE_SIGMA)
-    sc.idle(VANISH_FRAME - SLOT_LENGTH)
+    sc.idle(BLOCK_FRAME - SLOT_LENGTH)
     sc.strobe_at(start + int(sc.rng.integers(64, SLOT_LENGTH - 64)), tag="tagged")
     sc.model_to(sc.count)
     sc.say("model: %s, link %d, slot with tlast: indicator count %d to %d" % (what, link, before,
