@@ -8,8 +8,10 @@ the rewritten tracking plan added T1 to T5. A second review of the
 tracking plan, after the first tracker build, added T6 to T12. Reviews of
 the carrier loop for the slot schedule and of interference excision added
 T13 to T16 and E1 to E5, and the review of the slot-rate carrier loop
-T17 to T21. T22 came from a false lock in a top-level tracking test. Each row gives the failing case, its severity, the
-fix now in the design, and the test or run that covers it. A row whose test does not exist yet says so.
+T17 to T21. A code review of that loop added T22 (a false lock seen in a
+top-level tracking test), T23 and T24. Each row gives the failing case,
+its severity, the fix now in the design, and the test or run that covers
+it. A row whose test does not exist yet says so.
 
 Severity is *high* where the block would give a wrong result or never
 finish, *medium* where a target is missed, and *low* where the cost is
