@@ -789,9 +789,12 @@ study at ``t_pull`` of 8. ``cn0_pull`` of -88 sits at the edge of what a
 signal at -10 dB per sample allows on 256-sample pull-in periods. At the
 reset period of 1,024 samples the settings study (next section) keeps 128
 of 128 links, but at ``TRK_PERIODS`` 0x0002080A (``python3
-dv/model/trk_schedule_study.py settings --periods 0x0002080A``) it puts 123
+dv/model/trk_schedule_study.py settings --periods 0x0002080A``) it puts 122
 of 128 links in track within 30 slots, and 2 of them lose code lock, one
-in pull-in and one after a fall back from track. ``cn0_track`` stays at
+in pull-in and one after a fall back from track. Of the other misses,
+three links of one seed spend 2 or 3 slots in track more than ``1/(4G)``
+off the true frequency before carrier lock clears, and one reaches track
+at slot 30. ``cn0_track`` stays at
 -96, 34 above the noise mean at 1,024 samples, where a link at -10 dB per
 sample has 1 % of its readings below -86.
 
