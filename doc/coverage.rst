@@ -218,7 +218,7 @@ catches a line number left behind by an edit of the file.
    * - ``xt_seq_budget.v:18`` else
      - Hold of the activation cycle counter at 2^32 - 1, which takes
        2^32 cycles to reach.
-   * - ``xt_seq_control.v:524`` default
+   * - ``xt_seq_control.v:522`` default
      - Default arm of the sequencer state case. Encodings 12 to 15 are
        never loaded.
    * - ``xt_seq_excise.v:172`` default
@@ -233,11 +233,13 @@ catches a line number left behind by an edit of the file.
 Results
 -------
 
-The figures below are from ``make test coverage SIMS=verilator JOBS=4``
-over all 255 tests on one snapshot of the sources, three of them listed
-known failures whose data is merged too. The run took 24 minutes of wall
-time and 77 minutes of processor time, on a machine that other jobs were
-loading at the start.
+The figures below are from the coverage stage of one ``.ci/run`` of this
+version from a clean clone, over the Verilator data of its 394 test runs,
+one of them the listed known failure ``trk_ranging_k1``, whose data is
+merged too. The stage
+first failed on an exclusion left at the old line of the sequencer's
+default arm. The figures are those of the report run again on the same
+data with the exclusion moved to that arm's line.
 
 .. list-table::
    :header-rows: 1
@@ -252,8 +254,11 @@ loading at the start.
      - 7/7 (100.0 %)
      - 8/8 (100.0 %)
    * - csr
-     - 93/93 (100.0 %)
-     - 87/88 (98.9 %)
+     - 96/96 (100.0 %)
+     - 92/92 (100.0 %)
+   * - excise
+     - 594/594 (100.0 %)
+     - 164/164 (100.0 %)
    * - fft
      - 57/57 (100.0 %)
      - 106/106 (100.0 %)
@@ -271,30 +276,27 @@ loading at the start.
      - 8/8 (100.0 %)
    * - peak
      - 22/22 (100.0 %)
-     - 89/90 (98.9 %)
+     - 90/90 (100.0 %)
    * - seq
-     - 140/142 (98.6 %)
-     - 245/249 (98.4 %)
+     - 169/172 (98.3 %)
+     - 336/339 (99.1 %)
    * - trk
-     - 331/333 (99.4 %)
-     - 525/526 (99.8 %)
+     - 405/406 (99.8 %)
+     - 631/632 (99.8 %)
    * - verify
-     - 148/150 (98.7 %)
+     - 149/150 (99.3 %)
      - 229/230 (99.6 %)
    * - wipe
      - 47/47 (100.0 %)
-     - 94/94 (100.0 %)
+     - 98/98 (100.0 %)
    * - xmul
      - 50/50 (100.0 %)
      - 82/82 (100.0 %)
    * - total
-     - 1,004/1,010 (99.4 %)
-     - 1,646/1,655 (99.5 %)
+     - 1,705/1,710 (99.7 %)
+     - 2,017/2,023 (99.7 %)
 
-No file is below 90 % on its own. The lowest is ``xt_seq.v`` at 93.8 % of
-lines and 93.1 % of branches. Coverage does not slow the simulation
-measurably: the same 24 tests of five testbenches took 411 s with coverage
-and 404 s without on three jobs, within the noise of the shared machine.
+No file is below 90 % on its own.
 
 Uncovered points
 ----------------
@@ -307,12 +309,12 @@ left uncovered (``build/coverage/uncovered.txt``).
 
    * - Point
      - Meaning and the test that would reach it
-   * - ``xt_seq_control.v:378``, ``:384``, ``:392``
+   * - ``xt_seq_control.v:376``, ``:382``, ``:390``
      - Abort or memory error while the sequencer is in ``S_PREP`` or
        ``S_PREP_WAIT``, and ``S_PREP`` entered before the cursor is set.
        The aborts of ``queue_abort_stages`` fall in other states, so a
        test needs an abort a few cycles after the capture ends.
-   * - ``xt_seq_control.v:363``
+   * - ``xt_seq_control.v:361``
      - Abort or memory error in ``S_EXCISE`` in the cycle in which the
        excision stage reports that it is done.
    * - ``xt_seq_excise.v:151``
@@ -320,8 +322,9 @@ left uncovered (``build/coverage/uncovered.txt``).
        the cycle or two after ``cap_half``.
    * - ``xt_fold.v:207``
      - Flush in the same cycle as a segment start request is accepted.
-   * - ``xt_trk_loop.v:657`` else
-     - The indicator step waiting for its operand in its first phase.
+   * - ``xt_trk_loop.v:439`` cond_else
+     - A pass dump left out. The pass runs ``4NK`` samples on periods of
+       ``NK/4``, so every one of its 16 dumps is full.
    * - ``xt_trk_prop.v:131``
      - Default arm of a phase state case whose unused encodings are never
        loaded. It is a candidate for an exclusion.
@@ -335,7 +338,8 @@ left uncovered (``build/coverage/uncovered.txt``).
 Cover point results
 -------------------
 
-The hits below are from the same run of 255 tests, in which the tracker
+The coverage stage of this version's run hit every test plan cover point.
+The hits below are from an earlier run of 255 tests, in which the tracker
 points were still read at ``xt_top`` and no test used ``F`` of 1 or 32.
 That run hit every other test plan point.
 
