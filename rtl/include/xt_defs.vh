@@ -292,7 +292,6 @@
 `define XT_TRK_CFG_W      164
 `define XT_TCFG_LOG2T        3:0
 `define XT_TCFG_LOG2TP       7:4
-`define XT_TCFG_PERIODS      7:0
 `define XT_TRK_PERIODS_W     8
 `define XT_TCFG_KD           11:8
 `define XT_TCFG_KP           15:12
