@@ -416,9 +416,9 @@ counter whose event arrives becomes 1.
    * - 0x000
      - ``ID``
      - RO
-     - 0x58540103
+     - 0x58540104
      - ``[31:16]`` block identifier 0x5854, ``[15:8]`` major and ``[7:0]``
-       minor version (1.3)
+       minor version (1.4)
    * - 0x004
      - ``STATUS``
      - RO
@@ -535,7 +535,8 @@ later write affects only later jobs.
    * - 0x200
      - ``JOB_CTRL``
      - ``[2:0]`` link, ``[7:4]`` ``log2 N``, ``[13:8]`` F, ``[17:16]``
-       ``log2 K``, ``[22:20]`` Nth, ``[24]`` hand off to tracking
+       ``log2 K``, ``[22:20]`` Nth, ``[24]`` hand off to tracking, ``[26:25]``
+       ``log2 P``, the fold factor of the input (0 to 2)
    * - 0x204
      - ``JOB_STEP``
      - ``[24:0]`` code step, chips
@@ -781,6 +782,16 @@ Rejection reasons
        one pass period of ``N*K/4`` samples by more than 1/8 cycle)
    * - 16
      - excision asked for with ``thr`` below 0x40 (4.0)
+   * - 17
+     - ``log2 P`` above 2, ``K*P`` above 4, or ``N*K*P`` above 16,384
+   * - 18
+     - Nth of 3 or 4 with P above 1
+   * - 19
+     - P above 1 and F of ``2*P`` or less, which leaves no coverage
+       ``C(F, Nth, P)``
+   * - 20
+     - excision with P above 1 where the excision frames of one phase do
+       not fit the banks outside the capture
 
 Interrupts
 ~~~~~~~~~~

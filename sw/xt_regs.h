@@ -19,7 +19,7 @@
 #define XT_TRK_CMD                 0x034u
 #define XT_TRK_TRACKED             0x038u
 
-#define XT_ID_VALUE                0x58540103u
+#define XT_ID_VALUE                0x58540104u
 #define XT_ID_BLOCK_SHIFT          16
 #define XT_ID_BLOCK_MASK           0xFFFF0000u
 #define XT_ID_MAJOR_SHIFT          8
@@ -102,6 +102,8 @@
 #define XT_JOB_CTRL_NTH_MASK       0x00700000u
 #define XT_JOB_CTRL_HANDOFF_SHIFT  24
 #define XT_JOB_CTRL_HANDOFF_MASK   0x01000000u
+#define XT_JOB_CTRL_LOG2P_SHIFT    25
+#define XT_JOB_CTRL_LOG2P_MASK     0x06000000u
 
 #define XT_JOB_STEP_MASK           0x01FFFFFFu
 #define XT_JOB_WIN_START_MASK      0x01FFFFFFu
@@ -157,6 +159,10 @@
 #define XT_REASON_TRACKED          14u
 #define XT_REASON_PULL_IN          15u
 #define XT_REASON_EXC_THR          16u
+#define XT_REASON_FOLD             17u
+#define XT_REASON_FOLD_NTH         18u
+#define XT_REASON_FOLD_COVER       19u
+#define XT_REASON_FOLD_EXCISE      20u
 
 /* Largest JOB_STEP_FCW of a handoff job, 2^(31 - log2 N - log2 K) */
 #define XT_HANDOFF_STEP_MAX(log2n, log2k) (0x80000000u >> ((unsigned)(log2n) + (unsigned)(log2k)))

@@ -112,7 +112,7 @@ module xt_csr (
   localparam JOB_EXCISE = 15;
 
   // Register values
-  localparam [DATA_W-1:0] ID_VALUE = 32'h5854_0103;
+  localparam [DATA_W-1:0] ID_VALUE = 32'h5854_0104;
   localparam [CODE_W-1:0] TAPS_RESET = 25'h001_0004;
   localparam [DEG_W-1:0] DEGREE_RESET = 5'd17;
   localparam [CODE_W-1:0] INIT_RESET = 25'h001_FFFF;
@@ -474,7 +474,8 @@ module xt_csr (
   assign job[`XT_JOB_BUDGET] = shadow_reg[JOB_BUDGET];
   assign job[`XT_JOB_EXCISE] = shadow_reg[JOB_EXCISE][0];
   assign job[`XT_JOB_EXC_THR] = shadow_reg[JOB_EXCISE][15:8];
-  assign job[`XT_JOB_RSVD] = {(`XT_JOB_W - 317) {1'b0}};
+  assign job[`XT_JOB_LOG2P] = shadow_reg[JOB_CTRL][26:25];
+  assign job[`XT_JOB_RSVD] = {(`XT_JOB_W - 319) {1'b0}};
 
   // Results of finished jobs
   always @(posedge clk) begin
@@ -644,7 +645,7 @@ module xt_csr (
     input [3:0] idx;
     begin
       case (idx)
-        JOB_CTRL: shadow_mask = 32'h0173_3FF7;
+        JOB_CTRL: shadow_mask = 32'h0773_3FF7;
         JOB_STEP, JOB_WIN_START, JOB_WIN_SPAN: shadow_mask = 32'h01FF_FFFF;
         JOB_REF_TIME_HI, JOB_PEAK_THR: shadow_mask = 32'h0000_FFFF;
         JOB_BINS: shadow_mask = 32'h0000_00FF;

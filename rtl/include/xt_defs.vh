@@ -26,6 +26,10 @@
 `define XT_LOG2K_MAX      2
 `define XT_NTH_W          3
 `define XT_LOG2NK_MAX     14
+`define XT_LOG2P_W        2
+`define XT_LOG2P_MAX      2
+`define XT_LOG2KP_MAX     2
+`define XT_LOG2NKP_MAX    14
 `define XT_FFT_LOG2_MIN   8
 `define XT_FFT_LOG2_MAX   14
 `define XT_FFT_LOG2_W     4
@@ -83,6 +87,9 @@
 
 // Excision frame number, the low bits of the step
 `define XT_DESC_FRAME     13:12
+
+// Window of an X frame, in the replica base field that X frames leave at 0
+`define XT_DESC_WINDOW    53:52
 
 // Shared memory
 `define XT_BANKS          28
@@ -143,7 +150,8 @@
 `define XT_JOB_BUDGET     307:276
 `define XT_JOB_EXCISE     308
 `define XT_JOB_EXC_THR    316:309
-`define XT_JOB_RSVD       351:317
+`define XT_JOB_LOG2P      318:317
+`define XT_JOB_RSVD       351:319
 
 // Job rejection reasons
 `define XT_REASON_W           5
@@ -164,6 +172,10 @@
 `define XT_REASON_TRACKED     5'd14
 `define XT_REASON_PULL_IN     5'd15
 `define XT_REASON_EXC_THR     5'd16
+`define XT_REASON_FOLD        5'd17
+`define XT_REASON_FOLD_NTH    5'd18
+`define XT_REASON_FOLD_COVER  5'd19
+`define XT_REASON_FOLD_EXCISE 5'd20
 
 // Job states
 `define XT_JSTATE_W           3

@@ -285,7 +285,7 @@ module tb_xt_csr;
       rstv[w] = '0;
     end
     kind[W_ID] = K_CONST;
-    rstv[W_ID] = 32'h5854_0103;
+    rstv[W_ID] = 32'h5854_0104;
     for (int w = W_STATUS; w <= W_CAPTURE_DROPS; w++) kind[w] = K_DYN;
     kind[W_IRQ_ENABLE] = K_RW;
     mask[W_IRQ_ENABLE] = 32'h1FF;
@@ -325,7 +325,7 @@ module tb_xt_csr;
       kind[w] = K_RW;
       mask[w] = 32'hFFFF_FFFF;
     end
-    mask[W_JOB_CTRL] = (7 << 0) | (15 << 4) | (63 << 8) | (3 << 16) | (7 << 20) | (1 << 24);
+    mask[W_JOB_CTRL] = (7 << 0) | (15 << 4) | (63 << 8) | (3 << 16) | (7 << 20) | (1 << 24) | (3 << 25);
     for (int w = W_JOB_CTRL + 1; w <= W_JOB_CTRL + 3; w++) mask[w] = (1 << 25) - 1;
     mask[W_JOB_CTRL+5] = 16'hFFFF;
     mask[W_JOB_CTRL+8] = 8'hFF;
@@ -371,6 +371,7 @@ module tb_xt_csr;
     j[`XT_JOB_LOG2K] = ctrl[17:16];
     j[`XT_JOB_NTH] = ctrl[22:20];
     j[`XT_JOB_HANDOFF] = ctrl[24];
+    j[`XT_JOB_LOG2P] = ctrl[26:25];
     j[`XT_JOB_STEP] = mval[W_JOB_CTRL+1][24:0];
     j[`XT_JOB_WIN_START] = mval[W_JOB_CTRL+2][24:0];
     j[`XT_JOB_WIN_SPAN] = mval[W_JOB_CTRL+3][24:0];
