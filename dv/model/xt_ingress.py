@@ -46,45 +46,80 @@ def saturation_count(i8, q8, active, shifts):
     return min(count, (1 << 32) - 1)
 
 
-def capture_address(s, n, k):
-    """Lane, word address from CAPTURE_BASE and byte of capture samples s."""
+def capture_length(n, k, p=1):
+    """Samples in a capture: 2*(P+1)*N*K (channel 1, then channel 2)."""
+    return 2 * (p + 1) * n * k
+
+
+def capture_time(c, m, i, n, k, p=1):
+    """Capture sample (time after the capture start) of channel c, position m and phase i."""
+    return (c * (p + 1) * n + m) * k + i
+
+
+def capture_address(s, n, k, p=1):
+    """Lane, word address from CAPTURE_BASE and byte of capture samples s.
+
+    Channel c holds positions m = 0 .. (P+1)*N - 1 of each phase i, in blocks
+    b = m / N. Block b goes to lane b & 1 at row group b >> 1, so the two
+    positions m and m + N of an engine beat are in different lanes. At P = 1
+    this is the layout of release 1.1.
+    """
     s = np.asarray(s, dtype=np.int64)
-    c = s // (2 * n * k)
+    half = (p + 1) * n * k
+    c = s // half
     i = s % k
-    m = (s % (2 * n * k)) // k
-    lane = (m >= n).astype(np.int64)
-    address = c * CHANNEL_WORDS + i * (n // 4) + (m % n) // 4
+    m = (s % half) // k
+    b = m // n
+    lane = b & 1
+    address = c * CHANNEL_WORDS + (b >> 1) * (n * k // 4) + i * (n // 4) + (m % n) // 4
     return lane, address, m % 4
 
 
-def capture_words(qi, qq, n, k):
-    """Pack 4*N*K requantized samples into the capture layout.
+def capture_words(qi, qq, n, k, p=1):
+    """Pack 2*(P+1)*N*K requantized samples into the capture layout.
 
     Returns an array of shape (2, 2*CHANNEL_WORDS) holding the lane words from
     CAPTURE_BASE. Channel c starts at word c*CHANNEL_WORDS of each lane, so the
-    two channels are in different banks; words past a channel's N*K/4 stay 0.
+    two channels are in different banks; words a capture does not use stay 0.
     """
-    total = 4 * n * k
+    total = capture_length(n, k, p)
     qi = np.asarray(qi[:total], dtype=np.int32)
     qq = np.asarray(qq[:total], dtype=np.int32)
-    lane, address, byte = capture_address(np.arange(total), n, k)
+    lane, address, byte = capture_address(np.arange(total), n, k, p)
     value = ((qq & 0xF) << 4) | (qi & 0xF)
     words = np.zeros((2, 2 * CHANNEL_WORDS), dtype=np.int64)
     np.add.at(words, (lane, address), value.astype(np.int64) << (8 * byte))
     return words
 
 
-def unpack_capture(words, n, k):
-    """Inverse of capture_words: return qi, qq arrays of 4*N*K samples."""
-    total = 4 * n * k
-    lane, address, byte = capture_address(np.arange(total), n, k)
+def unpack_capture(words, n, k, p=1):
+    """Inverse of capture_words: return qi, qq arrays of 2*(P+1)*N*K samples."""
+    total = capture_length(n, k, p)
+    lane, address, byte = capture_address(np.arange(total), n, k, p)
     value = (words[lane, address] >> (8 * byte)) & 0xFF
     qi = ((value & 0xF) ^ 8) - 8
     qq = (((value >> 4) & 0xF) ^ 8) - 8
     return qi.astype(np.int8), qq.astype(np.int8)
 
 
+def capture_marks(n, k, p=1):
+    """Capture samples whose word write pulses cap_half and cap_done."""
+    half = (p + 1) * n * k
+    return half - 1, 2 * half - 1
+
+
 def blocks(x, n, k):
     """Split a complex capture of 4*N*K samples into blocks [c][i] of 2N samples."""
     x = np.asarray(x)[:4 * n * k]
     return x.reshape(2, 2 * n, k).transpose(0, 2, 1)
+
+
+def windows(x, n, k, p=1):
+    """Windows [c][u] of 2N samples of a capture, term u = window*K + phase.
+
+    Window w of channel c and phase i holds positions w*N .. w*N + 2N - 1.
+    """
+    x = np.asarray(x)[:capture_length(n, k, p)]
+    positions = x.reshape(2, (p + 1) * n, k).transpose(0, 2, 1)
+    terms = [positions[:, u % k, (u // k) * n:(u // k) * n + 2 * n] for u in range(k * p)]
+    return np.stack(terms, axis=1)
