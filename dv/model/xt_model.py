@@ -1,4 +1,6 @@
 """Bit-exact transaction-level model of the acquisition path"""
+import inspect
+
 import numpy as np
 
 from xt_code import CodeConfig, code_chips, fold_replica
@@ -61,17 +63,22 @@ def wipe_samples(qi, qq, fcw, index):
     return (yi + 8) >> 4, (yq + 8) >> 4
 
 
-def wipe_block(qi, qq, fcw, n, k, c, i):
-    """X frame input of block (c, i): 2N points in natural order, exponent -11."""
-    m = np.arange(2 * n)
-    s = (c * 2 * n + m) * k + i
+def wipe_block(qi, qq, fcw, n, k, c, i, window=0, p=1):
+    """X frame input of window w of channel c, phase i: 2N points in natural order, exponent -11.
+
+    The frame reads positions w*N .. w*N + 2N - 1, and the carrier phase of
+    each sample is fcw times its capture time, so it runs on from the capture
+    start across windows and channels.
+    """
+    m = window * n + np.arange(2 * n)
+    s = (c * (p + 1) * n + m) * k + i
     di, dq = wipe_samples(np.asarray(qi)[s], np.asarray(qq)[s], fcw, s)
     return di, dq, -11
 
 
-def wipe_stream(qi, qq, fcw, n, k):
-    """Verify stream: every capture sample in order, wiped."""
-    s = np.arange(4 * n * k)
+def wipe_stream(qi, qq, fcw, n, k, p=1):
+    """Verify stream: every capture sample in order, wiped (2*(P+1)*N*K samples)."""
+    s = np.arange(2 * (p + 1) * n * k)
     return wipe_samples(np.asarray(qi)[s], np.asarray(qq)[s], fcw, s)
 
 
@@ -214,12 +221,37 @@ def segment_range(chan, pos, n, k, folds):
     return (-2, folds - 3) if full else (-3, folds - 2)
 
 
-def cell_groups(peaks, exps, n, k, folds, nth, strength=None):
+def adjacent(a, b, n):
+    """Two positions of one 2N-point frame within one position of each other, across its wrap too."""
+    t = (a - b) % (2 * n)
+    return min(t, 2 * n - t) <= 1
+
+
+def member_count(members, peaks, n, p=1):
+    """Ns of a member set.
+
+    At P above 1 the two peaks of one channel in a group count as one member
+    unless they are adjacent, because noise alone often puts them N apart.
+    """
+    count = len(members)
+    if p > 1:
+        for chan in (0, 1):
+            own = [m for m in members if peaks[m][0] == chan]
+            if len(own) == 2 and not adjacent(peaks[own[0]][1], peaks[own[1]][1], n):
+                count -= 1
+    return count
+
+
+def cell_groups(peaks, exps, n, k, folds, nth, strength=None, p=1):
     """Verified groups of a cell in verification order.
 
     peaks: four (chan, pos, val, pass) in peak-number order; exps: frame
     exponent per channel. Returns (list of verified groups, Ns of the cell); a
-    group is a dict with ns, leader, defining, d, lo, hi, members.
+    group is a dict with ns, leader, defining, d, lo, hi, members. At a fold
+    factor P above 1, Ns counts a channel's two peaks as one member unless
+    they are adjacent (see member_count), so agreement at offset N counts
+    only across channels; the members, leader and segment range are formed
+    as at P = 1.
     """
     kept = [number for number, p in enumerate(peaks) if p[3]]
     if not kept:
@@ -251,7 +283,7 @@ def cell_groups(peaks, exps, n, k, folds, nth, strength=None):
             shift = 1 if d - e > n // 2 else (-1 if d - e < -(n // 2) else 0)
             a, b = segment_range(peaks[m][0], peaks[m][1], n, k, folds)
             lo, hi = max(lo, a + shift), min(hi, b + shift)
-        groups.append({"ns": len(members), "leader": leader, "defining": defining,
+        groups.append({"ns": member_count(members, peaks, n, p), "leader": leader, "defining": defining,
                        "strength": strength(peaks[leader]), "d": d, "lo": lo, "hi": hi, "members": members})
     cell_ns = max(g["ns"] for g in groups)
     verified = [g for g in groups if g["ns"] >= nth and g["lo"] <= g["hi"]]
@@ -268,13 +300,18 @@ def magnitude(ai, aq):
     return np.maximum(hi, hi - (hi >> 3) + (lo >> 1))
 
 
-def correlate(di, dq, code, phase, offset, n, k):
-    """Time-domain metric of one correlator: chip c(phase + floor((s + offset) / K))."""
-    s = np.arange(4 * n * k, dtype=np.int64)
+def correlate(di, dq, code, phase, offset, n, k, p=1):
+    """Time-domain metric of one correlator: chip c(phase + floor((s + offset) / K)).
+
+    The metric sums the magnitudes of the 2*(P+1) sub-blocks of N*K samples
+    of the capture.
+    """
+    blocks = 2 * (p + 1)
+    s = np.arange(blocks * n * k, dtype=np.int64)
     chips = code_chips(code)[np.mod(phase + np.floor_divide(s + offset, k), code.length)]
     sign = 1 - 2 * chips.astype(np.int64)
-    ai = (di * sign).reshape(4, n * k).sum(axis=1)
-    aq = (dq * sign).reshape(4, n * k).sum(axis=1)
+    ai = (np.asarray(di)[:blocks * n * k] * sign).reshape(blocks, n * k).sum(axis=1)
+    aq = (np.asarray(dq)[:blocks * n * k] * sign).reshape(blocks, n * k).sum(axis=1)
     return min(int(magnitude(ai, aq).sum()), MASK32)
 
 
@@ -285,13 +322,14 @@ def refine(qi, qq, code, job, winner_phase, fcw, n, k):
 
 
 def refine_offset(qi, qq, code, job, winner_phase, fcw, n, k):
-    """Refinement as above that also returns the refined sample offset."""
+    """Refinement as above that also returns the refined sample offset (whole capture at the job's P)."""
+    p = fold_factor(job)
     step_fcw = job["step_fcw"]
     bins = [(0, fcw), (-1, (fcw - step_fcw) & MASK32), (1, (fcw + step_fcw) & MASK32)]
     table = []
     for delta, word in bins:
-        di, dq = wipe_stream(qi, qq, word, n, k)
-        metrics = {o: correlate(di, dq, code, winner_phase, o, n, k) for o in range(-(k + 1), k + 2)}
+        di, dq = wipe_stream(qi, qq, word, n, k, p)
+        metrics = {o: correlate(di, dq, code, winner_phase, o, n, k, p) for o in range(-(k + 1), k + 2)}
         table.append((delta, word, metrics))
     best = None
     for order, (delta, word, metrics) in enumerate(table):
@@ -310,14 +348,15 @@ def refine_offset(qi, qq, code, job, winner_phase, fcw, n, k):
 
 
 def verify_cell(qi, qq, code, job, base, fcw, bin_value, groups, cell_ns, n, k, folds):
-    """Verification of a candidate cell; returns the m_vdone fields."""
-    di, dq = wipe_stream(qi, qq, fcw, n, k)
+    """Verification of a candidate cell over the whole capture at the job's P; returns the m_vdone fields."""
+    p = fold_factor(job)
+    di, dq = wipe_stream(qi, qq, fcw, n, k, p)
     last_best = None
     for group in groups:
         candidates = []
         for j in range(group["lo"], group["hi"] + 1):
             phase = (base + j * n - group["d"]) % code.length
-            candidates.append((correlate(di, dq, code, phase, 0, n, k), j, phase))
+            candidates.append((correlate(di, dq, code, phase, 0, n, k, p), j, phase))
         metric = max(c[0] for c in candidates)
         winner = next(c for c in candidates if c[0] == metric)
         last_best = winner
@@ -332,7 +371,21 @@ def verify_cell(qi, qq, code, job, base, fcw, bin_value, groups, cell_ns, n, k, 
 
 # Sequencer
 
-def coverage(folds, nth, log2n):
+def fold_factor(job):
+    """Fold factor P of a job (JOB_CTRL[26:25] = log2 P, 0 when absent)."""
+    return 1 << job.get("log2p", 0)
+
+
+def coverage(folds, nth, log2n, log2p=0):
+    """Coverage C(F, Nth, P) in chips; 0 means no coverage.
+
+    At P above 1 only Nth of 1 and 2 have coverage, (F - 2P)*N for F above 2P.
+    """
+    if log2p > 0:
+        p = 1 << log2p
+        if log2p > 2 or nth > 2 or folds <= 2 * p:
+            return 0
+        return (folds - 2 * p) << log2n
     if nth <= 3 and folds >= 3:
         g = folds - 2
     elif nth == 4 and folds >= 5:
@@ -344,9 +397,32 @@ def coverage(folds, nth, log2n):
     return g << log2n
 
 
-def check_job(job, code, link_busy=False):
-    """Rejection reason of a job (0 when accepted)."""
+def fold_reason(job):
+    """Fold reason of a job (17 to 20), 0 when its fold factor is acceptable."""
     log2n, folds, log2k, nth = job["log2n"], job["folds"], job["log2k"], job["nth"]
+    log2p = job.get("log2p", 0)
+    if log2p > 2 or log2k + log2p > 2 or log2n + log2k + log2p > 14:
+        return 17
+    p = 1 << log2p
+    if p > 1 and nth in (3, 4):
+        return 18
+    if p > 1 and folds <= 2 * p:
+        return 19
+    if job.get("excise") and p > 1 and (2 * p + 1) << log2n > 24576:
+        return 20
+    return 0
+
+
+def check_job(job, code, link_busy=False):
+    """Rejection reason of a job (0 when accepted).
+
+    Reason 5 keeps the table C(F, Nth) of P = 1. Reason 7 compares the step
+    with C(F, Nth, P); a job whose fold factor fails reasons 17 to 19 has no
+    such coverage and gets its fold reason instead of reason 7.
+    """
+    log2n, folds, log2k, nth = job["log2n"], job["folds"], job["log2k"], job["nth"]
+    log2p = job.get("log2p", 0)
+    fold = fold_reason(job)
     if not 10 <= log2n <= 13:
         return 1
     if not 1 <= folds <= 32:
@@ -360,7 +436,9 @@ def check_job(job, code, link_busy=False):
         return 5
     if job["step"] == 0:
         return 6
-    if job["step"] > c:
+    if log2p == 0 and job["step"] > c:
+        return 7
+    if log2p > 0 and fold not in (17, 18, 19) and job["step"] > coverage(folds, nth, log2n, log2p):
         return 7
     if nth == 1 and job["peak_thr"] == 0:
         return 8
@@ -379,7 +457,7 @@ def check_job(job, code, link_busy=False):
         return 15
     if job.get("excise") and job.get("exc_thr", 0) < 0x40:
         return 16
-    return 0
+    return fold
 
 
 def bin_order(count):
@@ -420,12 +498,72 @@ def step_bases(job, code, w):
     return bases
 
 
+# Frames, bank map and search rate
+
+SPECTRA_BASE = 0x2000
+REPLICA_TOP = 0xE000
+BANK_WORDS = 0x1000
+
+
+def x_frames(k, p=1):
+    """X frames of a bin in issue order: (chan, phase, window, term u = window*K + phase)."""
+    return [(c, u % k, u // k, u) for c in range(2) for u in range(k * p)]
+
+
+def spectrum_base(c, u, log2n, log2k, log2p=0):
+    """Lane word address of spectrum X(c, u).
+
+    P = 1 keeps the map of release 1.1; P above 1 packs the spectra at one
+    bank-aligned buffer of max(N, 4096) words each.
+    """
+    if log2p == 0:
+        return SPECTRA_BASE + u * (0x8000 >> log2k) + c * (0x4000 >> log2k)
+    size = max(1 << log2n, BANK_WORDS)
+    return SPECTRA_BASE + ((c << (log2k + log2p)) + u) * size
+
+
+def slot_base(s, log2n):
+    """Lane word address of replica slot s."""
+    return REPLICA_TOP - (s + 1) * max(1 << log2n, BANK_WORDS)
+
+
+def replica_slots(log2n, log2k, log2p=0):
+    """Replica slots that fit between the last spectrum and the top of the replica region."""
+    last = spectrum_base(1, (1 << (log2k + log2p)) - 1, log2n, log2k, log2p) + (1 << log2n)
+    end = -(-last // BANK_WORDS) * BANK_WORDS
+    return (REPLICA_TOP - end) // max(1 << log2n, BANK_WORDS)
+
+
+def replica_kept(log2n, log2k, log2p, steps):
+    """Whether the S replica spectra are kept across bins (S slots fit above the spectra)."""
+    return steps <= replica_slots(log2n, log2k, log2p)
+
+
+def bin_cycles(log2n, log2k, log2p, steps):
+    """Frame cycles of one bin: (2KP + 2S)*N with the replica kept, (2KP + 3S)*N otherwise (no stall)."""
+    kp = 1 << (log2k + log2p)
+    per_step = 2 if replica_kept(log2n, log2k, log2p, steps) else 3
+    return (2 * kp + per_step * steps) << log2n
+
+
+def search_rate(job, code):
+    """Steps, kept flag, cycles and chips covered per bin of a job."""
+    steps = len(step_bases(job, code, 0))
+    log2p = job.get("log2p", 0)
+    return {"steps": steps, "slots": replica_slots(job["log2n"], job["log2k"], log2p),
+            "kept": replica_kept(job["log2n"], job["log2k"], log2p, steps),
+            "cycles": bin_cycles(job["log2n"], job["log2k"], log2p, steps),
+            "chips": min(steps * job["step"], code.length)}
+
+
 class Acquisition:
     """Bit-exact search of one capture.
 
     job holds log2n, folds, log2k, nth, step, win_start, span, ref_time,
     center_fcw, step_fcw, bins, excl, peak_thr, conf_thr, and optionally
-    excise and exc_thr. With excise set, the search reads the cleaned capture.
+    log2p (fold factor P = 2^log2p, 0 when absent), excise and exc_thr. qi
+    and qq hold the 2*(P+1)*N*K capture samples in arrival order. With
+    excise set, the search reads the cleaned capture.
     """
 
     def __init__(self, job, code, qi, qq, cap_time=0):
@@ -436,11 +574,17 @@ class Acquisition:
         self.cap_time = cap_time
         self.n = 1 << job["log2n"]
         self.k = 1 << job["log2k"]
+        self.p = fold_factor(job)
         self.excision = None
         if job.get("excise"):
             # Imported here because the excision model uses this module's engine and wipe
             from xt_excise import excise
-            self.excision = excise(self.qi, self.qq, self.n, self.k, job["exc_thr"])
+            if self.p == 1:
+                self.excision = excise(self.qi, self.qq, self.n, self.k, job["exc_thr"])
+            elif "p" in inspect.signature(excise).parameters:
+                self.excision = excise(self.qi, self.qq, self.n, self.k, job["exc_thr"], p=self.p)
+            else:
+                raise NotImplementedError("the excision model takes no fold factor")
             self.qi = self.excision["qi"]
             self.qq = self.excision["qq"]
         self.w = window_start(job, code, cap_time)
@@ -456,13 +600,11 @@ class Acquisition:
         return self.replicas[base]
 
     def spectra(self, fcw):
-        out = []
-        for c in range(2):
-            chan = []
-            for i in range(self.k):
-                di, dq, e = wipe_block(self.qi, self.qq, fcw, self.n, self.k, c, i)
-                chan.append(fft(di, dq, e))
-            out.append(chan)
+        """Engine outputs of the X frames of a bin: [c][u], u = window*K + phase."""
+        out = [[], []]
+        for c, i, window, _ in x_frames(self.k, self.p):
+            di, dq, e = wipe_block(self.qi, self.qq, fcw, self.n, self.k, c, i, window, self.p)
+            out[c].append(fft(di, dq, e))
         return out
 
     def cell(self, spectra, base):
@@ -497,7 +639,7 @@ class Acquisition:
                 if spectra is None:
                     spectra = self.spectra(fcw)
                 peaks, exps = self.cell(spectra, base)
-                groups, cell_ns = cell_groups(peaks, exps, self.n, self.k, job["folds"], job["nth"])
+                groups, cell_ns = cell_groups(peaks, exps, self.n, self.k, job["folds"], job["nth"], p=self.p)
                 visited += 1
                 record = {"bin": bin_value, "step": step, "base": base, "peaks": peaks, "exps": exps,
                           "candidate": bool(groups), "ns": cell_ns}
