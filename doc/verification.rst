@@ -30,7 +30,9 @@ Models
        sequence from the ``galois`` package.
    * - ``dv/model/xt_ingress.py``
      - Requantization and saturation, slot starts, saturation count,
-       capture layout (pack and unpack), channel and phase blocks.
+       capture layout at every fold factor ``P`` (pack and unpack, capture
+       time of a position, the samples of ``cap_half`` and ``cap_done``),
+       channel and phase blocks, and the ``K*P`` windows of a channel.
    * - ``dv/model/xt_signal.py``
      - Signal generator: code with a fractional chip delay, ``K`` samples
        per chip with integrate-and-dump sampling, carrier offset and phase,
@@ -45,23 +47,37 @@ Models
        (agreement within ``K`` positions, groups with their defining peak,
        segment ranges shifted across the position wrap, group order,
        shift-and-add sub-block magnitude, refinement, fraction), sequencer
-       (checks, coverage, window move, step bases, bin order) and
-       ``Acquisition``, which searches a capture cell by cell.
+       (checks, coverage, window move, step bases, bin order, X frame order,
+       spectrum and replica slot map, replica kept or not, cycles per bin)
+       and ``Acquisition``, which searches a capture cell by cell. A job's
+       ``log2p`` sets the fold factor: the X frames of the ``P`` windows of
+       each channel, the fusion of ``K*P`` terms, ``Ns`` with a channel's
+       two peaks counted once unless adjacent, and correlators over the
+       whole capture of ``2*(P+1)`` sub-blocks.
    * - ``dv/model/xt_float.py``
      - Floating-point model of the method: two channels of ``2N`` samples,
        ``F`` folded segments zero-padded to ``2N``, circular correlation by
-       FFT with the polyphase sum, two largest peaks per channel, agreement
-       directly or at offset ``N``, and the time-domain post-process over
-       the candidate segments.
+       FFT with the polyphase sum (the ``K*P`` terms of a folded job), two
+       largest peaks per channel, agreement directly or at offset ``N``
+       (across channels only when ``P`` is above 1), the time-domain
+       post-process over the candidate segments, and excision of ``2P + 1``
+       frames per phase.
+   * - ``dv/model/fold_check.py``
+     - Input folding check of both models at ``P`` of 2 and 4: capture
+       layout at every legal ``N``, ``K`` and ``P``, rejection reasons 7 and
+       17 to 20, replica slots and cycles per bin, and a noise-free signal
+       at the first and the last chip of a step's window detected at the
+       right phase and bin with a fused peak ``P`` times that of one
+       window.
    * - ``dv/model/loss_study.py``
      - Implementation loss study and parameter sweep (see below).
 
 The replica frame is the integer folded sum ``r(n)`` (between ``-F`` and
 ``F``) as the real part, zero imaginary part and upper half, with exponent
 0, as the xt_fold page specifies. ``Acquisition.replica`` holds that scale.
-The model visits the cells in the sequencer's order and does not model
-cycle counts, so the scheduling of the H and X frames does not change its
-results.
+The model visits the cells in the sequencer's order and does not simulate
+cycles (it gives only the cycles per bin of the search-rate formula), so the
+scheduling of the H and X frames does not change its results.
 
 Testbench
 ---------
