@@ -102,6 +102,63 @@ def check_rate(failures):
     print("replica slots and cycles per bin: %s" % ("fails" if failures else "ok"), flush=True)
 
 
+def check_decision(failures):
+    """Ns at P above 1: a channel's two peaks N apart count once, adjacent ones twice."""
+    n, k, folds = 1024, 1, 10
+    before = len(failures)
+    cases = [
+        # (peaks as (chan, pos), Ns at P = 1, Ns at P above 1)
+        (((0, 300), (0, 300 + n), (1, 300), (1, 300 + n)), 4, 2),
+        (((0, 300), (0, 300 + n), (1, 700), (1, 900)), 2, 1),
+        (((0, 300), (0, 301 + n), (1, 300), (1, 1500)), 3, 2),
+        (((0, 300), (0, 301), (1, 300), (1, 1500)), 3, 3),
+        (((0, 2 * n - 1), (0, 0), (1, 1500), (1, 20)), 2, 2),
+        (((0, n - 1), (0, 0), (1, 1500), (1, 20)), 2, 1),
+    ]
+    for positions, ns1, nsp in cases:
+        peaks = [(c, pos, 1000 - 10 * number, True) for number, (c, pos) in enumerate(positions)]
+        for p, expected in ((1, ns1), (2, nsp), (4, nsp)):
+            _, ns = xm.cell_groups(peaks, [0, 0], n, k, folds, 1, p=p)
+            kept = [q for q in peaks]
+            float_ns = xf.agreement(kept, n, p)[0]
+            if ns != expected:
+                failures.append("Ns of %s at P %d: expected %d, got %d" % (positions, p, expected, ns))
+            if all(pos % n == positions[0][1] % n for _, pos in positions) and float_ns != expected:
+                failures.append("float Ns of %s at P %d: expected %d, got %d" % (positions, p, expected, float_ns))
+    print("Ns of a channel's peaks N apart or adjacent: %d cases, %s" % (
+        len(cases), "fails" if len(failures) > before else "ok"), flush=True)
+
+
+def check_transition(failures):
+    """Data transition at channel-1 position N + N/2: no fused peak in channel 1 at P = 2, a full one at P = 1."""
+    log2n, folds = 12, 10
+    n = 1 << log2n
+    d = n // 2
+    code = CodeConfig()
+    before = len(failures)
+    for log2p in (0, 1):
+        p = 1 << log2p
+        job = fold_job(log2p, 0, log2n, folds, 40000)
+        base = 40000 + n
+        phase = base + 2 * n - d
+        sig = SignalConfig(code, 1, 0.0, phase, 0.0, 0.3, (n + d,), SCALE, 1, False, AMPLITUDE, False)
+        _, i8, q8 = generate(sig, capture_length(n, 1, p))
+        qi, _ = requantize(i8, REQUANT)
+        qq, _ = requantize(q8, REQUANT)
+        acq = xm.Acquisition(job, code, qi, qq)
+        peaks, exps = acq.cell(acq.spectra(0), base)
+        strength = [max(val * 4.0 ** exps[c] for c2, pos, val, _ in peaks if c2 == c) for c in range(2)]
+        # The inverse transform is unnormalized, so a full peak is 2N * P*N times the 4-bit amplitude
+        expected = float(2 * n * p * n * AMPLITUDE / 8) ** 2
+        ratio = [value / expected for value in strength]
+        ok = ratio[1] > 0.5 and (ratio[0] < 0.05 if p > 1 else ratio[0] > 0.5)
+        print("data transition at channel-1 position N + N/2, P %d: strongest fused peak per channel %.3f and %.3f "
+              "of a full one" % (p, ratio[0], ratio[1]), flush=True)
+        if not ok:
+            failures.append("data transition at P %d: channel peaks %.3f and %.3f of a full one" % (p, *ratio))
+    return len(failures) == before
+
+
 def check_detection(log2p, log2k, log2n, folds, at_end, failures):
     """Clean signal at the window's first or last chip in bin -1: detected at the right phase and bin."""
     n, k, p = 1 << log2n, 1 << log2k, 1 << log2p
@@ -182,6 +239,8 @@ def main():
     check_layout(failures)
     check_rejections(failures)
     check_rate(failures)
+    check_decision(failures)
+    check_transition(failures)
     for config in CONFIGS[:2] if options.quick else CONFIGS:
         for at_end in (False, True):
             check_detection(*config, at_end, failures)
