@@ -79,12 +79,14 @@ def check_rejections(failures):
         ({"excise": 1, "exc_thr": 0x60, "log2n": 11, "log2p": 2, "step": 1}, 0),
         ({"excise": 1, "exc_thr": 0x60, "log2n": 12, "log2p": 1}, 0),
     ]
+    before = len(failures)
     for change, reason in cases:
         job = dict(base, **change)
         got = xm.check_job(job, code)
         if got != reason:
             failures.append("reason %d expected for %s, got %d" % (reason, change, got))
-    print("rejection reasons 7 and 17 to 20: %d cases, %s" % (len(cases), "fails" if failures else "ok"), flush=True)
+    print("rejection reasons 7 and 17 to 20: %d cases, %s" % (
+        len(cases), "fails" if len(failures) > before else "ok"), flush=True)
 
 
 def check_rate(failures):
@@ -94,12 +96,13 @@ def check_rate(failures):
         (12, 0, 0, 4, True, 40960), (12, 0, 0, 6, True, 57344),
         (12, 0, 1, 6, True, 65536), (12, 0, 2, 16, False, 229376), (12, 0, 2, 4, True, 65536),
     ]
+    before = len(failures)
     for log2n, log2k, log2p, steps, kept, cycles in cases:
         got = (xm.replica_kept(log2n, log2k, log2p, steps), xm.bin_cycles(log2n, log2k, log2p, steps))
         if got != (kept, cycles):
             failures.append("rate N %d K %d P %d S %d: expected %s, got %s" % (
                 1 << log2n, 1 << log2k, 1 << log2p, steps, (kept, cycles), got))
-    print("replica slots and cycles per bin: %s" % ("fails" if failures else "ok"), flush=True)
+    print("replica slots and cycles per bin: %s" % ("fails" if len(failures) > before else "ok"), flush=True)
 
 
 def check_decision(failures):
@@ -119,8 +122,7 @@ def check_decision(failures):
         peaks = [(c, pos, 1000 - 10 * number, True) for number, (c, pos) in enumerate(positions)]
         for p, expected in ((1, ns1), (2, nsp), (4, nsp)):
             _, ns = xm.cell_groups(peaks, [0, 0], n, k, folds, 1, p=p)
-            kept = [q for q in peaks]
-            float_ns = xf.agreement(kept, n, p)[0]
+            float_ns = xf.agreement(peaks, n, p)[0]
             if ns != expected:
                 failures.append("Ns of %s at P %d: expected %d, got %d" % (positions, p, expected, ns))
             if all(pos % n == positions[0][1] % n for _, pos in positions) and float_ns != expected:
@@ -135,7 +137,6 @@ def check_transition(failures):
     n = 1 << log2n
     d = n // 2
     code = CodeConfig()
-    before = len(failures)
     for log2p in (0, 1):
         p = 1 << log2p
         job = fold_job(log2p, 0, log2n, folds, 40000)
@@ -156,7 +157,6 @@ def check_transition(failures):
               "of a full one" % (p, ratio[0], ratio[1]), flush=True)
         if not ok:
             failures.append("data transition at P %d: channel peaks %.3f and %.3f of a full one" % (p, *ratio))
-    return len(failures) == before
 
 
 def check_detection(log2p, log2k, log2n, folds, at_end, failures):
