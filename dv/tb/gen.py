@@ -9,7 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from xt_code import CodeConfig  # noqa: E402
-from xt_ingress import capture_length, capture_time, requantize  # noqa: E402
+from xt_ingress import capture_time, requantize  # noqa: E402
 from xt_model import (Acquisition, check_job, coverage, correlate, elapsed, fold_factor, search_rate,  # noqa: E402
                       wipe_stream)
 from xt_signal import Segment, SignalConfig, generate, stream, write_stream  # noqa: E402
@@ -41,13 +41,12 @@ def parse_plusargs(words):
     return args
 
 
-def base_job(log2n=12, folds=8, log2k=0, nth=2, log2p=0):
-    """Job of one step over the coverage C(F, Nth, P), with the Doppler step 1/(2*P*N*K) of rule F1."""
+def base_job(log2n=12, folds=8, log2k=0, nth=2):
     n = 1 << log2n
-    return {"link": 0, "log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "handoff": 0, "log2p": log2p,
-            "step": coverage(folds, nth, log2n, log2p), "win_start": 0, "span": coverage(folds, nth, log2n, log2p),
-            "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * (1 << (log2k + log2p))), "bins": 1,
-            "excl": n // 64, "peak_thr": 0, "conf_thr": 0, "budget": 0}
+    return {"link": 0, "log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "handoff": 0,
+            "step": coverage(folds, nth, log2n), "win_start": 0, "span": coverage(folds, nth, log2n),
+            "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * (1 << log2k)), "bins": 1, "excl": n // 64,
+            "peak_thr": 0, "conf_thr": 0, "budget": 0}
 
 
 class Case:
@@ -110,19 +109,6 @@ def poly_case(name, log2k, log2n, folds, nth, d, segment, sub, seed, **kw):
     base = window + (n if nth <= 3 else 0)
     phase = (base + segment * n - d) % code.length + sub / float(k)
     return Case(name, job, code, phase, window=window, seed=seed, **kw)
-
-
-def fold_case(name, log2p, log2k, log2n, folds, nth, d, segment, sub, seed, **kw):
-    """Signal at fold factor P = 2^log2p: segment j, position d and sub samples past the chip edge.
-
-    The true phase is p_0 + j*N - d with p_0 = W + N the base of the job's
-    single step; j from 0 to F - 2P - 1 lies in the step's window.
-    """
-    case = poly_case(name, log2k, log2n, folds, nth, d, segment, sub, seed, **kw)
-    job = base_job(log2n, folds, log2k, nth, log2p)
-    job["peak_thr"] = case.job["peak_thr"]
-    case.job = job
-    return case
 
 
 def fold_flip(log2n, log2k, log2p, chan, position):
@@ -369,8 +355,7 @@ def expected_conf(case, qi, qq):
     n, k, p = 1 << job["log2n"], 1 << job["log2k"], fold_factor(job)
     di, dq = wipe_stream(qi, qq, 0, n, k, p)
     sigma = float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2) / 2.0))
-    # A wrong phase gives about 1.25*sqrt(N*K)*sigma per sub-block, 2*(P+1) sub-blocks
-    noise = 2.5 * (p + 1) * np.sqrt(n * k) * sigma
+    noise = 5.0 * np.sqrt(n * k) * sigma
     if not case.signal:
         return int(job["conf_thr"] or 9 * noise)
     true_metric = correlate(*wipe_stream(qi, qq, int(round(case.fcw * 2 ** 32)) & 0xFFFFFFFF, n, k, p), case.code,
@@ -391,9 +376,8 @@ def main():
         return 0
     case = build_case(args.get("case", "worked"), options.seed, args)
     job = case.job
-    job.setdefault("log2p", 0)
-    n, k, p = 1 << job["log2n"], 1 << job["log2k"], fold_factor(job)
-    capture_len = capture_length(n, k, p)
+    n, k = 1 << job["log2n"], 1 << job["log2k"]
+    capture_len = 4 * n * k
     cap_time = IDLE
     # Move the window back from the capture time to the reference time
     job["ref_time"] = case.ref_time
@@ -415,8 +399,8 @@ def main():
     if job["conf_thr"] == 0:
         job["conf_thr"] = expected_conf(case, qi, qq)
     reason = check_job(job, case.code)
-    print("case %s seed %d: N %d F %d K %d P %d Nth %d L %d step %d span %d bins %d phase %d reason %d" % (
-        case.name, options.seed, n, job["folds"], k, p, job["nth"], case.code.length, job["step"], job["span"],
+    print("case %s seed %d: N %d F %d K %d Nth %d L %d step %d span %d bins %d phase %d reason %d" % (
+        case.name, options.seed, n, job["folds"], k, job["nth"], case.code.length, job["step"], job["span"],
         job["bins"], case.phase, reason))
     print("job: ref_time %d win_start %d, taps 0x%x degree %d excl %d peak_thr %d center_fcw 0x%08x step_fcw 0x%08x conf_thr %d; "
           "signal: %.1f dB, %.6f cycles per sample, flips %s" % (
@@ -427,7 +411,7 @@ def main():
         print("model: %d steps, replica %s (%d slots), %d cycles and %d chips per bin" % (
             rate["steps"], "kept" if rate["kept"] else "recomputed", rate["slots"], rate["cycles"], rate["chips"]))
     acq = Acquisition(job, case.code, qi, qq, cap_time)
-    if reason != 0 and job["log2p"] > 0:
+    if reason != 0 and job.get("log2p", 0) > 0:
         # A fold factor outside its rules has no defined search
         result = {"state": 7, "visited": 0}
     else:
@@ -454,7 +438,7 @@ def main():
               (0x100 + 16 * link + 8, case.code.init), (0x100 + 16 * link + 12, case.code.length),
               (0x010, REQUANT),
               (0x200, link | (job["log2n"] << 4) | (job["folds"] << 8) | (job["log2k"] << 16) | (job["nth"] << 20)
-               | (job["handoff"] << 24) | (job["log2p"] << 25)),
+               | (job["handoff"] << 24)),
               (0x204, job["step"]), (0x208, job["win_start"]), (0x20C, job["span"]),
               (0x210, job["ref_time"] & 0xFFFFFFFF), (0x214, job["ref_time"] >> 32),
               (0x218, job["center_fcw"]), (0x21C, job["step_fcw"]), (0x220, job["bins"]), (0x224, job["excl"]),
