@@ -106,6 +106,7 @@ gates:
 loss:
 	$(PYTHON) dv/model/loss_study.py loss --trials 1000 --low -19 --high -13 --step 0.5
 	$(PYTHON) dv/model/loss_study.py excision --trials 1000 --low -17 --high -9 --step 1
+	$(PYTHON) dv/model/fold_study.py loss --trials 1000 --processes $(JOBS)
 
 sweep:
 	$(PYTHON) dv/model/loss_study.py sweep --cases 200
