@@ -19,6 +19,7 @@ xt user guide
    units/xt_trk
    units/xt_csr
    verification
+   folding
    coverage
    formal
    design_review

@@ -438,17 +438,23 @@ def spec_false_alarms(path):
     """False-alarm figures of the specification: {(P, Nth, T): percent} from its table."""
     figures = {}
     with open(path) as handle:
-        lines = handle.read().split("False alarms", 1)[-1].splitlines()
+        text = handle.read()
+    if "\nFalse alarms\n" not in text:
+        raise SystemExit("%s has no section False alarms" % path)
+    lines = text.split("\nFalse alarms\n", 1)[1].splitlines()[1:]
     cells = []
     for line in lines:
         text = line.strip()
+        # Stop at the next section
+        if text and set(text) == {"-"}:
+            break
         if text.startswith("* - "):
             cells = [text[4:]]
         elif text.startswith("- ") and cells:
             cells.append(text[2:])
             if len(cells) == 4:
                 try:
-                    figures[(int(cells[0]), int(cells[1]), int(cells[2], 16))] = float(cells[3].split()[0])
+                    figures[(int(cells[0]), int(cells[1]), int(cells[2].strip("`"), 16))] = float(cells[3].split()[0])
                 except ValueError:
                     pass
     return figures
@@ -479,9 +485,9 @@ def run_false_alarm(options):
     failed = False
     print("channel frames whose two peaks lie N apart (F2): " + ", ".join(
         "P %d %.2f %%" % (fold, 100.0 * pairs[fold] / (2 * total)) for fold in options.folds))
-    print("candidate cells per cell (a verified group before the time-domain check), 95 %% interval; "
-          "specification at 99 %%")
-    print("  P  Nth  T       rate      95 %% interval       without the member rule  specification")
+    print("candidate cells per cell (a verified group before the time-domain check), 95 % interval; "
+          "specification at 99 %")
+    print("  P  Nth  T       rate      95 % interval       without the member rule  specification")
     for (fold, threshold, nth), (rule, plain) in sorted(hits.items(), key=lambda item: (item[0][0], item[0][2],
                                                                                            item[0][1])):
         low, high = wilson(rule, total, 1.96)

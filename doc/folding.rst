@@ -1,0 +1,266 @@
+Input folding performance
+=========================
+
+A job with fold factor ``P`` of 2 or 4 sums ``P`` overlapping windows of
+``2N`` samples of each channel in the fused product, so the correlation
+peak adds ``P*N*K`` consecutive samples coherently while the noise of the
+windows adds in power. This page gives what that buys and what it costs, as
+measured on the two models of ``dv/model``: the detection gain and the
+implementation loss, the loss against the Doppler step and the Doppler
+rate, the code Doppler over the longer capture, the false-alarm rate per
+cell, and the limit set by data transitions. Every figure names the command
+that measured it. The studies run outside the test suite, and ``make ci``
+runs none of them.
+
+All figures are for ``N`` = 4,096, ``K`` = 1, ``F`` = 10, ``REQUANT`` 3,
+the exclusion window ``N/64`` and the code of 131,071 chips, with the signal
+inside the cell's coverage of ``(F - 2P)*N`` chips at a random segment and
+lag. The floating-point model folds the same windows of the unquantized
+input. Detection means that the first verified group of the cell gives a
+winner within one chip of the code phase at the capture start.
+
+Detection gain and implementation loss
+--------------------------------------
+
+The job's Doppler step is ``1/(2*P*N*K)`` cycles per sample, as the
+specification requires of a folded job, so the bin edge lies
+``1/(4*P*N*K)`` from the bin's carrier. The loss study runs one cell of both
+models with the signal at the bin centre and at the bin edge, 1,000 seeded
+trials per SNR point in 0.5 dB steps, and finds the SNR per sample at which
+Pd reaches 0.9 at ``Nth`` = 2 (``python3 dv/model/fold_study.py loss
+--trials 1000``, the last part of ``make loss``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - Bin
+     - Bit-exact
+     - Floating point
+     - Implementation loss (target 0.5 dB)
+     - Gain over ``P`` = 1, bit-exact (floating point)
+   * - 1
+     - centre
+     - -15.54 dB
+     - -15.61 dB
+     - 0.06 dB
+     -
+   * - 1
+     - edge
+     - -13.24 dB
+     - -13.36 dB
+     - 0.12 dB
+     -
+   * - 2
+     - centre
+     - -17.61 dB
+     - -17.74 dB
+     - 0.12 dB
+     - 2.07 dB (2.13 dB)
+   * - 2
+     - edge
+     - -16.42 dB
+     - -16.47 dB
+     - 0.05 dB
+     - 3.18 dB (3.11 dB)
+   * - 4
+     - centre
+     - -20.27 dB
+     - -20.37 dB
+     - 0.11 dB
+     - 4.72 dB (4.77 dB)
+   * - 4
+     - edge
+     - -19.40 dB
+     - -19.50 dB
+     - 0.11 dB
+     - 6.16 dB (6.15 dB)
+
+The implementation loss is within the 0.5 dB target at every ``P`` and at
+both ends of the bin. At the bin centre folding gains about 2.1 dB at
+``P`` = 2 and 4.7 dB at ``P`` = 4, less than the ``10*log10(P)`` of the
+peak alone, and the bin edge costs 2.30 dB at ``P`` = 1 against 1.19 dB at
+``P`` = 2 and 0.87 dB at ``P`` = 4, so the gain at the edge is larger. The
+bin's carrier word is 0 in these runs, so the rotator's table is not part
+of the loss. The ``P`` = 1 rows come from other seeds than the release's
+loss figure (0.11 dB, first part of ``make loss``).
+
+Doppler step and Doppler rate
+-----------------------------
+
+XXDOPPLER
+
+Code Doppler
+------------
+
+XXCODE
+
+False alarms
+------------
+
+On noise alone the windows of a channel overlap by ``N``, so lags ``d`` and
+``d + N`` of one channel share ``P - 1`` blocks through the same replica
+chips, and a channel's two kept peaks often lie exactly ``N`` apart. The
+false-alarm study runs one noise-only cell per capture on the bit-exact
+model (a random replica base and a random bin word) and counts the cells
+that are candidates, that is, that hold a verified group before the
+time-domain check. It reads each cell at ``JOB_PEAK_THR`` 0 and at peak to
+mean ratios of 10, 12 and 16, and gives each rate with its 95 % Wilson
+interval, 2,000 cells at each ``P`` (``python3 dv/model/fold_study.py
+falsealarm --trials 2000``). The last column counts the same cells with a
+channel's two peaks ``N`` apart as two members, as at ``P`` = 1. A
+channel's two peaks lay ``N`` apart (within one position) in 0.07 % of the
+channel frames at ``P`` = 1, 0.88 % at ``P`` = 2 and 6.80 % at ``P`` = 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - ``Nth``
+     - ``JOB_PEAK_THR``
+     - Candidates per cell
+     - 95 % interval
+     - Peaks ``N`` apart as two members
+   * - 1
+     - 1
+     - ``0x0A00``
+     - 52.85 %
+     - 50.66 to 55.03 %
+     - 52.85 %
+   * - 1
+     - 1
+     - ``0x0C00``
+     - 9.35 %
+     - 8.15 to 10.71 %
+     - 9.35 %
+   * - 1
+     - 1
+     - ``0x1000``
+     - 0.20 %
+     - 0.08 to 0.51 %
+     - 0.20 %
+   * - 1
+     - 2
+     - ``0x0000``
+     - 0.55 %
+     - 0.31 to 0.98 %
+     - 0.55 %
+   * - 1
+     - 2
+     - ``0x0A00``
+     - 0.05 %
+     - 0.01 to 0.28 %
+     - 0.05 %
+   * - 1
+     - 2
+     - ``0x0C00``
+     - 0.00 %
+     - 0.00 to 0.19 %
+     - 0.00 %
+   * - 1
+     - 2
+     - ``0x1000``
+     - 0.00 %
+     - 0.00 to 0.19 %
+     - 0.00 %
+   * - 2
+     - 1
+     - ``0x0A00``
+     - 50.70 %
+     - 48.51 to 52.89 %
+     - 50.70 %
+   * - 2
+     - 1
+     - ``0x0C00``
+     - 8.95 %
+     - 7.78 to 10.28 %
+     - 8.95 %
+   * - 2
+     - 1
+     - ``0x1000``
+     - 0.20 %
+     - 0.08 to 0.51 %
+     - 0.20 %
+   * - 2
+     - 2
+     - ``0x0000``
+     - 0.15 %
+     - 0.05 to 0.44 %
+     - 1.90 %
+   * - 2
+     - 2
+     - ``0x0A00``
+     - 0.00 %
+     - 0.00 to 0.19 %
+     - 0.20 %
+   * - 2
+     - 2
+     - ``0x0C00``
+     - 0.00 %
+     - 0.00 to 0.19 %
+     - 0.00 %
+   * - 2
+     - 2
+     - ``0x1000``
+     - 0.00 %
+     - 0.00 to 0.19 %
+     - 0.00 %
+   * - 4
+     - 1
+     - ``0x0A00``
+     - 51.00 %
+     - 48.81 to 53.19 %
+     - 51.00 %
+   * - 4
+     - 1
+     - ``0x0C00``
+     - 9.20 %
+     - 8.01 to 10.55 %
+     - 9.20 %
+   * - 4
+     - 1
+     - ``0x1000``
+     - 0.10 %
+     - 0.03 to 0.36 %
+     - 0.10 %
+   * - 4
+     - 2
+     - ``0x0000``
+     - 0.20 %
+     - 0.08 to 0.51 %
+     - 13.15 %
+   * - 4
+     - 2
+     - ``0x0A00``
+     - 0.00 %
+     - 0.00 to 0.19 %
+     - 3.15 %
+   * - 4
+     - 2
+     - ``0x0C00``
+     - 0.00 %
+     - 0.00 to 0.19 %
+     - 0.25 %
+   * - 4
+     - 2
+     - ``0x1000``
+     - 0.00 %
+     - 0.00 to 0.19 %
+     - 0.00 %
+
+With the member rule, ``Nth`` = 2 at ``JOB_PEAK_THR`` 0 gives 0.15 % at
+``P`` = 2 and 0.20 % at ``P`` = 4, against 0.55 % at ``P`` = 1, where
+without it the rate would be 1.90 % and 13.15 %. At ``Nth`` = 1 the rate is
+set by the threshold alone and is the same at every ``P`` within its
+interval. A rate of 0.00 % means none in 2,000 cells, which bounds it below
+0.19 % at 95 %. The time-domain check with ``JOB_CONF_THR`` follows every
+candidate and is not part of these rates.
+
+The same command with ``--spec doc/folding.rst`` reads this table and
+checks each figure against the 99 % interval of its own run, and it fails
+on a figure outside it or missing.
+
+Data transitions
+----------------
+
+XXDATA
