@@ -88,7 +88,199 @@ loss figure (0.11 dB, first part of ``make loss``).
 Doppler step and Doppler rate
 -----------------------------
 
-XXDOPPLER
+The fused peak of a folded job adds ``P*N*K`` consecutive samples, so a
+carrier residual turns ``P`` times as far over it as at ``P`` = 1. The
+table gives the loss of the fused peak power, noise-free, on the
+floating-point model, as the mean over 16 random code phases, lags and
+carrier phases of both channels' largest peaks against the same signal at
+no offset (``python3 dv/model/fold_study.py doppler``). The residual is the
+signal's offset from the bin's carrier at the middle of the capture, and
+the rate is its change in cycles per sample per sample. The drift is the
+change of frequency over the whole capture of ``2*(P+1)*N*K`` samples, in
+steps of ``1/(2*P*N*K)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - Step
+     - Residual
+     - Rate
+     - Drift (steps)
+     - Peak loss
+   * - 1
+     - ``1/(2PNK)``
+     - centre
+     - 0
+     - 0.00
+     - 0.00 dB
+   * - 1
+     - ``1/(2PNK)``
+     - edge
+     - 0
+     - 0.00
+     - 1.08 dB
+   * - 1
+     - ``1/(2PNK)``
+     - centre
+     - 2.5e-10
+     - 0.03
+     - 0.00 dB
+   * - 1
+     - ``1/(2PNK)``
+     - edge
+     - 2.5e-10
+     - 0.03
+     - 1.08 dB
+   * - 1
+     - ``1/(2PNK)``
+     - centre
+     - 1.0e-09
+     - 0.13
+     - 0.01 dB
+   * - 1
+     - ``1/(2PNK)``
+     - edge
+     - 1.0e-09
+     - 0.13
+     - 1.09 dB
+   * - 1
+     - ``1/(2PNK)``
+     - centre
+     - 4.0e-09
+     - 0.54
+     - 0.16 dB
+   * - 1
+     - ``1/(2PNK)``
+     - edge
+     - 4.0e-09
+     - 0.54
+     - 1.15 dB
+   * - 2
+     - ``1/(2PNK)``
+     - centre
+     - 0
+     - 0.00
+     - 0.00 dB
+   * - 2
+     - ``1/(2PNK)``
+     - edge
+     - 0
+     - 0.00
+     - 0.96 dB
+   * - 2
+     - ``1/(2NK)``
+     - edge
+     - 0
+     - 0.00
+     - 3.95 dB
+   * - 2
+     - ``1/(2PNK)``
+     - centre
+     - 2.5e-10
+     - 0.10
+     - 0.00 dB
+   * - 2
+     - ``1/(2PNK)``
+     - edge
+     - 2.5e-10
+     - 0.10
+     - 0.96 dB
+   * - 2
+     - ``1/(2PNK)``
+     - centre
+     - 1.0e-09
+     - 0.40
+     - 0.05 dB
+   * - 2
+     - ``1/(2PNK)``
+     - edge
+     - 1.0e-09
+     - 0.40
+     - 0.99 dB
+   * - 2
+     - ``1/(2PNK)``
+     - centre
+     - 4.0e-09
+     - 1.61
+     - 0.61 dB
+   * - 2
+     - ``1/(2PNK)``
+     - edge
+     - 4.0e-09
+     - 1.61
+     - 1.35 dB
+   * - 4
+     - ``1/(2PNK)``
+     - centre
+     - 0
+     - 0.00
+     - 0.00 dB
+   * - 4
+     - ``1/(2PNK)``
+     - edge
+     - 0
+     - 0.00
+     - 0.93 dB
+   * - 4
+     - ``1/(2NK)``
+     - edge
+     - 0
+     - 0.00
+     - 19.72 dB
+   * - 4
+     - ``1/(2PNK)``
+     - centre
+     - 2.5e-10
+     - 0.34
+     - 0.03 dB
+   * - 4
+     - ``1/(2PNK)``
+     - edge
+     - 2.5e-10
+     - 0.34
+     - 0.95 dB
+   * - 4
+     - ``1/(2PNK)``
+     - centre
+     - 1.0e-09
+     - 1.34
+     - 0.42 dB
+   * - 4
+     - ``1/(2PNK)``
+     - edge
+     - 1.0e-09
+     - 1.34
+     - 1.20 dB
+   * - 4
+     - ``1/(2PNK)``
+     - centre
+     - 4.0e-09
+     - 5.37
+     - 5.73 dB
+   * - 4
+     - ``1/(2PNK)``
+     - edge
+     - 4.0e-09
+     - 5.37
+     - 4.66 dB
+
+With the step of the rule the bin edge costs the fused peak 0.9 to 1.1 dB
+at every ``P``. With the step of ``P`` = 1 the edge costs 3.95 dB at
+``P`` = 2 and 19.7 dB at ``P`` = 4, where the residual turns a whole cycle
+over the fused span and the peak cancels. The same comparison on the
+detection rate (floating-point model, ``Nth`` = 2, 500 trials per point,
+``python3 dv/model/fold_study.py doppler --trials 500``) puts Pd 0.9 at the
+bin edge at -16.47 dB (``P`` = 2) and -19.30 dB (``P`` = 4) with the step
+of the rule, and at -13.23 dB at ``P`` = 2 with the step of ``P`` = 1,
+which is no better than ``P`` = 1 at its own bin edge (-13.36 dB, above).
+At ``P`` = 4 with the step of ``P`` = 1 no trial detected at the bin edge
+from -23 to -13 dB. A Doppler rate of ``1e-9`` cycles per sample per
+sample adds at most 0.42 dB (``P`` = 4, bin centre) to the loss of the same
+residual without it. At ``4e-9`` the frequency moves by 5.4 steps over a
+capture at ``P`` = 4 and the peak loses 4.7 to 5.7 dB, against 0.6 to
+1.4 dB at ``P`` = 2, so a signal whose frequency changes that fast over one
+capture needs a smaller ``P``.
 
 Code Doppler
 ------------
