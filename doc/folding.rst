@@ -285,7 +285,54 @@ capture needs a smaller ``P``.
 Code Doppler
 ------------
 
-XXCODE
+The fractional Doppler ``epsilon`` moves the code against the sample grid by
+``epsilon`` samples per sample, so over the ``(P+1)*N*K`` samples of one
+channel it moves by ``(P+1)*N*K*epsilon`` samples, and channel 2, which
+starts ``(P+1)*N*K`` samples after channel 1, sees its peaks that far from
+channel 1's. At ``|epsilon|`` = ``2^-12`` that is 2, 3 and 5 samples at
+``N*K`` = 4,096 and ``P`` = 1, 2 and 4, and at the largest ``N*K`` of each
+``P`` (16,384, 8,192 and 4,096) 8, 6 and 5 samples. Within the fused span
+of ``P*N*K`` samples the windows also see the code at different lags, so
+the fold smears the peak over ``P*N*K*epsilon`` samples. Code-Doppler
+compensation removes both effects. Without it, the floating-point model at
+``epsilon`` = ``2^-12`` gives (``python3 dv/model/fold_study.py
+codedoppler --trials 500``, noise-free figures over 16 draws, detection
+counted when the winner lies within a chip of the code phase anywhere over
+the capture):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - Code moves over a channel
+     - Fused peak loss, noise-free
+     - Channels' strongest peaks apart
+     - Noise-free cell, ``Nth`` = 2
+     - Pd at ``Nth`` = 2, without and with ``epsilon``
+   * - 1
+     - 2 samples
+     - 2.30 dB
+     - 2 chips
+     - detected
+     - 0.930 and 0.258 at -15.5 dB, 1.000 and 0.714 at -12.5 dB
+   * - 2
+     - 3 samples
+     - 5.87 dB
+     - 3 chips
+     - no candidate
+     - 0.906 and 0.004 at -17.5 dB, 1.000 and 0.024 at -14.5 dB
+   * - 4
+     - 5 samples
+     - 11.21 dB
+     - 6 chips
+     - no candidate
+     - 0.918 and 0.000 at -20.0 dB, 1.000 and 0.000 at -17.0 dB
+
+The channels' peaks then lie more than one chip apart, and at ``P`` above 1
+a channel's own two peaks count once, so ``Nth`` = 2 finds no candidate at
+the stated limit of ``epsilon`` without compensation. At ``Nth`` = 1 the
+noise-free cell is still detected at every ``P``. At ``P`` = 1 the
+agreement of a channel's own two peaks still makes candidates.
 
 False alarms
 ------------
@@ -455,4 +502,48 @@ on a figure outside it or missing.
 Data transitions
 ----------------
 
-XXDATA
+Folding at ``P`` above 1 is specified for spans of ``2*(P+1)*N*K`` samples
+without a data transition, a pilot or data removed before the block. A sign
+change between the stretches that two windows add cancels part of the fold.
+The worst case of the design review was run on the floating-point model at
+``P`` = 2: code lag ``d`` = ``N/2`` (2,048), sign change at channel 1
+sample ``N + d`` (6,144), and the same at ``P`` = 1 and 4 for comparison
+(``python3 dv/model/fold_study.py transition --trials 500``). The magnitudes
+are relative to channel 1's fused peak without the transition, and Pd is
+at ``Nth`` = 2 with the lag fixed at ``N/2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``P``
+     - Channel 1 at ``d``
+     - Channel 1 at ``d + N``
+     - Channel 2 at ``d``
+     - Noise-free cell, ``Nth`` = 2 (``Nth`` = 1)
+     - Pd at ``Nth`` = 2, without and with the transition
+   * - 1
+     - 1.000
+     - 0.017
+     - 1.070
+     - detected (detected)
+     - 0.914 and 0.772 at -15.5 dB, 1.000 and 1.000 at -12.5 dB
+   * - 2
+     - 0.006
+     - 0.055
+     - 1.037
+     - no candidate (detected)
+     - 0.900 and 0.004 at -17.5 dB, 1.000 and 0.004 at -14.5 dB
+   * - 4
+     - 0.511
+     - 0.526
+     - 1.001
+     - detected (detected)
+     - 0.922 and 0.260 at -20.0 dB, 1.000 and 0.730 at -17.0 dB
+
+At ``P`` = 2 channel 1 shows no peak, as the stated outcome says: the cell
+is missed in channel 1, and with ``Nth`` = 2, which needs both channels at
+``P`` above 1, the cell is not a candidate at any SNR. Channel 2 is
+untouched, so ``Nth`` = 1 still detects it. At ``P`` = 1 the same
+transition falls outside the stretch that the peak at ``d`` adds, and the
+cell is detected. At ``P`` = 4 this position halves channel 1's peaks, and
+its own worst position was not run.
