@@ -71,6 +71,10 @@ Models
        window.
    * - ``dv/model/loss_study.py``
      - Implementation loss study and parameter sweep (see below).
+   * - ``dv/model/fold_study.py``
+     - Input folding studies: loss and gain at each fold factor, Doppler
+       step and rate, code Doppler, false alarms and data transitions
+       (see below).
 
 The replica frame is the integer folded sum ``r(n)`` (between ``-F`` and
 ``F``) as the real part, zero imaginary part and upper half, with exponent
@@ -1119,3 +1123,10 @@ Studies
   across N, F, Nth, K and codes at -5 dB with the bit-exact model, prints
   every miss with its parameters and seed, and reports the share of
   correct phase and bin against the 95 % target.
+* ``python3 dv/model/fold_study.py loss --trials 1000`` (the last part of
+  ``make loss``) gives the SNR at Pd 0.9 of both models at ``P`` = 1, 2
+  and 4 with the signal at the centre and at the edge of a bin of
+  ``1/(2*P*N*K)``, the loss against the 0.5 dB target and the gain over
+  ``P`` = 1. Its other studies (``falsealarm``, ``doppler``,
+  ``codedoppler``, ``transition``) and their figures are on the page
+  "Input folding performance".
