@@ -496,14 +496,18 @@ interval. A rate of 0.00 % means none in 2,000 cells, which bounds it below
 candidate and is not part of these rates.
 
 The same command with ``--spec doc/folding.rst`` reads this table and
-checks each figure against the 99 % interval of its own run, and it fails
-on a figure outside it or missing.
+checks each figure against the 99 % Wilson interval of its own run, and it
+fails on a figure outside it or missing. A run with other seeds
+(``--first-seed 500000``, 2,000 cells at each ``P``) agreed with every
+figure. With 2,000 cells the check can only tell a figure of 0 from one of
+about 0.3 % or more.
 
 Data transitions
 ----------------
 
 Folding at ``P`` above 1 is specified for spans of ``2*(P+1)*N*K`` samples
-without a data transition, a pilot or data removed before the block. A sign
+without a data transition, which holds for a pilot or for data removed
+before the block. A sign
 change between the stretches that two windows add cancels part of the fold.
 The worst case of the design review was run on the floating-point model at
 ``P`` = 2: code lag ``d`` = ``N/2`` (2,048), sign change at channel 1
