@@ -290,7 +290,7 @@
 `define XT_CTX_SKIPPED      465:458
 
 // Handoff command
-`define XT_HO_W           202
+`define XT_HO_W           204
 `define XT_HO_LINK         2:0
 `define XT_HO_LOG2N        6:3
 `define XT_HO_LOG2K        8:7
@@ -299,6 +299,7 @@
 `define XT_HO_FCW          73:42
 `define XT_HO_TIME         121:74
 `define XT_HO_CFG          201:122
+`define XT_HO_LOG2P        203:202
 
 // Committed tracking settings of one link
 `define XT_TRK_CFG_W      164

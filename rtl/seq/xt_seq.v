@@ -26,6 +26,7 @@ module xt_seq (
     output wire [              `XT_LINK_W-1:0] cap_link,
     output wire [             `XT_LOG2N_W-1:0] cap_log2n,
     output wire [             `XT_LOG2K_W-1:0] cap_log2k,
+    output wire [             `XT_LOG2P_W-1:0] cap_log2p,
     output wire                                cap_abort,
     input  wire                                cap_start,
     input  wire [              `XT_TIME_W-1:0] cap_time,
@@ -44,6 +45,7 @@ module xt_seq (
     output wire [                         2:0] m_flush,
     output wire [               `XT_JOB_W-1:0] job_active,
     output wire [          `XT_CODE_CFG_W-1:0] code_cfg_active,
+    output wire [             `XT_LOG2P_W-1:0] cfg_log2p,
     // engine and writer
     input  wire                                s_fr_valid,
     input  wire                                s_fr_last,
@@ -109,6 +111,7 @@ module xt_seq (
   wire [`XT_LINK_W-1:0] link = job_reg[`XT_JOB_LINK];
   wire [`XT_LOG2N_W-1:0] log2n = job_reg[`XT_JOB_LOG2N];
   wire [`XT_LOG2K_W-1:0] log2k = job_reg[`XT_JOB_LOG2K];
+  wire [`XT_LOG2P_W-1:0] log2p = job_reg[`XT_JOB_LOG2P];
   wire [CW-1:0] step = job_reg[`XT_JOB_STEP];
   wire [CW-1:0] span = job_reg[`XT_JOB_WIN_SPAN];
   wire [7:0] bin_count = job_reg[`XT_JOB_BINS];
@@ -166,7 +169,7 @@ module xt_seq (
   wire [CW-1:0] base_offset;
   wire [CW-1:0] window_start;
   wire kept;
-  wire [2:0] slots;
+  wire [3:0] slots;
 
   xt_seq_setup u_setup (
       .clk(clk),
@@ -266,15 +269,15 @@ module xt_seq (
   wire x_go_valid;
   wire [`XT_KIND_W-1:0] x_go_kind;
   wire x_go_chan;
-  wire [1:0] x_go_phase;
+  wire [1:0] x_go_term;
   wire [2:0] x_go_slot;
   wire x_end_valid;
   wire [`XT_KIND_W-1:0] x_end_kind;
   wire x_end_chan;
   wire [2:0] x_end_slot;
   wire [7:0] x_ready;
-  wire [6:0] slot_ready;
-  wire [7*16-1:0] slot_tag;
+  wire [7:0] slot_ready;
+  wire [8*16-1:0] slot_tag;
   wire input_idle;
   wire drained;
   wire walk_done;
@@ -293,6 +296,7 @@ module xt_seq (
       .start_cell(cursor_cell),
       .log2n(log2n),
       .log2k(log2k),
+      .log2p(log2p),
       .link(link),
       .kept(kept),
       .length(length),
@@ -321,7 +325,7 @@ module xt_seq (
       .go_valid(x_go_valid),
       .go_kind(x_go_kind),
       .go_chan(x_go_chan),
-      .go_phase(x_go_phase),
+      .go_term(x_go_term),
       .go_slot(x_go_slot),
       .end_valid(x_end_valid),
       .end_kind(x_end_kind),
@@ -395,6 +399,7 @@ module xt_seq (
       .rst_n(rst_n),
       .log2n(log2n),
       .log2k(log2k),
+      .log2p(log2p),
       .kept(kept),
       .slots(slots),
       .capture_use0(capture_use0),
@@ -406,7 +411,7 @@ module xt_seq (
       .go_valid(x_go_valid),
       .go_kind(x_go_kind),
       .go_chan(x_go_chan),
-      .go_phase(x_go_phase),
+      .go_term(x_go_term),
       .go_slot(x_go_slot),
       .end_valid(x_end_valid),
       .end_kind(x_end_kind),
@@ -512,6 +517,8 @@ module xt_seq (
   assign cap_link = link;
   assign cap_log2n = log2n;
   assign cap_log2k = log2k;
+  assign cap_log2p = log2p;
+  assign cfg_log2p = log2p;
   assign engine_busy = (state_reg > S_ARMED) || !drained;
 
 endmodule

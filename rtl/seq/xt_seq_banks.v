@@ -8,8 +8,9 @@ module xt_seq_banks #(
     input  wire                            rst_n,
     input  wire [         `XT_LOG2N_W-1:0] log2n,
     input  wire [         `XT_LOG2K_W-1:0] log2k,
+    input  wire [         `XT_LOG2P_W-1:0] log2p,
     input  wire                            kept,
-    input  wire [                     2:0] slots,
+    input  wire [                     3:0] slots,
     input  wire [                     1:0] capture_use0,
     input  wire [                     1:0] capture_use1,
     input  wire                            buffers_on,
@@ -21,7 +22,7 @@ module xt_seq_banks #(
     input  wire                            go_valid,
     input  wire [          `XT_KIND_W-1:0] go_kind,
     input  wire                            go_chan,
-    input  wire [                     1:0] go_phase,
+    input  wire [                     1:0] go_term,
     input  wire [                     2:0] go_slot,
     // frame input finished
     input  wire                            end_valid,
@@ -33,14 +34,14 @@ module xt_seq_banks #(
     input  wire [          `XT_DESC_W-1:0] s_done_desc,
     // buffer state
     output reg  [                     7:0] x_ready,
-    output reg  [                     6:0] slot_ready,
-    output wire [                7*16-1:0] slot_tag,
+    output reg  [                     7:0] slot_ready,
+    output wire [                8*16-1:0] slot_tag,
     output reg  [`XT_BANKS*`XT_PORT_W-1:0] bank_owner,
     output reg                             banks_free
 );
 
   localparam XBUF = 8;
-  localparam SBUF = 7;
+  localparam SBUF = 8;
   localparam NBUF = XBUF + SBUF;
   localparam LANE_BANKS = `XT_LANE_BANKS;
 
@@ -59,18 +60,22 @@ module xt_seq_banks #(
   reg [15:0] tag_reg[0:SBUF-1];
 
   wire wide = (log2n == 4'd13);
-  wire [3:0] k_mask = (log2k == 2'd0) ? 4'b0001 : (log2k == 2'd1) ? 4'b0011 : 4'b1111;
+  wire folded = (log2p != 2'd0);
+  wire [2:0] log2kp = {1'b0, log2k} + {1'b0, log2p};
+  wire [3:0] term_mask = (log2kp == 3'd0) ? 4'b0001 : (log2kp == 3'd1) ? 4'b0011 : 4'b1111;
 
   // Decode the written frame
   wire [`XT_KIND_W-1:0] done_kind = s_done_desc[`XT_DESC_KIND];
   wire [15:0] done_step = s_done_desc[`XT_DESC_STEP];
+  wire [1:0] done_window = s_done_desc[`XT_DESC_WINDOW] << log2k;
+  wire [1:0] done_term = s_done_desc[`XT_DESC_PHASE] | done_window;
   wire [3:0] done_index = (done_kind == `XT_KIND_H) ?
       (4'd8 + (kept ? {1'b0, done_step[2:0]} : {3'd0, done_step[0]})) :
-      {1'b0, s_done_desc[`XT_DESC_CHAN], s_done_desc[4:3]};
+      {1'b0, s_done_desc[`XT_DESC_CHAN], done_term};
   wire done_frame = s_done_valid && (done_kind != `XT_KIND_Y) && (done_kind != `XT_KIND_E);
 
   wire [3:0] go_index = (go_kind == `XT_KIND_H) ? (4'd8 + {1'b0, go_slot}) :
-      {1'b0, go_chan, go_phase};
+      {1'b0, go_chan, go_term};
   wire go_write = go_valid && (go_kind != `XT_KIND_Y);
   wire go_read = go_valid && (go_kind == `XT_KIND_Y);
   wire end_read = end_valid && (end_kind == `XT_KIND_Y);
@@ -90,15 +95,15 @@ module xt_seq_banks #(
       pending_reg <= {NBUF{1'b0}};
       engine_reg  <= {NBUF{1'b0}};
       x_ready     <= 8'd0;
-      slot_ready  <= 7'd0;
+      slot_ready  <= 8'd0;
       for (b = 0; b < NBUF; b = b + 1) readers_reg[b] <= 2'd0;
       for (b = 0; b < SBUF; b = b + 1) tag_reg[b] <= 16'd0;
     end else begin
       for (b = 0; b < NBUF; b = b + 1) begin
         // Count the readers in flight
         case ({
-          go_read && reads(b[3:0], go_chan, go_slot, k_mask),
-          end_read && reads(b[3:0], end_chan, end_slot, k_mask)
+          go_read && reads(b[3:0], go_chan, go_slot, term_mask),
+          end_read && reads(b[3:0], end_chan, end_slot, term_mask)
         })
           2'b10:   readers_reg[b] <= readers_reg[b] + 1'b1;
           2'b01:   readers_reg[b] <= readers_reg[b] - 1'b1;
@@ -142,18 +147,35 @@ module xt_seq_banks #(
   reg [2:0] relative;
   reg [3:0] from_top;
   reg [2:0] slot_of;
-  reg [2:0] slots_used;
+  reg [3:0] slots_used;
+  reg [3:0] above_spectra;
+  reg [2:0] position;
+  reg [2:0] position_chan;
+  reg [1:0] position_term;
   integer m;
   always @(*) begin
-    slots_used = kept ? slots : 3'd2;
+    slots_used = kept ? slots : 4'd2;
     for (m = 0; m < LANE_BANKS; m = m + 1) begin
-      map_kind[m]  = MAP_NONE;
-      map_index[m] = 4'd0;
-      relative     = m[2:0] - 3'd2;
-      from_top     = 4'd13 - m[3:0];
-      slot_of      = wide ? from_top[3:1] : from_top[2:0];
+      map_kind[m]   = MAP_NONE;
+      map_index[m]  = 4'd0;
+      relative      = m[2:0] - 3'd2;
+      from_top      = 4'd13 - m[3:0];
+      slot_of       = wide ? from_top[3:1] : from_top[2:0];
+      above_spectra = m[3:0] - 4'd2;
+      position      = wide ? above_spectra[3:1] : above_spectra[2:0];
+      position_chan = position >> log2kp;
+      position_term = position[1:0] & ~(2'b11 << log2kp);
       if (m <= 1) begin
         map_kind[m] = MAP_CAPTURE;
+      end else if (folded) begin
+        // Pack the folded spectra from bank 2, then the slots down from the top
+        if (m <= 9 && {1'b0, position_chan} < 4'd2) begin
+          map_kind[m]  = MAP_BUFFER;
+          map_index[m] = {1'b0, position_chan[0], position_term};
+        end else if ((wide || from_top < 4'd8) && {1'b0, slot_of} < slots_used) begin
+          map_kind[m]  = MAP_BUFFER;
+          map_index[m] = 4'd8 + {1'b0, slot_of};
+        end
       end else if (m >= 2 && m <= 9 && log2k == 2'd0 && (relative[1:0] == 2'd0 ||
                                                         (wide && relative[1:0] == 2'd1))) begin
         map_kind[m]  = MAP_BUFFER;
@@ -164,7 +186,7 @@ module xt_seq_banks #(
       end else if (m >= 2 && m <= 9 && log2k == 2'd2) begin
         map_kind[m]  = MAP_BUFFER;
         map_index[m] = {1'b0, relative[0], relative[2:1]};
-      end else if (m >= 7 && from_top < 4'd14 && slot_of < slots_used) begin
+      end else if (m >= 7 && from_top < 4'd14 && {1'b0, slot_of} < slots_used) begin
         map_kind[m]  = MAP_BUFFER;
         map_index[m] = 4'd8 + {1'b0, slot_of};
       end
@@ -172,8 +194,10 @@ module xt_seq_banks #(
   end
 
   // Pick each lane bank's owner
-  wire [15:0] engine_pad = {1'b0, engine_reg};
-  wire [3:0] excise_frames = 4'd3 << log2k;
+  // Excision frame buffers: 2P + 1 frames per phase
+  wire [15:0] engine_pad = engine_reg;
+  wire [3:0] phase_frames = folded ? ((log2p == 2'd1) ? 4'd5 : 4'd9) : 4'd3;
+  wire [5:0] excise_frames = {2'd0, phase_frames} << log2k;
   wire [15:0] excise_pad = {{(16 - EXCISE_FRAMES) {1'b0}}, excise_engine};
   reg [`XT_PORT_W-1:0] owner[0:LANE_BANKS-1];
   reg [3:0] above_capture;
@@ -192,7 +216,7 @@ module xt_seq_banks #(
         else if (capture_use == USE_WIPE) owner[o] = `XT_PORT_WIPE;
         else if (capture_use == USE_TRACKER) owner[o] = `XT_PORT_TRACKER;
       end else if (excise_on) begin
-        if (excise_index < excise_frames) begin
+        if ({2'd0, excise_index} < excise_frames) begin
           owner[o] = excise_pad[excise_index] ? `XT_PORT_ENGINE : `XT_PORT_PRODUCT;
         end
       end else if (map_kind[o] == MAP_BUFFER && buffers_on) begin
@@ -217,7 +241,7 @@ module xt_seq_banks #(
   end
 
   wire unused_desc = ^{s_done_desc[`XT_DESC_TAG], s_done_desc[`XT_DESC_FCW],
-                       s_done_desc[`XT_DESC_CODE_BASE], s_done_desc[`XT_DESC_HBASE],
+                       s_done_desc[`XT_DESC_CODE_BASE], s_done_desc[67:54],
                        s_done_desc[`XT_DESC_WBASE], s_done_desc[`XT_DESC_BIN],
                        s_done_desc[11:5]};
 

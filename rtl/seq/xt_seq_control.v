@@ -511,6 +511,7 @@ module xt_seq_control #(
               ho_cmd[`XT_HO_LINK] <= link;
               ho_cmd[`XT_HO_LOG2N] <= log2n;
               ho_cmd[`XT_HO_LOG2K] <= log2k;
+              ho_cmd[`XT_HO_LOG2P] <= job_reg[`XT_JOB_LOG2P];
               ho_cmd[`XT_HO_CHIPS] <= detect_reg[`XT_RES_CHIPS];
               ho_cmd[`XT_HO_FRAC] <= detect_reg[`XT_RES_FRAC];
               ho_cmd[`XT_HO_FCW] <= detect_reg[`XT_RES_FCW];

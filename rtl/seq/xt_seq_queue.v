@@ -37,7 +37,7 @@ module xt_seq_queue #(
 
   localparam LINKS = `XT_LINKS;
   localparam FCW_W = 32;
-  localparam CHECKS = 16;
+  localparam CHECKS = 20;
 
   // A handoff step may turn one period of the handoff pass (NK/4 samples) by
   // at most 1/8 cycle, so the largest step is this value shifted right by log2(NK)
@@ -56,6 +56,7 @@ module xt_seq_queue #(
   reg [`XT_JOB_W-1:0] sub_job_reg;
   reg [`XT_CODE_CFG_W-1:0] sub_cfg_reg;
   reg [19:0] coverage_reg;
+  reg [19:0] fold_coverage_reg;
   reg [CHECKS-1:0] bad_reg;
 
   // Submitted fields
@@ -64,6 +65,7 @@ module xt_seq_queue #(
   wire [`XT_F_W-1:0] sub_f = sub_job_reg[`XT_JOB_F];
   wire [`XT_LOG2K_W-1:0] sub_log2k = sub_job_reg[`XT_JOB_LOG2K];
   wire [`XT_NTH_W-1:0] sub_nth = sub_job_reg[`XT_JOB_NTH];
+  wire [`XT_LOG2P_W-1:0] sub_log2p = sub_job_reg[`XT_JOB_LOG2P];
   wire [`XT_CODE_W-1:0] sub_step = sub_job_reg[`XT_JOB_STEP];
   wire [`XT_CODE_W-1:0] sub_span = sub_job_reg[`XT_JOB_WIN_SPAN];
   wire [7:0] sub_bins = sub_job_reg[`XT_JOB_BINS];
@@ -74,21 +76,41 @@ module xt_seq_queue #(
   wire [`XT_JSTATE_W-1:0] sub_state = state_reg[sub_link];
 
   wire [4:0] segments;
+  wire [4:0] fold_segments;
   wire [19:0] coverage;
+  wire [19:0] fold_coverage;
 
   xt_seq_coverage u_coverage (
       .f(sub_f),
       .nth(sub_nth),
       .log2n(sub_log2n),
+      .log2p(sub_log2p),
       .segments(segments),
-      .coverage(coverage)
+      .fold_segments(fold_segments),
+      .coverage(coverage),
+      .fold_coverage(fold_coverage)
   );
 
-  wire unused_segments = ^segments;
+  wire unused_segments = ^{segments, fold_segments};
 
   // Check every field
   wire [4:0] nk_log2 = {1'b0, sub_log2n} + {3'd0, sub_log2k};
   wire [FCW_W-1:0] handoff_limit = HANDOFF_STEP_TOP >> nk_log2;
+  wire [2:0] kp_log2 = {1'b0, sub_log2k} + {1'b0, sub_log2p};
+  wire [4:0] nkp_log2 = nk_log2 + {3'd0, sub_log2p};
+  wire folded = (sub_log2p != 2'd0);
+
+  // Excision frames of a folded phase must fit the banks outside the capture: (2P + 1) * N
+  // words of spectra at most 24,576
+  reg excise_too_large;
+  always @(*) begin
+    case (sub_log2p)
+      2'd0: excise_too_large = 1'b0;
+      2'd1: excise_too_large = (sub_log2n >= 4'd13);
+      2'd2: excise_too_large = (sub_log2n >= 4'd12);
+      default: excise_too_large = (sub_log2n >= 4'd11);
+    endcase
+  end
   wire [CHECKS-1:0] bad_next;
   assign bad_next[0] = (sub_log2n < `XT_LOG2N_MIN) || (sub_log2n > `XT_LOG2N_MAX);
   assign bad_next[1] = (sub_f < `XT_F_MIN) || (sub_f > `XT_F_MAX);
@@ -96,7 +118,7 @@ module xt_seq_queue #(
   assign bad_next[3] = (sub_nth < 3'd1) || (sub_nth > 3'd4);
   assign bad_next[4] = (coverage_reg == 20'd0);
   assign bad_next[5] = (sub_step == {`XT_CODE_W{1'b0}});
-  assign bad_next[6] = (sub_step > {5'd0, coverage_reg});
+  assign bad_next[6] = (fold_coverage_reg != 20'd0) && (sub_step > {5'd0, fold_coverage_reg});
   assign bad_next[7] = (sub_nth == 3'd1) && (sub_thr == 16'd0);
   assign bad_next[8] = (sub_state == `XT_JSTATE_QUEUED) || (sub_state == `XT_JSTATE_ACTIVE);
   assign bad_next[9] = (sub_bins == 8'd0);
@@ -109,6 +131,11 @@ module xt_seq_queue #(
       (sub_job_reg[`XT_JOB_STEP_FCW] > handoff_limit);
   assign bad_next[15] = sub_job_reg[`XT_JOB_EXCISE] &&
       (sub_job_reg[`XT_JOB_EXC_THR] < `XT_EXC_THR_MIN);
+  assign bad_next[16] = (sub_log2p > `XT_LOG2P_MAX) || (kp_log2 > `XT_LOG2KP_MAX) ||
+      (nkp_log2 > `XT_LOG2NKP_MAX);
+  assign bad_next[17] = folded && ((sub_nth == 3'd3) || (sub_nth == 3'd4));
+  assign bad_next[18] = folded && ({1'b0, sub_f} <= (7'd2 << sub_log2p));
+  assign bad_next[19] = sub_job_reg[`XT_JOB_EXCISE] && excise_too_large;
 
 
   // Report the lowest failing reason
@@ -142,7 +169,10 @@ module xt_seq_queue #(
       sub_job_reg <= job;
       sub_cfg_reg <= code_cfg_all[job[`XT_JOB_LINK]*`XT_CODE_CFG_W+:`XT_CODE_CFG_W];
     end
-    if (stage1_reg) coverage_reg <= coverage;
+    if (stage1_reg) begin
+      coverage_reg <= coverage;
+      fold_coverage_reg <= fold_coverage;
+    end
     if (stage2_reg) bad_reg <= bad_next;
   end
 

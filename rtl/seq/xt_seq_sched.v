@@ -15,6 +15,7 @@ module xt_seq_sched #(
     // job settings
     input  wire [ `XT_LOG2N_W-1:0] log2n,
     input  wire [ `XT_LOG2K_W-1:0] log2k,
+    input  wire [ `XT_LOG2P_W-1:0] log2p,
     input  wire [  `XT_LINK_W-1:0] link,
     input  wire                    kept,
     input  wire [  `XT_CODE_W-1:0] length,
@@ -28,8 +29,8 @@ module xt_seq_sched #(
     input  wire [            31:0] step_fcw,
     // buffer state
     input  wire [             7:0] x_ready,
-    input  wire [             6:0] slot_ready,
-    input  wire [        7*16-1:0] slot_tag,
+    input  wire [             7:0] slot_ready,
+    input  wire [        8*16-1:0] slot_tag,
     // frame sources
     output reg  [             2:0] m_prep_valid,
     input  wire [             2:0] s_prep_ready,
@@ -47,7 +48,7 @@ module xt_seq_sched #(
     output wire                    go_valid,
     output wire [  `XT_KIND_W-1:0] go_kind,
     output wire                    go_chan,
-    output wire [             1:0] go_phase,
+    output wire [             1:0] go_term,
     output wire [             2:0] go_slot,
     output wire                    end_valid,
     output wire [  `XT_KIND_W-1:0] end_kind,
@@ -86,7 +87,7 @@ module xt_seq_sched #(
 
   reg [3:0] walk_reg;
   reg x_chan_reg;
-  reg [1:0] x_phase_reg;
+  reg [1:0] x_term_reg;
   reg [CW:0] sum_reg;
   reg [CW-1:0] base_reg;
   reg [CW-1:0] next_base_reg;
@@ -145,24 +146,33 @@ module xt_seq_sched #(
   reg [1:0] q_head_reg;
   reg [2:0] q_count_reg;
 
-  // Pad the per-slot vectors to eight entries so every 3-bit index is in range
-  wire [7:0] slot_ready_pad = {1'b0, slot_ready};
-  wire [8*16-1:0] slot_tag_pad = {16'd0, slot_tag};
   wire [3:0] prep_done_pad = {1'b0, s_prep_done};
 
-  // Buffer addresses
+  // Term of an X frame: window p and phase i of u = p*K + i
+  wire folded = (log2p != 2'd0);
+  wire [2:0] log2kp = {1'b0, log2k} + {1'b0, log2p};
+  wire [1:0] x_phase = x_term_reg & ~(2'b11 << log2k);
+  wire [1:0] x_window = x_term_reg >> log2k;
+
+  // Buffer addresses, the folded spectra packed at max(N, 4096) words from 0x2000
   wire wide = (log2n == 4'd13);
-  wire [15:0] x_base = 16'h2000 + ({14'd0, x_phase_reg} << (5'd15 - {3'd0, log2k})) +
+  wire [15:0] x_base_single = 16'h2000 + ({14'd0, x_term_reg} << (5'd15 - {3'd0, log2k})) +
       ({15'd0, x_chan_reg} << (5'd14 - {3'd0, log2k}));
+  wire [3:0] x_position = ({3'd0, x_chan_reg} << log2kp) | {2'd0, x_term_reg};
+  wire [15:0] x_base_folded = 16'h2000 + ({12'd0, x_position} << (wide ? 4'd13 : 4'd12));
+  wire [15:0] x_base = folded ? x_base_folded : x_base_single;
   wire [15:0] step_tag = cell_step[15:0];
   wire [15:0] next_tag = step_tag + 16'd1;
   wire [2:0] slot_now = kept ? cell_step[2:0] : {2'd0, cell_step[0]};
   wire [2:0] slot_next = kept ? next_tag[2:0] : {2'd0, next_tag[0]};
-  wire [15:0] slot_base_now = 16'hE000 - ({13'd0, slot_now + 3'd1} << (wide ? 4'd13 : 4'd12));
-  wire [15:0] slot_base_next = 16'hE000 - ({13'd0, slot_next + 3'd1} << (wide ? 4'd13 : 4'd12));
+  wire [3:0] slot_count_now = {1'b0, slot_now} + 4'd1;
+  wire [3:0] slot_count_next = {1'b0, slot_next} + 4'd1;
+  wire [3:0] slot_count_pre = {1'b0, pre_step_reg} + 4'd1;
+  wire [15:0] slot_base_now = 16'hE000 - ({12'd0, slot_count_now} << (wide ? 4'd13 : 4'd12));
+  wire [15:0] slot_base_next = 16'hE000 - ({12'd0, slot_count_next} << (wide ? 4'd13 : 4'd12));
   wire need_now = !(hold_ok_reg[slot_now] && hold_tag_reg[slot_now] == step_tag);
   wire need_next = !cell_last_step && !(hold_ok_reg[slot_next] && hold_tag_reg[slot_next] == next_tag);
-  wire [15:0] slot_base_pre = 16'hE000 - ({13'd0, pre_step_reg + 3'd1} << (wide ? 4'd13 : 4'd12));
+  wire [15:0] slot_base_pre = 16'hE000 - ({12'd0, slot_count_pre} << (wide ? 4'd13 : 4'd12));
 
   // Build one descriptor
   function automatic [DW-1:0] make_desc(
@@ -179,14 +189,16 @@ module xt_seq_sched #(
   wire [DW-1:0] x_desc = make_desc(
       `XT_KIND_X,
       x_chan_reg,
-      x_phase_reg,
+      x_phase,
       log2n,
       log2k,
       1'b0,
       step_tag,
       cell_bin,
       x_base,
-      16'd0,
+      {
+        14'd0, x_window
+      },
       {CW{1'b0}},
       cell_fcw,
       link
@@ -290,7 +302,7 @@ module xt_seq_sched #(
     endcase
   end
 
-  wire [2:0] k_last = (log2k == 2'd0) ? 3'd0 : (log2k == 2'd1) ? 3'd1 : 3'd3;
+  wire [2:0] term_last = (log2kp == 3'd0) ? 3'd0 : (log2kp == 3'd1) ? 3'd1 : 3'd3;
   wire [CW:0] base_wrap = sum_reg - {1'b0, length};
   wire [CW-1:0] wrapped = base_wrap[CW] ? sum_reg[CW-1:0] : base_wrap[CW-1:0];
 
@@ -302,7 +314,7 @@ module xt_seq_sched #(
     if (!rst_n) begin
       walk_reg <= W_IDLE;
       x_chan_reg <= 1'b0;
-      x_phase_reg <= 2'd0;
+      x_term_reg <= 2'd0;
       sum_reg <= {(CW + 1) {1'b0}};
       base_reg <= {CW{1'b0}};
       next_base_reg <= {CW{1'b0}};
@@ -315,8 +327,8 @@ module xt_seq_sched #(
       walk_reg <= W_IDLE;
     end else if (restart || prefill) begin
       walk_reg <= restart ? W_LOAD : W_PRE_LOAD;
-      hold_ok_reg <= slot_ready_pad;
-      for (h = 0; h < 8; h = h + 1) hold_tag_reg[h] <= slot_tag_pad[h*16+:16];
+      hold_ok_reg <= slot_ready;
+      for (h = 0; h < 8; h = h + 1) hold_tag_reg[h] <= slot_tag[h*16+:16];
       pre_step_reg  <= 3'd0;
       pre_reach_reg <= {1'b0, step};
       pre_end_reg   <= 1'b0;
@@ -345,16 +357,16 @@ module xt_seq_sched #(
           end
         end
         W_LOAD: begin
-          x_chan_reg  <= 1'b0;
-          x_phase_reg <= 2'd0;
+          x_chan_reg <= 1'b0;
+          x_term_reg <= 2'd0;
           if (!cell_busy) walk_reg <= W_X;
         end
         W_X: begin
           if (room) begin
-            x_phase_reg <= x_phase_reg + 1'b1;
-            if ({1'b0, x_phase_reg} == k_last) begin
-              x_phase_reg <= 2'd0;
-              x_chan_reg  <= 1'b1;
+            x_term_reg <= x_term_reg + 1'b1;
+            if ({1'b0, x_term_reg} == term_last) begin
+              x_term_reg <= 2'd0;
+              x_chan_reg <= 1'b1;
               if (x_chan_reg) walk_reg <= W_BASE;
             end
           end
@@ -394,8 +406,8 @@ module xt_seq_sched #(
         end
         W_Y1: begin
           if (room) walk_reg <= (cell_last_step && cell_last_bin) ? W_DONE : W_ADVANCE;
-          x_chan_reg  <= 1'b0;
-          x_phase_reg <= 2'd0;
+          x_chan_reg <= 1'b0;
+          x_term_reg <= 2'd0;
         end
         W_ADVANCE: begin
           // The walker cell flags are one step behind while it is busy
@@ -438,15 +450,17 @@ module xt_seq_sched #(
   wire head_chan = head_desc[`XT_DESC_CHAN];
   wire [15:0] head_step = head_desc[`XT_DESC_STEP];
   wire [2:0] head_slot = kept ? head_step[2:0] : {2'd0, head_step[0]};
-  wire [3:0] k_mask = (log2k == 2'd0) ? 4'b0001 : (log2k == 2'd1) ? 4'b0011 : 4'b1111;
+  wire [1:0] head_window = head_desc[`XT_DESC_WINDOW] << log2k;
+  wire [1:0] head_term = head_desc[`XT_DESC_PHASE] | head_window;
+  wire [3:0] term_mask = (log2kp == 3'd0) ? 4'b0001 : (log2kp == 3'd1) ? 4'b0011 : 4'b1111;
   wire [3:0] x_chan_ready = head_chan ? x_ready[7:4] : x_ready[3:0];
-  wire inputs_ready = (&(x_chan_ready | ~k_mask)) && slot_ready_pad[head_slot] &&
-      (slot_tag_pad[head_slot*16+:16] == head_step);
+  wire inputs_ready = (&(x_chan_ready | ~term_mask)) && slot_ready[head_slot] &&
+      (slot_tag[head_slot*16+:16] == head_step);
 
   // Register the input check to keep the go decision short. It lags the head
   // by one cycle, which the N-cycle gap after every go covers.
   reg inputs_ready_reg;
-  wire unused_head = ^{head_desc[`XT_DESC_W-1:28], head_desc[11:5]};
+  wire unused_head = ^{head_desc[`XT_DESC_W-1:54], head_desc[51:28], head_desc[11:5]};
   reg [13:0] gap_reg;
   wire go_fire = !stop && (q_count_reg != 3'd0) && q_sent_reg[q_head_reg] &&
       prep_done_pad[head_src] && (gap_reg == 14'd0) &&
@@ -517,7 +531,7 @@ module xt_seq_sched #(
   assign go_valid  = go_fire;
   assign go_kind   = head_kind;
   assign go_chan   = head_chan;
-  assign go_phase  = head_desc[4:3];
+  assign go_term   = head_term;
   assign go_slot   = head_slot;
   assign end_valid = fly_pop;
   assign end_kind  = fly_head[1:0];

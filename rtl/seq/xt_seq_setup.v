@@ -14,7 +14,7 @@ module xt_seq_setup (
     output reg  [`XT_CODE_W-1:0] base_offset,
     output reg  [`XT_CODE_W-1:0] window_start,
     output reg                   kept,
-    output reg  [           2:0] slots
+    output reg  [           3:0] slots
 );
 
   localparam TW = `XT_TIME_W;
@@ -36,6 +36,8 @@ module xt_seq_setup (
 
   wire [`XT_LOG2N_W-1:0] log2n = job[`XT_JOB_LOG2N];
   wire [`XT_LOG2K_W-1:0] log2k = job[`XT_JOB_LOG2K];
+  wire [`XT_LOG2P_W-1:0] log2p = job[`XT_JOB_LOG2P];
+  wire [2:0] log2kp = {1'b0, log2k} + {1'b0, log2p};
   wire [`XT_NTH_W-1:0] nth = job[`XT_JOB_NTH];
   wire [CW-1:0] step = job[`XT_JOB_STEP];
   wire [CW-1:0] span = job[`XT_JOB_WIN_SPAN];
@@ -55,7 +57,7 @@ module xt_seq_setup (
   reg [CW-1:0] window_mod_reg;
   reg [CW:0] move_reg;
   reg [27:0] reach_reg;
-  reg [2:0] reach_count_reg;
+  reg [3:0] reach_count_reg;
 
   // Restoring reduction, one bit per cycle
   wire [CW:0] shifted = {remainder_reg, operand_reg[TW-1]};
@@ -64,14 +66,20 @@ module xt_seq_setup (
   wire [CW-1:0] reduced = reduced_full[CW-1:0];
   wire reduce_last = (count_reg == 6'd0);
 
-  // Replica slots above the spectra
-  reg [2:0] slots_next;
+  // Replica slots above the spectra, which a folded job packs from bank 2
+  reg [3:0] slots_next;
   always @(*) begin
-    case (log2k)
-      2'd0: slots_next = (log2n == 4'd13) ? 3'd3 : 3'd7;
-      2'd1: slots_next = (log2n == 4'd13) ? 3'd2 : 3'd5;
-      default: slots_next = 3'd4;
-    endcase
+    if (log2p == 2'd0) begin
+      case (log2k)
+        2'd0: slots_next = (log2n == 4'd13) ? 4'd3 : 4'd7;
+        2'd1: slots_next = (log2n == 4'd13) ? 4'd2 : 4'd5;
+        default: slots_next = 4'd4;
+      endcase
+    end else if (log2kp == 3'd1) begin
+      slots_next = (log2n == 4'd13) ? 4'd2 : 4'd8;
+    end else begin
+      slots_next = 4'd4;
+    end
   end
 
   always @(posedge clk) begin
@@ -92,9 +100,9 @@ module xt_seq_setup (
       base_offset <= {CW{1'b0}};
       window_start <= {CW{1'b0}};
       kept <= 1'b0;
-      slots <= 3'd0;
+      slots <= 4'd0;
       reach_reg <= 28'd0;
-      reach_count_reg <= 3'd0;
+      reach_count_reg <= 4'd0;
     end else begin
       // Latch the capture time
       if (start) cap_seen_reg <= 1'b0;
@@ -109,7 +117,7 @@ module xt_seq_setup (
         reach_reg <= 28'd0;
         reach_count_reg <= slots_next;
         kept <= 1'b0;
-      end else if (reach_count_reg != 3'd0) begin
+      end else if (reach_count_reg != 4'd0) begin
         reach_reg <= reach_reg + {3'd0, step};
         reach_count_reg <= reach_count_reg - 1'b1;
       end else begin
@@ -201,6 +209,6 @@ module xt_seq_setup (
 
   wire unused_setup = ^{job, reduced_full[CW]};
 
-  assign ready = (state_reg == ST_DONE) && (reach_count_reg == 3'd0);
+  assign ready = (state_reg == ST_DONE) && (reach_count_reg == 4'd0);
 
 endmodule

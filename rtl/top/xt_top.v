@@ -70,6 +70,7 @@ module xt_top (
   wire [                     `XT_LINK_W-1:0] cap_link;
   wire [                    `XT_LOG2N_W-1:0] cap_log2n;
   wire [                    `XT_LOG2K_W-1:0] cap_log2k;
+  wire [                    `XT_LOG2P_W-1:0] cap_log2p;
   wire                                       cap_abort;
   wire                                       cap_start;
   wire [                     `XT_TIME_W-1:0] cap_time;
@@ -110,6 +111,7 @@ module xt_top (
   // Active job
   wire [                      `XT_JOB_W-1:0] job_active;
   wire [                 `XT_CODE_CFG_W-1:0] code_cfg_active;
+  wire [                    `XT_LOG2P_W-1:0] cfg_log2p;
 
   // Frame sources: wipe 0, fold 1, product 2
   wire [                                2:0] prep_valid;
@@ -408,6 +410,9 @@ module xt_top (
       .lost_pulse(trk_lost)
   );
 
+  // Fold factor, read by the units once they take it
+  wire unused_fold = ^{cap_log2p, cfg_log2p};
+
   xt_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -431,6 +436,7 @@ module xt_top (
       .cap_link(cap_link),
       .cap_log2n(cap_log2n),
       .cap_log2k(cap_log2k),
+      .cap_log2p(cap_log2p),
       .cap_abort(cap_abort),
       .cap_start(cap_start),
       .cap_time(cap_time),
@@ -447,6 +453,7 @@ module xt_top (
       .m_flush(flush),
       .job_active(job_active),
       .code_cfg_active(code_cfg_active),
+      .cfg_log2p(cfg_log2p),
       .s_fr_valid(eng_in_valid),
       .s_fr_last(eng_in_last),
       .s_eng_valid(eng_valid),
