@@ -14,8 +14,9 @@ module xt_seq_banks_formal_sva (
     input logic                            rst_n,
     input logic [         `XT_LOG2N_W-1:0] log2n,
     input logic [         `XT_LOG2K_W-1:0] log2k,
+    input logic [         `XT_LOG2P_W-1:0] log2p,
     input logic                            kept,
-    input logic [                     2:0] slots,
+    input logic [                     3:0] slots,
     input logic [                     1:0] capture_use0,
     input logic [                     1:0] capture_use1,
     input logic                            buffers_on,
@@ -23,7 +24,7 @@ module xt_seq_banks_formal_sva (
     input logic                            go_valid,
     input logic [          `XT_KIND_W-1:0] go_kind,
     input logic                            go_chan,
-    input logic [                     1:0] go_phase,
+    input logic [                     1:0] go_term,
     input logic [                     2:0] go_slot,
     input logic                            end_valid,
     input logic [          `XT_KIND_W-1:0] end_kind,
@@ -32,8 +33,8 @@ module xt_seq_banks_formal_sva (
     input logic                            s_done_valid,
     input logic [          `XT_DESC_W-1:0] s_done_desc,
     input logic [                     7:0] x_ready,
-    input logic [                     6:0] slot_ready,
-    input logic [                7*16-1:0] slot_tag,
+    input logic [                     7:0] slot_ready,
+    input logic [                8*16-1:0] slot_tag,
     input logic [`XT_BANKS*`XT_PORT_W-1:0] bank_owner,
     input logic                            excise_on,
     input logic [                    11:0] excise_engine
@@ -41,7 +42,7 @@ module xt_seq_banks_formal_sva (
 
   localparam int XBUF = 8;
   localparam int EXCISE_FRAMES = 12;
-  localparam int NBUF = 15;
+  localparam int NBUF = 16;
   localparam int LANE_BANKS = `XT_LANE_BANKS;
   localparam int PW = `XT_PORT_W;
   localparam logic [1:0] USE_NONE = 2'd0;
@@ -49,23 +50,28 @@ module xt_seq_banks_formal_sva (
   localparam logic [1:0] USE_WIPE = 2'd2;
   localparam logic [1:0] USE_TRACKER = 2'd3;
 
-  // Job size and the buffers in use
+  // Job size and the buffers in use: K*P spectra per channel
   logic wide;
-  logic [2:0] k_count;
-  logic [2:0] slots_used;
+  logic [2:0] term_count;
+  logic [3:0] slots_used;
   logic [3:0] buffer_banks;
 
   assign wide = (log2n == 4'd13);
-  assign k_count = 3'd1 << log2k;
-  assign slots_used = kept ? slots : 3'd2;
+  assign term_count = 3'd1 << (log2k + log2p);
+  assign slots_used = kept ? slots : 4'd2;
   assign buffer_banks = wide ? 4'd2 : 4'd1;
 
-  // First bank of each buffer from the frame base addresses
-  function automatic logic [3:0] first_bank(input int index, input logic [1:0] k_log2, input logic is_wide);
+  // First bank of each buffer from the frame base addresses: X(c, i) at P = 1, X(c, u) packed at
+  // max(N, 4096) words above P = 1, replica slots down from the top
+  function automatic logic [3:0] first_bank(input int index, input logic [1:0] k_log2,
+                                            input logic [1:0] p_log2, input logic is_wide);
     logic [15:0] base;
-    if (index < XBUF)
+    if (index < XBUF && p_log2 == 2'd0)
       base = 16'h2000 + (16'(index % 4) << (5'd15 - 5'(k_log2))) +
           (16'(index / 4) << (5'd14 - 5'(k_log2)));
+    else if (index < XBUF)
+      base = 16'h2000 + (((16'(index / 4) << (k_log2 + p_log2)) + 16'(index % 4)) <<
+                         (is_wide ? 4'd13 : 4'd12));
     else base = 16'hE000 - (16'(index - XBUF + 1) << (is_wide ? 4'd13 : 4'd12));
     return base[15:12];
   endfunction
@@ -77,6 +83,13 @@ module xt_seq_banks_formal_sva (
       USE_TRACKER: return `XT_PORT_TRACKER;
       default: return `XT_PORT_NONE;
     endcase
+  endfunction
+
+  // Excision frame buffers of a job: 2P + 1 frames per phase
+  function automatic logic [4:0] excise_count(input logic [1:0] k_log2, input logic [1:0] p_log2);
+    logic [4:0] frames;
+    frames = (p_log2 == 2'd0) ? 5'd3 : (p_log2 == 2'd1) ? 5'd5 : 5'd9;
+    return frames << k_log2;
   endfunction
 
   // Capture bank moves: armed, passed to the wipe, back to the ingress for the pack writes, to the
@@ -94,9 +107,9 @@ module xt_seq_banks_formal_sva (
     return first == second || (first == `XT_PORT_WIPE && second == `XT_PORT_INGRESS);
   endfunction
 
-  function automatic logic in_use(input int index, input logic [2:0] phases, input logic [2:0] used);
-    if (index < XBUF) return 3'(index % 4) < phases;
-    return 3'(index - XBUF) < used;
+  function automatic logic in_use(input int index, input logic [2:0] terms, input logic [3:0] used);
+    if (index < XBUF) return 3'(index % 4) < terms;
+    return 4'(index - XBUF) < used;
   endfunction
 
   // Decode the buffer of every event
@@ -107,20 +120,22 @@ module xt_seq_banks_formal_sva (
   logic [`XT_KIND_W-1:0] done_kind;
   logic [15:0] done_step;
   logic [2:0] done_slot;
+  logic [1:0] done_term;
 
   assign done_kind = s_done_desc[`XT_DESC_KIND];
+  assign done_term = s_done_desc[`XT_DESC_PHASE] + 2'(s_done_desc[`XT_DESC_WINDOW] << log2k);
   assign done_step = s_done_desc[`XT_DESC_STEP];
   assign done_slot = kept ? done_step[2:0] : {2'd0, done_step[0]};
 
   always_comb begin
     for (int i = 0; i < NBUF; i++) begin
       if (i < XBUF) begin
-        go_write[i] = go_valid && go_kind == `XT_KIND_X && go_chan == (i / 4) && go_phase == 2'(i % 4);
-        go_read[i] = go_valid && go_kind == `XT_KIND_Y && go_chan == (i / 4) && 3'(i % 4) < k_count;
+        go_write[i] = go_valid && go_kind == `XT_KIND_X && go_chan == (i / 4) && go_term == 2'(i % 4);
+        go_read[i] = go_valid && go_kind == `XT_KIND_Y && go_chan == (i / 4) && 3'(i % 4) < term_count;
         end_read[i] = end_valid && end_kind == `XT_KIND_Y && end_chan == (i / 4) &&
-            3'(i % 4) < k_count;
+            3'(i % 4) < term_count;
         done_write[i] = s_done_valid && done_kind == `XT_KIND_X &&
-            s_done_desc[`XT_DESC_CHAN] == (i / 4) && s_done_desc[`XT_DESC_PHASE] == 2'(i % 4);
+            s_done_desc[`XT_DESC_CHAN] == (i / 4) && done_term == 2'(i % 4);
       end else begin
         go_write[i] = go_valid && go_kind == `XT_KIND_H && go_slot == 3'(i - XBUF);
         go_read[i] = go_valid && go_kind == `XT_KIND_Y && go_slot == 3'(i - XBUF);
@@ -159,8 +174,9 @@ module xt_seq_banks_formal_sva (
   // Delay the job size and the owner inputs to the registered owners
   logic [`XT_LOG2N_W-1:0] log2n_reg;
   logic [`XT_LOG2K_W-1:0] log2k_reg;
+  logic [`XT_LOG2P_W-1:0] log2p_reg;
   logic kept_reg;
-  logic [2:0] slots_reg;
+  logic [3:0] slots_reg;
   logic [1:0] use0_reg;
   logic [1:0] use1_reg;
   logic on_reg;
@@ -173,6 +189,7 @@ module xt_seq_banks_formal_sva (
     excise_engine_reg <= excise_engine;
     log2n_reg <= log2n;
     log2k_reg <= log2k;
+    log2p_reg <= log2p;
     kept_reg  <= kept;
     slots_reg <= slots;
     use0_reg  <= capture_use0;
@@ -185,25 +202,42 @@ module xt_seq_banks_formal_sva (
   logic [LANE_BANKS-1:0] capture_bank;
   logic [LANE_BANKS-1:0] buffer_bank;
   logic [LANE_BANKS-1:0][3:0] bank_buffer;
+  logic [LANE_BANKS-1:0] bank_shared;
+  logic buffer_outside;
   logic [1:0][PW-1:0] capture_port;
+  logic [2:0] term_count_reg;
+  logic [3:0] slots_used_reg;
+
+  assign term_count_reg = 3'd1 << (log2k_reg + log2p_reg);
+  assign slots_used_reg = kept_reg ? slots_reg : 4'd2;
 
   always_comb begin
     capture_bank = '0;
     buffer_bank  = '0;
     bank_buffer  = '0;
+    bank_shared  = '0;
     capture_bank[0] = 1'b1;
     capture_bank[1] = 1'b1;
     for (int i = 0; i < NBUF; i++) begin
-      if (in_use(i, 3'd1 << log2k_reg, kept_reg ? slots_reg : 3'd2)) begin
+      if (in_use(i, term_count_reg, slots_used_reg)) begin
         for (int m = 0; m < LANE_BANKS; m++) begin
-          if (4'(m) >= first_bank(i, log2k_reg, log2n_reg == 4'd13) &&
-              4'(m) < first_bank(i, log2k_reg, log2n_reg == 4'd13) +
+          if (4'(m) >= first_bank(i, log2k_reg, log2p_reg, log2n_reg == 4'd13) &&
+              4'(m) < first_bank(i, log2k_reg, log2p_reg, log2n_reg == 4'd13) +
               ((log2n_reg == 4'd13) ? 4'd2 : 4'd1)) begin
+            if (buffer_bank[m] || capture_bank[m]) bank_shared[m] = 1'b1;
             buffer_bank[m] = 1'b1;
             bank_buffer[m] = 4'(i);
           end
         end
       end
+    end
+    buffer_outside = 1'b0;
+    for (int i = 0; i < NBUF; i++) begin
+      if (in_use(i, term_count_reg, slots_used_reg) &&
+          (first_bank(i, log2k_reg, log2p_reg, log2n_reg == 4'd13) < 4'd2 ||
+           5'(first_bank(i, log2k_reg, log2p_reg, log2n_reg == 4'd13)) +
+           ((log2n_reg == 4'd13) ? 5'd2 : 5'd1) > 5'(LANE_BANKS)))
+        buffer_outside = 1'b1;
     end
     capture_port[0] = port_of(use0_reg);
     capture_port[1] = port_of(use1_reg);
@@ -272,7 +306,7 @@ module xt_seq_banks_formal_sva (
       // Frames only for buffers of the job, one write at a time, readers only of a written buffer
       r_write_in_use :
       `XT_BANKS_RULE property (@(posedge clk) !rst_n || !go_write[i] ||
-                               in_use(i, k_count, slots_used));
+                               in_use(i, term_count, slots_used));
       r_write_single :
       `XT_BANKS_RULE property (@(posedge clk) !rst_n || clear || !go_write[i] || !open_reg[i]);
       r_done_open :
@@ -287,15 +321,25 @@ module xt_seq_banks_formal_sva (
     end
   endgenerate
 
+  // A written spectrum names its phase below K and its window below P
+  r_done_term :
+  `XT_BANKS_RULE property (@(posedge clk) !rst_n || !s_done_valid || done_kind != `XT_KIND_X ||
+                           (3'(s_done_desc[`XT_DESC_PHASE]) < (3'd1 << log2k) &&
+                            3'(s_done_desc[`XT_DESC_WINDOW]) < (3'd1 << log2p)));
+
   // Job size fixed while the buffers are on
   r_size_fixed :
   `XT_BANKS_RULE property (@(posedge clk) !rst_n || !on_reg || !buffers_on || (log2n == log2n_reg &&
-                           log2k == log2k_reg && kept == kept_reg && slots == slots_reg));
+                           log2k == log2k_reg && log2p == log2p_reg && kept == kept_reg &&
+                           slots == slots_reg));
   r_size_legal :
   `XT_BANKS_RULE property (@(posedge clk) !rst_n || !buffers_on || (log2n >= 4'd10 && log2n <= 4'd13 &&
                            log2k <= 2'd2 && 5'(log2n) + 5'(log2k) <= 5'd14 &&
-                           slots <= ((log2k == 2'd0) ? (wide ? 3'd3 : 3'd7) :
-                                     (log2k == 2'd1) ? (wide ? 3'd2 : 3'd5) : 3'd4)));
+                           log2p <= 2'd2 && 3'(log2k) + 3'(log2p) <= 3'd2 &&
+                           5'(log2n) + 5'(log2k) + 5'(log2p) <= 5'd14 &&
+                           slots <= ((log2p != 2'd0) ? (term_count == 3'd2 ? (wide ? 4'd2 : 4'd8) : 4'd4) :
+                                     (log2k == 2'd0) ? (wide ? 4'd3 : 4'd7) :
+                                     (log2k == 2'd1) ? (wide ? 4'd2 : 4'd5) : 4'd4)));
   r_events_on :
   `XT_BANKS_RULE property (@(posedge clk) !rst_n || buffers_on || !(go_valid || end_valid || s_done_valid));
   r_kinds :
@@ -313,7 +357,7 @@ module xt_seq_banks_formal_sva (
                             open_reg == '0 && readers_reg == '0));
   r_excise_frames :
   `XT_BANKS_RULE property (@(posedge clk) !rst_n ||
-                           (excise_on ? (16'(excise_engine) >> (4'd3 << log2k)) == '0 :
+                           (excise_on ? (16'(excise_engine) >> excise_count(log2k, log2p)) == '0 :
                             excise_engine == '0));
   r_go_spacing :
   `XT_BANKS_RULE property (@(posedge clk) !rst_n || !go_valid || since_go_reg >= 3'd3);
@@ -390,7 +434,7 @@ module xt_seq_banks_formal_sva (
       logic [3:0] frame;
       logic in_use;
       assign frame = (log2n_reg == 4'd13) ? 4'((m - 2) / 2) : 4'(m - 2);
-      assign in_use = frame < (4'd3 << log2k_reg);
+      assign in_use = 5'(frame) < excise_count(log2k_reg, log2p_reg);
       a_excise_owner :
       assert property (@(posedge clk) !rst_n || !live_reg || !excise_reg ||
                        bank_owner[m*PW+:PW] == (!in_use ? `XT_PORT_NONE :
@@ -398,6 +442,17 @@ module xt_seq_banks_formal_sva (
                                                 `XT_PORT_PRODUCT));
     end
   endgenerate
+
+  // No two buffers of a job share a bank, and none is in the capture or past the last bank
+  generate
+    for (m = 0; m < LANE_BANKS; m = m + 1) begin : g_disjoint
+      a_buffers_disjoint :
+      assert property (@(posedge clk) !rst_n || !live_reg || !on_reg || !bank_shared[m]);
+    end
+  endgenerate
+
+  a_buffers_inside :
+  assert property (@(posedge clk) !rst_n || !live_reg || !on_reg || !buffer_outside);
 
   // Channel 2 never passes to a reader ahead of channel 1, in both lanes
   a_capture_split :
@@ -407,18 +462,19 @@ module xt_seq_banks_formal_sva (
   // Every frame buffer of every legal job size fits the banks above the capture
   a_excise_fit :
   assert property (@(posedge clk) !rst_n || !live_reg || !excise_reg ||
-                   ((log2n_reg == 4'd13) ? (5'd6 << log2k_reg) : (5'd3 << log2k_reg)) <= 5'd12);
+                   ((log2n_reg == 4'd13) ? 6'(excise_count(log2k_reg, log2p_reg)) << 1 :
+                    6'(excise_count(log2k_reg, log2p_reg))) <= 6'd12);
 
   // A buffer is offered to readers only when written, not being rewritten, and owned by the product
   generate
     for (i = 0; i < NBUF; i = i + 1) begin : g_ready
       logic [3:0] bank;
-      assign bank = first_bank(i, log2k_reg, log2n_reg == 4'd13);
+      assign bank = first_bank(i, log2k_reg, log2p_reg, log2n_reg == 4'd13);
       a_ready_written :
       assert property (@(posedge clk) !rst_n || !ready_now[i] || (written_d1_reg[i] && !open_d1_reg[i]));
       a_ready_product :
       assert property (@(posedge clk) !settled || excise_reg || !ready_now[i] || !on_reg ||
-                       !in_use(i, 3'd1 << log2k_reg, kept_reg ? slots_reg : 3'd2) ||
+                       !in_use(i, term_count_reg, slots_used_reg) ||
                        bank_owner[bank*PW+:PW] == `XT_PORT_PRODUCT);
       if (i >= XBUF) begin : g_tag
         a_slot_tag :

@@ -27,7 +27,10 @@ module xt_seq_sva (
     input logic [                     3:0] state_reg,
     input logic [                    24:0] cursor_step,
     input logic [                     7:0] cursor_bin,
-    input logic [           `XT_JOB_W-1:0] job_reg
+    input logic [           `XT_JOB_W-1:0] job_reg,
+    input logic [                     2:0] m_prep_valid,
+    input logic [        3*`XT_DESC_W-1:0] m_prep_desc,
+    input logic [         `XT_LOG2P_W-1:0] cfg_log2p
 );
 
   localparam logic [3:0] S_CAPTURE = 4'd3;
@@ -50,6 +53,20 @@ module xt_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_go != 3'b000 |-> (state_reg >= S_CAPTURE && state_reg <= S_STOP ||
                                        state_reg == S_EXCISE));
+
+  // Fold factor of the job that owns the engine, changed only when a job is picked
+  localparam logic [3:0] S_ARM = 4'd1;
+  a_fold_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(cfg_log2p) |-> state_reg == S_ARM);
+
+  // An X frame names a phase below K and a window below P
+  logic [`XT_DESC_W-1:0] wipe_desc;
+  assign wipe_desc = m_prep_desc[0+:`XT_DESC_W];
+  a_x_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_prep_valid[0] && wipe_desc[`XT_DESC_KIND] == `XT_KIND_X |->
+                   3'(wipe_desc[`XT_DESC_PHASE]) < (3'd1 << job_reg[`XT_JOB_LOG2K]) &&
+                   3'(wipe_desc[`XT_DESC_WINDOW]) < (3'd1 << job_reg[`XT_JOB_LOG2P]));
 
   // Frames at least N cycles apart
   int since_go;

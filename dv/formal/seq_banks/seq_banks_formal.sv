@@ -6,8 +6,9 @@ module seq_banks_formal (
     input logic                   rst_in,
     input logic [`XT_LOG2N_W-1:0] log2n,
     input logic [`XT_LOG2K_W-1:0] log2k,
+    input logic [`XT_LOG2P_W-1:0] log2p,
     input logic                   kept,
-    input logic [            2:0] slots,
+    input logic [            3:0] slots,
     input logic [            1:0] capture_use0,
     input logic [            1:0] capture_use1,
     input logic                   buffers_on,
@@ -17,7 +18,7 @@ module seq_banks_formal (
     input logic                   go_valid,
     input logic [ `XT_KIND_W-1:0] go_kind,
     input logic                   go_chan,
-    input logic [            1:0] go_phase,
+    input logic [            1:0] go_term,
     input logic [            2:0] go_slot,
     input logic                   end_valid,
     input logic [ `XT_KIND_W-1:0] end_kind,
@@ -29,8 +30,8 @@ module seq_banks_formal (
 
   logic                            rst_n;
   logic [                     7:0] x_ready;
-  logic [                     6:0] slot_ready;
-  logic [                7*16-1:0] slot_tag;
+  logic [                     7:0] slot_ready;
+  logic [                8*16-1:0] slot_tag;
   logic [`XT_BANKS*`XT_PORT_W-1:0] bank_owner;
   logic                            banks_free;
 
@@ -44,6 +45,7 @@ module seq_banks_formal (
       .rst_n       (rst_n),
       .log2n       (log2n),
       .log2k       (log2k),
+      .log2p       (log2p),
       .kept        (kept),
       .slots       (slots),
       .capture_use0(capture_use0),
@@ -55,7 +57,7 @@ module seq_banks_formal (
       .go_valid    (go_valid),
       .go_kind     (go_kind),
       .go_chan     (go_chan),
-      .go_phase    (go_phase),
+      .go_term     (go_term),
       .go_slot     (go_slot),
       .end_valid   (end_valid),
       .end_kind    (end_kind),
@@ -75,6 +77,7 @@ module seq_banks_formal (
       .rst_n       (rst_n),
       .log2n       (log2n),
       .log2k       (log2k),
+      .log2p       (log2p),
       .kept        (kept),
       .slots       (slots),
       .capture_use0(capture_use0),
@@ -86,7 +89,7 @@ module seq_banks_formal (
       .go_valid    (go_valid),
       .go_kind     (go_kind),
       .go_chan     (go_chan),
-      .go_phase    (go_phase),
+      .go_term     (go_term),
       .go_slot     (go_slot),
       .end_valid   (end_valid),
       .end_kind    (end_kind),

@@ -15,6 +15,7 @@ module xt_seq_sched #(
     // job settings
     input  wire [ `XT_LOG2N_W-1:0] log2n,
     input  wire [ `XT_LOG2K_W-1:0] log2k,
+    input  wire [ `XT_LOG2P_W-1:0] log2p,
     input  wire [  `XT_LINK_W-1:0] link,
     input  wire                    kept,
     input  wire [  `XT_CODE_W-1:0] length,
@@ -28,8 +29,8 @@ module xt_seq_sched #(
     input  wire [            31:0] step_fcw,
     // buffer state
     input  wire [             7:0] x_ready,
-    input  wire [             6:0] slot_ready,
-    input  wire [        7*16-1:0] slot_tag,
+    input  wire [             7:0] slot_ready,
+    input  wire [        8*16-1:0] slot_tag,
     // frame sources
     output wire [             2:0] m_prep_valid,
     input  wire [             2:0] s_prep_ready,
@@ -47,7 +48,7 @@ module xt_seq_sched #(
     output wire                    go_valid,
     output wire [  `XT_KIND_W-1:0] go_kind,
     output wire                    go_chan,
-    output wire [             1:0] go_phase,
+    output wire [             1:0] go_term,
     output wire [             2:0] go_slot,
     output wire                    end_valid,
     output wire [  `XT_KIND_W-1:0] end_kind,
@@ -66,7 +67,7 @@ module xt_seq_sched #(
   assign go_valid = 1'b0;
   assign go_kind = `XT_KIND_X;
   assign go_chan = 1'b0;
-  assign go_phase = 2'd0;
+  assign go_term = 2'd0;
   assign go_slot = 3'd0;
   assign end_valid = 1'b0;
   assign end_kind = `XT_KIND_X;
@@ -77,7 +78,7 @@ module xt_seq_sched #(
   assign drained = seq_job_formal.sched_drained;
   assign walk_done = 1'b0;
 
-  wire unused_inputs = ^{restart, prefill, search, stop, start_cell, log2n, log2k, link, kept, length,
+  wire unused_inputs = ^{restart, prefill, search, stop, start_cell, log2n, log2k, log2p, link, kept, length,
                          window_start, step, step_mod, base_offset, span, bin_count, center_fcw,
                          step_fcw, x_ready, slot_ready, slot_tag, s_prep_ready, s_prep_done,
                          s_fr_valid, s_fr_last, s_eng_valid, s_eng_last, s_done_valid};

@@ -14,14 +14,14 @@ module xt_seq_setup (
     output wire [`XT_CODE_W-1:0] base_offset,
     output wire [`XT_CODE_W-1:0] window_start,
     output wire                  kept,
-    output wire [           2:0] slots
+    output wire [           3:0] slots
 );
 
   // Take the ready flag and the replica mode from free inputs of the harness, the
   // arithmetic results take no decision
   assign ready = seq_job_formal.setup_ready;
   assign kept = seq_job_formal.setup_kept;
-  assign slots = 3'd7;
+  assign slots = 4'd7;
   assign step_mod = {`XT_CODE_W{1'b0}};
   assign base_offset = {`XT_CODE_W{1'b0}};
   assign window_start = {`XT_CODE_W{1'b0}};

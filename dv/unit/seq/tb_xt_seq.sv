@@ -46,6 +46,8 @@ module tb_xt_seq;
   wire [2:0] cap_link;
   wire [3:0] cap_log2n;
   wire [1:0] cap_log2k;
+  wire [1:0] cap_log2p;
+  wire [1:0] cfg_log2p;
   wire cap_abort;
   logic cap_start = 0, cap_half = 0, cap_done = 0, cap_drop = 0;
   logic [47:0] cap_time = 0;
@@ -104,6 +106,7 @@ module tb_xt_seq;
       .cap_link(cap_link),
       .cap_log2n(cap_log2n),
       .cap_log2k(cap_log2k),
+      .cap_log2p(cap_log2p),
       .cap_abort(cap_abort),
       .cap_start(cap_start),
       .cap_time(cap_time),
@@ -120,6 +123,7 @@ module tb_xt_seq;
       .m_flush(m_flush),
       .job_active(job_active),
       .code_cfg_active(code_cfg_active),
+      .cfg_log2p(cfg_log2p),
       .s_fr_valid(eng_in_valid),
       .s_fr_last(eng_in_last),
       .s_eng_valid(eng_valid),
@@ -177,7 +181,8 @@ module tb_xt_seq;
   int j_link, j_log2n, j_f, j_log2k, j_nth, j_bins;
   longint j_step, j_win, j_span, j_ref, j_len, j_budget;
   longint j_center, j_stepfcw;
-  int j_n, j_k, j_s, j_slots_max;
+  int j_log2p;
+  int j_n, j_k, j_p, j_kp, j_s, j_slots_max;
   bit j_kept;
 
   function automatic longint umod(longint a, longint m);
@@ -189,7 +194,7 @@ module tb_xt_seq;
   function automatic logic [`XT_JOB_W-1:0] make_job(
       int link, int log2n, int f, int log2k, int nth, longint step, longint win, longint span,
       longint ref_time, longint center, longint stepfcw, int nbins, int excl, int thr,
-      longint budget);
+      longint budget, int log2p = 0);
     logic [`XT_JOB_W-1:0] v = '0;
     v[`XT_JOB_LINK] = link[2:0];
     v[`XT_JOB_LOG2N] = log2n[3:0];
@@ -207,6 +212,7 @@ module tb_xt_seq;
     v[`XT_JOB_PEAK_THR] = thr[15:0];
     v[`XT_JOB_CONF_THR] = 32'd1000;
     v[`XT_JOB_BUDGET] = budget[31:0];
+    v[`XT_JOB_LOG2P] = log2p[1:0];
     return v;
   endfunction
 
@@ -225,15 +231,24 @@ module tb_xt_seq;
     j_stepfcw = v[`XT_JOB_STEP_FCW];
     j_bins = v[`XT_JOB_BINS];
     j_budget = v[`XT_JOB_BUDGET];
+    j_log2p = v[`XT_JOB_LOG2P];
     j_len = code_cfg_all[j_link*80+55+:25];
     j_n = 1 << j_log2n;
     j_k = 1 << j_log2k;
+    j_p = 1 << j_log2p;
+    j_kp = j_k * j_p;
     j_s = int'((j_span + j_step - 1) / j_step);
-    case (j_log2k)
-      0: j_slots_max = (j_log2n == 13) ? 3 : 7;
-      1: j_slots_max = (j_log2n == 13) ? 2 : 5;
-      default: j_slots_max = 4;
-    endcase
+    // Slots from the top down to the bank after the last spectrum, the folded spectra packed
+    if (j_p == 1) begin
+      case (j_log2k)
+        0: j_slots_max = (j_log2n == 13) ? 3 : 7;
+        1: j_slots_max = (j_log2n == 13) ? 2 : 5;
+        default: j_slots_max = 4;
+      endcase
+    end else begin
+      int size_banks = (j_n > 4096) ? j_n / 4096 : 1;
+      j_slots_max = (12 - 2 * j_kp * size_banks) / size_banks;
+    end
     j_kept = (j_s <= j_slots_max);
   endtask
 
@@ -266,8 +281,15 @@ module tb_xt_seq;
     return 'hE000 - (slot + 1) * size;
   endfunction
 
-  function automatic int x_base(int c, int i);
-    return 'h2000 + i * ('h8000 >> j_log2k) + c * ('h4000 >> j_log2k);
+  // Spectrum of channel c and term u = p*K + i
+  function automatic int x_base(int c, int u);
+    int size = (j_n > 4096) ? j_n : 4096;
+    if (j_p == 1) return 'h2000 + u * ('h8000 >> j_log2k) + c * ('h4000 >> j_log2k);
+    return 'h2000 + (c * j_kp + u) * size;
+  endfunction
+
+  function automatic int term_of(logic [127:0] d);
+    return int'(d[4:3]) + int'(d[53:52]) * j_k;
   endfunction
 
   // Banks of one buffer
@@ -288,7 +310,7 @@ module tb_xt_seq;
 
   function automatic logic [127:0] frame(int kind, int chan, int phase, int step, int bin,
                                          int wbase, int hbase, longint cbase, longint fcw,
-                                         bit inverse);
+                                         bit inverse, int window = 0);
     logic [127:0] d = '0;
     d[1:0] = kind[1:0];
     d[2] = chan[0];
@@ -303,6 +325,7 @@ module tb_xt_seq;
     d[92:68] = cbase[24:0];
     d[124:93] = fcw[31:0];
     d[127:125] = j_link[2:0];
+    if (kind == 0) d[53:52] = window[1:0];
     return d;
   endfunction
 
@@ -320,8 +343,8 @@ module tb_xt_seq;
       longint fcw = j_center + longint'(bin) * j_stepfcw;
       if (!j_kept) have.delete();
       for (int c = 0; c < 2; c++)
-      for (int i = 0; i < j_k; i++)
-      expect_q.push_back(frame(0, c, i, 0, bin, x_base(c, i), 0, 0, fcw, 0));
+      for (int u = 0; u < j_kp; u++)
+      expect_q.push_back(frame(0, c, u % j_k, 0, bin, x_base(c, u), 0, 0, fcw, 0, u / j_k));
       for (int s = 0; s < j_s; s++) begin
         for (int t = s; t <= s + 1 && t < j_s; t++) begin
           if (!have.exists(t)) begin
@@ -364,7 +387,8 @@ module tb_xt_seq;
           capturing <= 1;
           cap_begin <= now;
           cap_length <= (cap_cycles > 0) ? cap_cycles :
-              4 * (longint'(1) << cap_log2n) * (longint'(1) << cap_log2k);
+              2 * ((longint'(1) << cap_log2p) + 1) * (longint'(1) << cap_log2n) *
+              (longint'(1) << cap_log2k);
           cap_start <= 1;
           half_sent <= 0;
           cap_time <= now[47:0] + 48'h1000;
@@ -393,7 +417,7 @@ module tb_xt_seq;
           half_sent <= 1;
         end else if (now > cap_begin + 1) begin
           checks++;
-          if (!owner_is(0, (4 << (cap_log2n + cap_log2k)) / 8, `XT_PORT_INGRESS))
+          if (!owner_is(0, 8192, `XT_PORT_INGRESS))
             fail("capture banks not owned by the ingress port");
         end
       end
@@ -420,9 +444,9 @@ module tb_xt_seq;
   bit x_pending[8];
   int x_bin[8];
   bit x_written[8];
-  bit h_pending[7];
-  int h_step[7];
-  bit h_written[7];
+  bit h_pending[8];
+  int h_step[8];
+  bit h_written[8];
   longint input_time = 0;
 
   // Frame issue log for the rate figures
@@ -503,8 +527,8 @@ module tb_xt_seq;
       if (!owner_is(0, 1, `XT_PORT_WIPE))
         fail("capture not owned by the wipe port while X streams");
     end else if (k == 2) begin
-      for (int i = 0; i < j_k; i++) begin
-        if (!owner_is(x_base(d[2], i), j_n, `XT_PORT_PRODUCT))
+      for (int u = 0; u < j_kp; u++) begin
+        if (!owner_is(x_base(d[2], u), j_n, `XT_PORT_PRODUCT))
           fail("spectrum not owned by the product port");
       end
       if (!owner_is(d[67:52], j_n, `XT_PORT_PRODUCT))
@@ -558,7 +582,7 @@ module tb_xt_seq;
     skip_spacing = 0;
     last_go = now;
     last_go_desc = d;
-    if (kind == 0 && chan == 0 && phase == 0) bin_go.push_back(now);
+    if (kind == 0 && chan == 0 && term_of(d) == 0) bin_go.push_back(now);
     if (compare_frames && !prefilled_go) begin
       checks++;
       if (expect_q.size() == 0) fail("more frames than expected");
@@ -577,14 +601,14 @@ module tb_xt_seq;
       fail("carrier word wrong");
     slot = slot_of(step);
     if (kind == 0) begin
-      x_pending[chan*4+phase] = 1;
-      x_written[chan*4+phase] = 0;
+      x_pending[chan*4+term_of(d)] = 1;
+      x_written[chan*4+term_of(d)] = 0;
     end else if (kind == 1) begin
       h_pending[slot] = 1;
       h_written[slot] = 0;
     end else begin
       checks++;
-      for (int i = 0; i < j_k; i++) begin
+      for (int i = 0; i < j_kp; i++) begin
         if (x_pending[chan*4+i] || !x_written[chan*4+i] || x_bin[chan*4+i] != $signed(d[35:28]))
           fail("product started prior its spectra were written");
       end
@@ -651,9 +675,9 @@ module tb_xt_seq;
       done_valid <= 1;
       done_desc  <= d;
       if (d[1:0] == 0) begin
-        x_pending[d[2]*4+d[4:3]] = 0;
-        x_written[d[2]*4+d[4:3]] = 1;
-        x_bin[d[2]*4+d[4:3]] = $signed(d[35:28]);
+        x_pending[d[2]*4+term_of(d)] = 0;
+        x_written[d[2]*4+term_of(d)] = 1;
+        x_bin[d[2]*4+term_of(d)] = $signed(d[35:28]);
       end else begin
         h_pending[slot_of(d[27:12])] = 0;
         h_written[slot_of(d[27:12])] = 1;
@@ -799,6 +823,15 @@ module tb_xt_seq;
     end
   end
 
+  // Fold factor of the armed job to the capture, and of the job that owns the engine
+  always @(posedge clk) begin
+    if (rst_n && cap_start) begin
+      checks++;
+      if (cap_log2p != j_log2p[1:0] || cfg_log2p != j_log2p[1:0])
+        fail("fold factor outputs are not those of the activated job");
+    end
+  end
+
   // Ownership invariants
   always @(posedge clk) begin
     if (rst_n) begin
@@ -909,7 +942,7 @@ module tb_xt_seq;
       x_pending[b] = 0;
       x_written[b] = 0;
     end
-    for (int b = 0; b < 7; b++) begin
+    for (int b = 0; b < 8; b++) begin
       h_pending[b] = 0;
       h_written[b] = 0;
     end
@@ -918,7 +951,7 @@ module tb_xt_seq;
   // Clear the product model at each activation, as the sequencer does
   always @(posedge clk) begin
     if (rst_n && cap_start) begin
-      for (int b = 0; b < 7; b++) h_written[b] = 0;
+      for (int b = 0; b < 8; b++) h_written[b] = 0;
       skip_spacing = 1;
       pre_open = 1;
       pre_count = 0;
@@ -929,7 +962,7 @@ module tb_xt_seq;
   // Standard job for the scheduling tests
   task automatic run_search(int link, int log2n, int f, int log2k, int nth, longint step,
                             longint span, int nbins, bit compare, int expect_state,
-                            longint budget = 0);
+                            longint budget = 0, int log2p = 0);
     logic [`XT_JOB_W-1:0] v;
     v = make_job(
         link,
@@ -946,7 +979,8 @@ module tb_xt_seq;
         nbins,
         16,
         256,
-        budget
+        budget,
+        log2p
     );
     take_job(v);
     if (eng_lat < 0) eng_lat = 2 * j_n + 100;
@@ -968,8 +1002,8 @@ module tb_xt_seq;
         fail($sformatf("%0d expected frames never started", expect_q.size()));
     end
     $display(
-        "job on link %0d: %0d frames, %0d cells visited, S = %0d, kept %0d, %0d replicas during the last capture",
-        link, go_count, ledger.size(), j_s, j_kept, pre_count);
+        "job on link %0d: P = %0d, %0d frames, %0d cells visited, S = %0d, kept %0d, %0d replicas during the last capture",
+        link, j_p, go_count, ledger.size(), j_s, j_kept, pre_count);
   endtask
 
 
@@ -1076,6 +1110,146 @@ module tb_xt_seq;
     if (bank_owner != '0) fail("banks kept after the handoff pass");
   endtask
 
+  // Fold factor checks, and the coverage at P for reason 7
+  task automatic accept_and_abort(input logic [`XT_JOB_W-1:0] v);
+    submit(v, 0);
+    abort_link(int'(v[`XT_JOB_LINK]));
+    wait_result(int'(v[`XT_JOB_LINK]), `XT_JSTATE_ABORTED);
+  endtask
+
+  task automatic test_reject_fold(input logic [`XT_JOB_W-1:0] good);
+    logic [`XT_JOB_W-1:0] v;
+    $display("fold factor checks");
+    // Reason 17: P above 4, K*P above 4, N*K*P above 16,384
+    v = good;
+    v[`XT_JOB_LOG2P] = 3;
+    submit(v, 17);
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_LOG2K] = 2;
+    v[`XT_JOB_STEP] = 24576;
+    submit(v, 17);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_LOG2K] = 1;
+    v[`XT_JOB_LOG2N] = 10;
+    v[`XT_JOB_STEP] = 2048;
+    submit(v, 17);
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_LOG2N] = 13;
+    v[`XT_JOB_LOG2K] = 1;
+    submit(v, 17);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_LOG2N] = 13;
+    v[`XT_JOB_STEP] = 16384;
+    submit(v, 17);
+    // Reason 18: Nth of 3 or 4 above P = 1
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_NTH] = 3;
+    submit(v, 18);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_NTH] = 4;
+    submit(v, 18);
+    // Reason 19: F of 2P or less
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_F] = 4;
+    submit(v, 19);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_F] = 8;
+    submit(v, 19);
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_F] = 2;
+    v[`XT_JOB_STEP] = 4096;
+    submit(v, 19);
+    // Reason 20: excision frames of a phase above 24,576 words
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_LOG2N] = 13;
+    v[`XT_JOB_EXCISE] = 1'b1;
+    v[`XT_JOB_EXC_THR] = 8'h40;
+    submit(v, 20);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_STEP] = 8192;
+    v[`XT_JOB_EXCISE] = 1'b1;
+    v[`XT_JOB_EXC_THR] = 8'h40;
+    submit(v, 20);
+    // Reason 7 at the coverage (F - 2P) * N
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_STEP] = 24577;
+    submit(v, 7);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_STEP] = 8193;
+    submit(v, 7);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_F] = 9;
+    v[`XT_JOB_STEP] = 4097;
+    submit(v, 7);
+    // Lower reasons first: no C(F, Nth), the thresholds, and 7 ahead of 20
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_NTH] = 4;
+    v[`XT_JOB_F] = 4;
+    submit(v, 5);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_NTH] = 1;
+    v[`XT_JOB_STEP] = 8192;
+    v[`XT_JOB_PEAK_THR] = 0;
+    submit(v, 8);
+    v = good;
+    v[`XT_JOB_LOG2P] = 3;
+    v[`XT_JOB_NTH] = 3;
+    v[`XT_JOB_F] = 3;
+    submit(v, 17);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_EXCISE] = 1'b1;
+    v[`XT_JOB_EXC_THR] = 8'h40;
+    submit(v, 7);
+    // Limits that are accepted
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_STEP] = 24576;
+    accept_and_abort(v);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_F] = 9;
+    v[`XT_JOB_STEP] = 4096;
+    accept_and_abort(v);
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_F] = 5;
+    v[`XT_JOB_NTH] = 1;
+    v[`XT_JOB_STEP] = 4096;
+    v[`XT_JOB_LOG2K] = 1;
+    v[`XT_JOB_EXCISE] = 1'b1;
+    v[`XT_JOB_EXC_THR] = 8'h40;
+    accept_and_abort(v);
+    v = good;
+    v[`XT_JOB_LOG2P] = 1;
+    v[`XT_JOB_LOG2N] = 13;
+    v[`XT_JOB_STEP] = 49152;
+    accept_and_abort(v);
+    v = good;
+    v[`XT_JOB_LOG2P] = 2;
+    v[`XT_JOB_LOG2N] = 11;
+    v[`XT_JOB_STEP] = 4096;
+    v[`XT_JOB_EXCISE] = 1'b1;
+    v[`XT_JOB_EXC_THR] = 8'h40;
+    accept_and_abort(v);
+  endtask
+
   // Test bodies
   task automatic test_reject();
     logic [`XT_JOB_W-1:0] good;
@@ -1168,6 +1342,7 @@ module tb_xt_seq;
     submit(v, 16);
     v[`XT_JOB_F] = 0;
     submit(v, 2);
+    test_reject_fold(good);
     // Boundary pairs that are accepted, then the busy link
     v = good;
     v[`XT_JOB_F] = 2;
@@ -1261,6 +1436,71 @@ module tb_xt_seq;
     check_ledger(j_s);
     check_rate($sformatf("Nth=%0d one-bin job (capture end to result)", nth),
                res_time - cap_done_time);
+  endtask
+
+  // Search rate of a folded job at N = 4,096, F = 10, K = 1, Nth = 2, step C(F, Nth, P)
+  task automatic test_rate_fold(int log2p);
+    int p = 1 << log2p;
+    longint step = longint'(10 - 2 * p) * 4096;
+    longint formula, steady, first_bin;
+    rate_setup();
+    cap_cycles = (2 * (p + 1) * 4096 * 533 + 39) / 40;
+    slot_len   = int'(cap_cycles) + 4000;
+    watchdog   = 12000000;
+    run_search(3, 12, 10, 0, 2, step, 131071, 4, 1, `XT_JSTATE_NOT_FOUND, 0, log2p);
+    check_ledger(j_s * j_bins);
+    formula = (j_kept ? (2 * j_kp + 2 * j_s) : (2 * j_kp + 3 * j_s)) * longint'(j_n);
+    first_bin = bin_go[1] - cap_done_time;
+    steady = bin_go[2] - bin_go[1];
+    $display(
+        "RATE N=4096 F=10 K=1 Nth=2 P=%0d: C = %0d chips, S = %0d, kept %0d, chips covered per bin %0d, capture %0d cycles",
+        p, step, j_s, j_kept, longint'(j_s) * step, cap_cycles);
+    $display("RATE P=%0d first bin %0d, steady bin %0d cycles, formula %0d, stall %0d", p,
+             first_bin, steady, formula, steady - formula);
+    checks++;
+    if (steady < formula || steady > formula + j_n)
+      fail($sformatf("steady bin %0d cycles, formula %0d plus at most N", steady, formula));
+    for (int k = 3; k < bin_go.size(); k++) begin
+      checks++;
+      if (bin_go[k] - bin_go[k-1] != steady) fail("steady bins differ");
+    end
+  endtask
+
+  // Detection with handoff of a folded job: the command carries P
+  task automatic test_handoff_fold();
+    logic [`XT_JOB_W-1:0] v;
+    logic [ `XT_HO_W-1:0] cmd;
+    cand_bin = 0;
+    cand_step = 1;
+    cand_times = 1;
+    cand_confirm = 1;
+    v = make_job(1, 10, 6, 0, 2, 2048, 1000, 8000, 'h800, 'h1000_0000, 'h0004_0000, 3, 16, 256, 0,
+                 1);
+    v[`XT_JOB_HANDOFF] = 1'b1;
+    take_job(v);
+    reset_models();
+    submit(v, 0);
+    fork
+      begin
+        while (!ho_valid) @(negedge clk);
+        cmd = ho_cmd;
+      end
+      wait_result(1, `XT_JSTATE_DETECTED);
+    join
+    checks++;
+    if (cmd[`XT_HO_LINK] != 3'd1 || cmd[`XT_HO_LOG2N] != 4'd10 || cmd[`XT_HO_LOG2K] != 2'd0 ||
+        cmd[`XT_HO_LOG2P] != 2'd1 || cmd[`XT_HO_CHIPS] != last_res[`XT_RES_CHIPS] ||
+        cmd[`XT_HO_TIME] != last_res[`XT_RES_TIME] || cmd[`XT_HO_CFG] != code_cfg_all[80*1+:80])
+      fail("handoff command fields differ from the folded job");
+    checks++;
+    if (!owner_is(0, 8192, `XT_PORT_TRACKER)) fail("capture banks not with the tracker");
+    repeat (100) @(negedge clk);
+    ho_done = 1'b1;
+    @(negedge clk);
+    ho_done = 1'b0;
+    repeat (20) @(negedge clk);
+    checks++;
+    if (bank_owner != '0) fail("banks kept after the handoff pass");
   endtask
 
   // A pass split into activations of two bins each
@@ -1608,6 +1848,45 @@ module tb_xt_seq;
         checks++;
         if (bank_owner != '0) fail("banks kept after an error");
       end
+      "order_p2_kept": begin
+        // Eight slots above the four packed spectra, the last one in bank 6
+        run_search(1, 10, 6, 0, 2, 2048, 16000, 3, 1, `XT_JSTATE_NOT_FOUND, 0, 1);
+        check_ledger(j_s * j_bins);
+        checks++;
+        if (!j_kept || j_s != 8) fail("configuration is not S = 8 kept");
+      end
+      "order_p2_notkept": begin
+        run_search(2, 10, 5, 0, 1, 1024, 9 * 1024, 3, 1, `XT_JSTATE_NOT_FOUND, 0, 1);
+        check_ledger(j_s * j_bins);
+        checks++;
+        if (j_kept) fail("configuration keeps the replica");
+      end
+      "order_p2_k2": begin
+        run_search(3, 10, 6, 1, 2, 2048, 3 * 2048, 3, 1, `XT_JSTATE_NOT_FOUND, 0, 1);
+        check_ledger(j_s * j_bins);
+        checks++;
+        if (!j_kept || j_s != 3) fail("configuration is not S = 3 kept");
+      end
+      "order_p2_wide": begin
+        slot_len = 60000;
+        run_search(5, 13, 6, 0, 2, 16384, 2 * 16384, 2, 1, `XT_JSTATE_NOT_FOUND, 0, 1);
+        check_ledger(j_s * j_bins);
+        checks++;
+        if (!j_kept || j_s != 2) fail("configuration is not S = 2 kept");
+      end
+      "order_p4": begin
+        run_search(1, 10, 10, 0, 1, 2048, 4 * 2048, 2, 1, `XT_JSTATE_NOT_FOUND, 0, 2);
+        check_ledger(j_s * j_bins);
+        checks++;
+        if (!j_kept || j_s != 4) fail("configuration is not S = 4 kept");
+        run_search(2, 10, 10, 0, 2, 2048, 6 * 2048, 2, 1, `XT_JSTATE_NOT_FOUND, 0, 2);
+        check_ledger(j_s * j_bins);
+        checks++;
+        if (j_kept) fail("configuration keeps the replica");
+      end
+      "handoff_p2": test_handoff_fold();
+      "rate_p2": test_rate_fold(1);
+      "rate_p4": test_rate_fold(2);
       "abort_window": test_end_window(0);
       "error_window": test_end_window(1);
       "rate_nth2": test_rate(2);
