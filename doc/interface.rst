@@ -761,7 +761,8 @@ Rejection reasons
    * - 6
      - code step zero
    * - 7
-     - code step larger than the coverage ``C(F, Nth)``
+     - code step larger than the coverage ``C(F, Nth, P)``, which is
+       ``C(F, Nth)`` at P = 1
    * - 8
      - Nth = 1 with a peak-to-mean threshold of zero
    * - 9
@@ -792,6 +793,11 @@ Rejection reasons
    * - 20
      - excision with P above 1 where the excision frames of one phase do
        not fit the banks outside the capture
+
+When several checks fail, the lowest code is reported. Reason 7 is judged
+only where ``C(F, Nth, P)`` exists, so a folded job without coverage at its
+P reports 17, 18 or 19 instead (``doc/units/xt_seq.rst``, "Job
+submission").
 
 Interrupts
 ~~~~~~~~~~

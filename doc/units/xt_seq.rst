@@ -24,7 +24,7 @@ The unit is split into these modules, all in ``rtl/seq``:
    * - ``xt_seq_queue``
      - Job store, validation, link states, saved cursors
    * - ``xt_seq_coverage``
-     - Coverage ``C(F, Nth)``
+     - Coverage ``C(F, Nth)`` and ``C(F, Nth, P)``
    * - ``xt_seq_setup``
      - Activation arithmetic (window start, step base, kept replica)
    * - ``xt_seq_cell``
@@ -80,7 +80,7 @@ and 2 for xt_xmul. Descriptor vectors hold source ``k`` at
      - Answer pulse, three cycles after ``job_submit``
    * - ``job_accept``, ``job_reason``
      - out
-     - 1, 4
+     - 1, 5
      - Valid with ``job_answer``
    * - ``link_state``
      - out
@@ -94,9 +94,10 @@ and 2 for xt_xmul. Descriptor vectors hold source ``k`` at
      - out
      - 1, 224
      - Result pulse and fields (``XT_RES_*``)
-   * - ``cap_arm``, ``cap_link``, ``cap_log2n``, ``cap_log2k``
+   * - ``cap_arm``, ``cap_link``, ``cap_log2n``, ``cap_log2k``,
+       ``cap_log2p``
      - out
-     - 1, 3, 4, 2
+     - 1, 3, 4, 2, 2
      - Capture request to xt_ingress
    * - ``cap_abort``
      - out
@@ -142,6 +143,11 @@ and 2 for xt_xmul. Descriptor vectors hold source ``k`` at
      - out
      - 352, 80
      - Fields and code configuration of the armed or active job
+   * - ``cfg_log2p``
+     - out
+     - 2
+     - ``log2 P`` of the job that owns the engine, from its pick until the
+       next pick, 0 after reset (to xt_wipe and xt_xmul)
    * - ``s_fr_valid``, ``s_fr_last``
      - in
      - 1, 1
@@ -208,7 +214,7 @@ state becomes queued.
    * - 6
      - code step zero
    * - 7
-     - code step above ``C(F, Nth)``
+     - code step above ``C(F, Nth, P)`` where that coverage exists
    * - 8
      - Nth = 1 and ``JOB_PEAK_THR`` zero
    * - 9
@@ -227,6 +233,25 @@ state becomes queued.
      - handoff asked and ``JOB_STEP_FCW`` above ``2^31 >> (log2N + log2K)``
    * - 16
      - excision asked (``JOB_EXCISE[0]``) with a threshold below 0x40
+   * - 17
+     - ``log2P`` above 2, or ``log2K + log2P`` above 2, or
+       ``log2N + log2K + log2P`` above 14
+   * - 18
+     - P above 1 and Nth of 3 or 4
+   * - 19
+     - P above 1 and F of ``2P`` or less
+   * - 20
+     - excision asked with P above 1 and ``(2P + 1) * N`` above 24,576
+       (P = 2 with N = 8,192, P = 4 with N of 4,096 or more)
+
+The fold checks come after every earlier check, so a job that fails both
+reports the earlier reason. Reason 5 still judges the pair ``(F, Nth)``
+alone, as at P = 1. Reason 7 compares the step with ``C(F, Nth, P)`` and
+is not raised when that coverage is zero, so a folded job with no coverage
+at its P reports 17, 18 or 19 and never 7. At P = 1 ``C(F, Nth, 1)`` is
+``C(F, Nth)``, and every answer is as in release 1.3. Reason 20 keeps the
+``2P + 1`` excision frames of a phase, each a spectrum and a time frame of
+``2N`` words, within the 24 banks outside the capture.
 
 Reason 15 matches the tracker's handoff pass, whose periods are ``N*K/4``
 samples long. A step at the limit turns one such period by 1/8 cycle, so the
@@ -463,6 +488,43 @@ Nth = 4 and F of 5 or more, ``G = 1`` for (1, 1), (2, 1) and (2, 2), and
      - 28N
      - full
 
+With folding (P of 2 or 4) channel 2's windows reach segment ``j + 2P``,
+so a step covers ``2(P - 1)`` segments fewer. Only Nth of 1 and 2 are
+accepted there, and xt_seq computes ``C(F, Nth, P) = (F - 2P) << log2N``
+for F above ``2P``. The replica bases and the step count are the same as
+for Nth of 3 or less at P = 1.
+
+.. list-table:: Coverage C(F, Nth, P) in chips, Nth = 1 or 2
+   :header-rows: 1
+
+   * - F
+     - P = 2
+     - P = 4
+   * - 4 or less
+     - none (reason 19)
+     - none (reason 19)
+   * - 5
+     - N
+     - none (reason 19)
+   * - 6
+     - 2N
+     - none (reason 19)
+   * - 7
+     - 3N
+     - none (reason 19)
+   * - 8
+     - 4N
+     - none (reason 19)
+   * - 9
+     - 5N
+     - N
+   * - 10
+     - 6N
+     - 2N
+   * - 11 to 32
+     - ``(F - 4) N``
+     - ``(F - 8) N``
+
 Activation
 ----------
 
@@ -578,7 +640,12 @@ replica base is::
    p_s = (W' + s*STEP) mod L          (Nth = 4)
 
 Step ``s`` is the last when ``(s+1)*STEP >= JOB_WIN_SPAN``, which xt_seq
-finds by accumulating ``STEP``. Bin number ``k`` (0 to ``JOB_BINS-1``) is
+finds by accumulating ``STEP``. A folded job has the same bases, with
+``C(F, Nth, P)`` as the bound on ``STEP``. Its fused peak adds ``P*N*K``
+consecutive samples, so you should set ``JOB_STEP_FCW`` to at most
+``1/(2*P*N*K)`` cycles per sample (``2^31 >> (log2P + log2N + log2K)``),
+which takes P times as many bins as at P = 1 for the same Doppler range.
+xt_seq does not check this. Bin number ``k`` (0 to ``JOB_BINS-1``) is
 searched in the order 0, +1, -1, +2, -2 and so on, and its carrier word is
 ``JOB_CENTER_FCW + bin*JOB_STEP_FCW`` modulo ``2^32``, accumulated one bin at
 a time. A cell is one (bin, step) pair. Cells are searched bin by bin, and
@@ -592,6 +659,11 @@ cycles, in this order::
 
    X(0,0..K-1), X(1,0..K-1), [H0], [H1], Y0(0), Y1(0), [H2], Y0(1), Y1(1),
    [H3], ..., Y0(S-1), Y1(S-1)
+
+A folded job (P of 2 or 4) starts ``2KP`` X frames per bin instead of
+``2K``: ``X(0, u)`` for ``u = 0..KP-1`` and then ``X(1, u)``, where the term
+``u = pK + i`` is window ``p`` of phase ``i``. The rest of the bin is
+unchanged, and every product frame reads the ``KP`` spectra of its channel.
 
 Before ``Y0(s)`` it issues ``H(s)`` and then ``H(s+1)`` (when ``s+1`` is
 below ``S``) if that replica is neither held valid in its slot nor already
@@ -623,6 +695,10 @@ stopped before it was written.
      - 0, ``c``, ``i``
      - 1, 0, 0
      - 2, ``c``, 0
+   * - window (``[53:52]``)
+     - ``p``, 0 at P = 1
+     - as hbase
+     - as hbase
    * - log2n, log2k
      - job
      - job
@@ -640,7 +716,7 @@ stopped before it was written.
      - bin and its carrier word
      - bin and its carrier word
    * - wbase
-     - ``X(c, i)``
+     - spectrum base of ``(c, u)``
      - slot base
      - 0
    * - hbase
@@ -658,7 +734,15 @@ stopped before it was written.
 
 The step and bin fields hold the low 16 and 8 bits. A replica of step ``s``
 goes to slot ``s`` when the replica is kept and to slot ``s mod 2``
-otherwise.
+otherwise. The window shares bits ``[53:52]`` with hbase, which X frames
+otherwise leave at 0. The spectrum bases are, in lane words, with
+``B = max(N, 4096)``:
+
+.. code-block:: text
+
+   P = 1:        X(c, i) = 0x2000 + i*(0x8000 >> log2K) + c*(0x4000 >> log2K)
+   P above 1:    X(c, u) = 0x2000 + (c*K*P + u)*B
+   slot s:       0xE000 - (s + 1)*B
 
 Timing of ``go``
 ~~~~~~~~~~~~~~~~
@@ -676,11 +760,38 @@ Buffers and ownership
 ---------------------
 
 The bank map follows the shared memory regions. The capture uses lane
-banks 0 (channel 1) and 1 (channel 2) at every N and K. Spectrum ``X(c, i)`` and
-replica slot ``s`` use the banks of their base address, one bank each, two
-when N is 8,192. The replica is kept when its ``S`` slots end at or above
-the bank after ``X(1, K-1) + N``. Each lane-0 bank ``b`` and its lane-1 twin
+banks 0 (channel 1) and 1 (channel 2) at every N, K and P. Each spectrum and
+replica slot uses the banks of its base address, one bank each, two when N
+is 8,192. The replica is kept when its ``S`` slots end at or above the bank
+after the last spectrum. Each lane-0 bank ``b`` and its lane-1 twin
 ``b + 14`` always have the same owner.
+
+At P = 1 the map is that of release 1.3. A folded job packs its ``2KP``
+spectra from bank 2 with no gaps, so the terms of one channel sit in
+different banks and xt_xmul reads them in one cycle. The slots then take the
+banks down from bank 13 to the bank after the last spectrum. The table gives
+the slots of each folded size. The replica is kept when ``S`` is at most the
+slot count, and otherwise two slots are used in turn.
+
+.. list-table:: Banks of a folded job (lane banks, each lane alike)
+   :header-rows: 1
+
+   * - K*P, N
+     - Spectra
+     - Slots
+   * - 2, up to 4,096
+     - 2 to 5
+     - 8, banks 13 down to 6
+   * - 2, 8,192
+     - 2 to 9
+     - 2, banks 13 and 12, 11 and 10
+   * - 4, up to 4,096
+     - 2 to 9
+     - 4, banks 13 down to 10
+
+A job with excision uses bank ``2 + t`` (``2 + 2t`` and ``3 + 2t`` at
+N = 8,192) for excision frame ``t`` as described above, with ``2P + 1``
+frames per phase, ``(2P + 1) K`` in all (at most 10 at a legal folded size).
 
 .. list-table::
    :header-rows: 1
@@ -763,7 +874,7 @@ this, xt_seq pulses ``verify_clear`` when the capture ends, and xt_top
 flushes the verifier with it as with ``verify_abort``. Every activation starts
 with a capture, and the last cell result of an earlier search arrives at
 most about 180 cycles after its last engine beat (138 in xt_peak and 40 in
-xt_verify), well before the ``4*N*K`` beats of the next capture end.
+xt_verify), well before the ``2(P+1)*N*K`` beats of the next capture end.
 
 Results
 ~~~~~~~
@@ -790,8 +901,11 @@ an outcome does not produce are zero.
 Search rate
 ~~~~~~~~~~~
 
-A bin costs ``(2K + 2S) * N`` cycles with the replica kept, and
-``(2K + 3S) * N`` cycles otherwise, plus one stall at the start of the bin.
+A bin costs ``(2KP + 2S) * N`` cycles with the replica kept, and
+``(2KP + 3S) * N`` cycles otherwise, plus one stall at the start of the bin.
+At P = 1 these are ``(2K + 2S) * N`` and ``(2K + 3S) * N``. A bin covers
+``S`` steps of up to ``C(F, Nth, P)`` chips each, so at most
+``S * C(F, Nth, P)`` chips, and the window span where that is less.
 The last X frame of the bin is followed by ``Y0(0)`` and ``Y1(0)``, so the
 products wait until their spectra have been written. For every K the stall
 adds up to the time from ``go`` of an X frame to its done pulse, less
@@ -842,6 +956,49 @@ cell arrives only after the engine has transformed it. With a slower engine
 of ``2N + 100`` cycles (8,292 at 8,192 points) the first and later bins at
 Nth = 4 take 61,604 and 61,576 cycles, but a one-bin job takes 69,952 and
 the split pass 65,760 to the last visit, which is above the target.
+
+The fold factor changes the figures as follows, at N = 4,096, F = 10,
+K = 1, Nth = 2, ``L`` = 131,071, a step of ``C(F, Nth, P)`` and a window of
+the whole code. The capture is ``2(P + 1) N K`` samples, 327,476 cycles at
+P = 2 and 545,792 at P = 4 at 40 MS/s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - P = 1
+     - P = 2
+     - P = 4
+   * - ``C(F, Nth, P)``, chips per step
+     - 32,768
+     - 24,576
+     - 8,192
+   * - S, slots, replica
+     - 4, 7, kept
+     - 6, 8, kept
+     - 16, 4, not kept
+   * - Chips covered per bin (``S * C``, window 131,071)
+     - 131,072
+     - 147,456
+     - 131,072
+   * - Formula, cycles per bin
+     - ``(2 + 8) N`` = 40,960
+     - ``(4 + 12) N`` = 65,536
+     - ``(8 + 48) N`` = 229,376
+   * - Measured later bins
+     - 41,071
+     - 65,647
+     - 229,487
+
+The measured rows come from the unit tests ``seq_rate_nth2``,
+``seq_rate_p2`` and ``seq_rate_p4`` (``python3 dv/run_tests.py --filter
+'^seq_rate'``) with the engine and writer above. The stall is 111 cycles
+at every P, because only the last X frame of the bin holds up ``Y1(0)``.
+The folded tests check that every later bin is exactly as long as the
+second and lies between the formula and the formula plus N. Each bin
+covers the whole code at every P, so a folded bin costs 1.6 and 5.6 times
+as much as at P = 1, and P times as many bins are needed for the same
+Doppler range (see Search grid).
 
 xt_frame_mux
 ------------
