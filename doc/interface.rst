@@ -794,9 +794,9 @@ Rejection reasons
      - excision with P above 1 where the excision frames of one phase do
        not fit the banks outside the capture
 
-When several checks fail, the lowest code is reported. Reason 7 is judged
-only where ``C(F, Nth, P)`` exists, so a folded job without coverage at its
-P reports 17, 18 or 19 instead (``doc/units/xt_seq.rst``, "Job
+When several checks fail, the lowest code is reported, except that a job
+failing 17, 18 or 19 reports that code and never 7, because it has no
+``C(F, Nth, P)`` (``doc/units/xt_seq.rst``, "Job
 submission").
 
 Interrupts

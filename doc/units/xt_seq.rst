@@ -214,7 +214,7 @@ state becomes queued.
    * - 6
      - code step zero
    * - 7
-     - code step above ``C(F, Nth, P)`` where that coverage exists
+     - code step above ``C(F, Nth, P)``, unless 17, 18 or 19 fails
    * - 8
      - Nth = 1 and ``JOB_PEAK_THR`` zero
    * - 9
@@ -245,11 +245,11 @@ state becomes queued.
        (P = 2 with N = 8,192, P = 4 with N of 4,096 or more)
 
 The fold checks come after every earlier check, so a job that fails both
-reports the earlier reason. Reason 5 still judges the pair ``(F, Nth)``
-alone, as at P = 1. Reason 7 compares the step with ``C(F, Nth, P)`` and
-is not raised when that coverage is zero, so a folded job with no coverage
-at its P reports 17, 18 or 19 and never 7. At P = 1 ``C(F, Nth, 1)`` is
-``C(F, Nth)``, and every answer is as in release 1.3. Reason 20 keeps the
+reports the earlier reason, with one exception. Reason 7 compares the step
+with ``C(F, Nth, P)``, which exists only for a fold factor that passes 17,
+18 and 19, so a job that fails one of those reports it and never 7.
+Reason 5 still judges the pair ``(F, Nth)`` alone, as at P = 1. At P = 1
+``C(F, Nth, 1)`` is ``C(F, Nth)``, and every answer is as in release 1.3. Reason 20 keeps the
 ``2P + 1`` excision frames of a phase, each a spectrum and a time frame of
 ``2N`` words, within the 24 banks outside the capture.
 
@@ -904,8 +904,8 @@ Search rate
 A bin costs ``(2KP + 2S) * N`` cycles with the replica kept, and
 ``(2KP + 3S) * N`` cycles otherwise, plus one stall at the start of the bin.
 At P = 1 these are ``(2K + 2S) * N`` and ``(2K + 3S) * N``. A bin covers
-``S`` steps of up to ``C(F, Nth, P)`` chips each, so at most
-``S * C(F, Nth, P)`` chips, and the window span where that is less.
+``S`` steps of ``STEP`` chips each, at most ``C(F, Nth, P)``, so
+``S * STEP`` chips or the window span where that is less.
 The last X frame of the bin is followed by ``Y0(0)`` and ``Y1(0)``, so the
 products wait until their spectra have been written. For every K the stall
 adds up to the time from ``go`` of an X frame to its done pulse, less
@@ -977,10 +977,10 @@ P = 2 and 545,792 at P = 4 at 40 MS/s.
      - 4, 7, kept
      - 6, 8, kept
      - 16, 4, not kept
-   * - Chips covered per bin (``S * C``, window 131,071)
-     - 131,072
-     - 147,456
-     - 131,072
+   * - Chips covered per bin (``S * C`` up to the window)
+     - 131,071
+     - 131,071
+     - 131,071
    * - Formula, cycles per bin
      - ``(2 + 8) N`` = 40,960
      - ``(4 + 12) N`` = 65,536

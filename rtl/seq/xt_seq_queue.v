@@ -100,6 +100,14 @@ module xt_seq_queue #(
   wire [4:0] nkp_log2 = nk_log2 + {3'd0, sub_log2p};
   wire folded = (sub_log2p != 2'd0);
 
+  // Fold size checks, a cycle ahead because a job that fails one is not judged by reason 7
+  wire [2:0] fold_checks_next;
+  reg [2:0] fold_checks_reg;
+  assign fold_checks_next[0] = (sub_log2p > `XT_LOG2P_MAX) || (kp_log2 > `XT_LOG2KP_MAX) ||
+      (nkp_log2 > `XT_LOG2NKP_MAX);
+  assign fold_checks_next[1] = folded && ((sub_nth == 3'd3) || (sub_nth == 3'd4));
+  assign fold_checks_next[2] = folded && ({1'b0, sub_f} <= (7'd2 << sub_log2p));
+
   // Excision frames of a folded phase must fit the banks outside the capture: (2P + 1) * N
   // words of spectra at most 24,576
   reg excise_too_large;
@@ -118,7 +126,7 @@ module xt_seq_queue #(
   assign bad_next[3] = (sub_nth < 3'd1) || (sub_nth > 3'd4);
   assign bad_next[4] = (coverage_reg == 20'd0);
   assign bad_next[5] = (sub_step == {`XT_CODE_W{1'b0}});
-  assign bad_next[6] = (fold_coverage_reg != 20'd0) && (sub_step > {5'd0, fold_coverage_reg});
+  assign bad_next[6] = !(|fold_checks_reg) && (sub_step > {5'd0, fold_coverage_reg});
   assign bad_next[7] = (sub_nth == 3'd1) && (sub_thr == 16'd0);
   assign bad_next[8] = (sub_state == `XT_JSTATE_QUEUED) || (sub_state == `XT_JSTATE_ACTIVE);
   assign bad_next[9] = (sub_bins == 8'd0);
@@ -131,10 +139,9 @@ module xt_seq_queue #(
       (sub_job_reg[`XT_JOB_STEP_FCW] > handoff_limit);
   assign bad_next[15] = sub_job_reg[`XT_JOB_EXCISE] &&
       (sub_job_reg[`XT_JOB_EXC_THR] < `XT_EXC_THR_MIN);
-  assign bad_next[16] = (sub_log2p > `XT_LOG2P_MAX) || (kp_log2 > `XT_LOG2KP_MAX) ||
-      (nkp_log2 > `XT_LOG2NKP_MAX);
-  assign bad_next[17] = folded && ((sub_nth == 3'd3) || (sub_nth == 3'd4));
-  assign bad_next[18] = folded && ({1'b0, sub_f} <= (7'd2 << sub_log2p));
+  assign bad_next[16] = fold_checks_reg[0];
+  assign bad_next[17] = fold_checks_reg[1];
+  assign bad_next[18] = fold_checks_reg[2];
   assign bad_next[19] = sub_job_reg[`XT_JOB_EXCISE] && excise_too_large;
 
 
@@ -172,6 +179,7 @@ module xt_seq_queue #(
     if (stage1_reg) begin
       coverage_reg <= coverage;
       fold_coverage_reg <= fold_coverage;
+      fold_checks_reg <= fold_checks_next;
     end
     if (stage2_reg) bad_reg <= bad_next;
   end

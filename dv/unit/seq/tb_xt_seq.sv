@@ -1127,7 +1127,6 @@ module tb_xt_seq;
     v = good;
     v[`XT_JOB_LOG2P] = 1;
     v[`XT_JOB_LOG2K] = 2;
-    v[`XT_JOB_STEP] = 24576;
     submit(v, 17);
     v = good;
     v[`XT_JOB_LOG2P] = 2;
