@@ -18,45 +18,56 @@ def window_table():
 WINDOW = window_table()
 
 
-def frame_weights(n, f):
-    """Weights of the 2N points of frame f (0, 1 or 2)."""
+def frame_count(p):
+    """Frames per phase at fold factor P: 2P + 1."""
+    return 2 * p + 1
+
+
+def frame_weights(n, f, p=1):
+    """Weights of the 2N points of frame f (0 to 2P)."""
     h = n.bit_length() - 1 - 10
     rise = WINDOW[np.arange(n) >> h]
     first = np.full(n, 32768, dtype=np.int64) if f == 0 else rise
-    second = np.full(n, 32768, dtype=np.int64) if f == 2 else 32768 - rise
+    second = np.full(n, 32768, dtype=np.int64) if f == 2 * p else 32768 - rise
     return np.concatenate([first, second])
 
 
-def phase_samples(n, k, i):
-    """Capture sample index of every position u of phase i."""
-    u = np.arange(4 * n)
+def phase_samples(n, k, i, p=1):
+    """Capture sample index of every position u (0 .. 2(P+1)N - 1) of phase i."""
+    u = np.arange(2 * (p + 1) * n)
     return u * k + i
+
+
+def fits(n, p):
+    """The 2P+1 frames of a phase fit the banks outside the capture (rejection reason 20 otherwise)."""
+    return p == 1 or (2 * p + 1) * n <= 24576
 
 
 # Capture layout with the channels in separate banks
 
-def layout(n, k):
-    s = np.arange(4 * n * k)
-    c = s // (2 * n * k)
+def layout(n, k, p=1):
+    s = np.arange(2 * (p + 1) * n * k)
+    c = s // ((p + 1) * n * k)
     i = s % k
-    m = (s % (2 * n * k)) // k
-    lane = (m >= n).astype(np.int64)
-    address = c * 0x1000 + i * (n // 4) + (m % n) // 4
+    m = (s % ((p + 1) * n * k)) // k
+    b = m // n
+    lane = (b & 1).astype(np.int64)
+    address = c * 0x1000 + (b >> 1) * (n * k // 4) + i * (n // 4) + (m % n) // 4
     return lane, address, m % 4
 
 
-def capture_words(qi, qq, n, k):
-    """Lane words 0x0000-0x1FFF of both lanes for 4*N*K samples; shape (2, 0x2000)."""
-    lane, address, byte = layout(n, k)
-    total = 4 * n * k
+def capture_words(qi, qq, n, k, p=1):
+    """Lane words 0x0000-0x1FFF of both lanes for 2(P+1)*N*K samples; shape (2, 0x2000)."""
+    lane, address, byte = layout(n, k, p)
+    total = 2 * (p + 1) * n * k
     value = ((np.asarray(qq[:total], dtype=np.int64) & 0xF) << 4) | (np.asarray(qi[:total], dtype=np.int64) & 0xF)
     words = np.zeros((2, 0x2000), dtype=np.int64)
     np.add.at(words, (lane, address), value << (8 * byte))
     return words
 
 
-def unpack_capture(words, n, k):
-    lane, address, byte = layout(n, k)
+def unpack_capture(words, n, k, p=1):
+    lane, address, byte = layout(n, k, p)
     value = (np.asarray(words)[lane, address] >> (8 * byte)) & 0xFF
     qi = ((value & 0xF) ^ 8) - 8
     qq = (((value >> 4) & 0xF) ^ 8) - 8
@@ -65,11 +76,11 @@ def unpack_capture(words, n, k):
 
 # Stages
 
-def windowed_frame(qi, qq, n, k, i, f):
+def windowed_frame(qi, qq, n, k, i, f, p=1):
     """Engine input of forward frame (i, f): wipe with no Doppler, then the window; exponent -11."""
-    s = phase_samples(n, k, i)[f * n:f * n + 2 * n]
+    s = phase_samples(n, k, i, p)[f * n:f * n + 2 * n]
     di, dq = xm.wipe_samples(np.asarray(qi)[s], np.asarray(qq)[s], 0, s)
-    w = frame_weights(n, f)
+    w = frame_weights(n, f, p)
     return (di * w + (1 << 14)) >> 15, (dq * w + (1 << 14)) >> 15, -11
 
 
@@ -111,12 +122,13 @@ def requantize(z, r):
 
 
 def pack_phase(times, n, big_g):
-    """Cleaned (qi, qq) of the 4N positions of one phase from its three time frames."""
-    out_i = np.zeros(4 * n, dtype=np.int64)
-    out_q = np.zeros(4 * n, dtype=np.int64)
-    for half in range(4):
+    """Cleaned (qi, qq) of the 2(P+1)N positions of one phase from its 2P+1 time frames."""
+    count = len(times)
+    out_i = np.zeros((count + 1) * n, dtype=np.int64)
+    out_q = np.zeros((count + 1) * n, dtype=np.int64)
+    for half in range(count + 1):
         # Frames that hold positions half*N .. half*N + N - 1
-        holders = [f for f in range(3) if f <= half <= f + 1]
+        holders = [f for f in range(count) if f <= half <= f + 1]
         big_e = max(times[f][2] for f in holders)
         zr = 0
         zi = 0
@@ -132,22 +144,24 @@ def pack_phase(times, n, big_g):
     return out_i, out_q
 
 
-def excise(qi, qq, n, k, thr):
-    """Clean a capture of 4-bit samples.
+def excise(qi, qq, n, k, thr, p=1):
+    """Clean a capture of 4-bit samples at fold factor P (2P+1 frames per phase).
 
     Returns a dict with the cleaned qi, qq and capture words, G, shift, the
     zeroed count of every frame and its largest value, and frames[(i, f)]
     holding every intermediate of that frame.
     """
-    qi = np.asarray(qi, dtype=np.int64)[:4 * n * k]
-    qq = np.asarray(qq, dtype=np.int64)[:4 * n * k]
+    total = 2 * (p + 1) * n * k
+    per_phase = frame_count(p)
+    qi = np.asarray(qi, dtype=np.int64)[:total]
+    qq = np.asarray(qq, dtype=np.int64)[:total]
     log2m = (2 * n).bit_length() - 1
-    order = [(i, f) for f in range(3) for i in range(k)]
+    order = [(i, f) for f in range(per_phase) for i in range(k)]
     frames = {}
 
     # Forward frames, power sums and scans
     for i, f in order:
-        wr, wi, we = windowed_frame(qi, qq, n, k, i, f)
+        wr, wi, we = windowed_frame(qi, qq, n, k, i, f, p)
         xr, xi, ex, xmax = xm.fft(wr, wi, we)
         power = xr * xr + xi * xi
         total = int(power.sum())
@@ -161,7 +175,7 @@ def excise(qi, qq, n, k, thr):
 
     # Zeroing and inverse frames
     for i in range(k):
-        for f in range(3):
+        for f in range(per_phase):
             fr = frames[(i, f)]
             xr, xi, ex, _ = fr["spectrum"]
             zero = zero_mask(fr["power"], fr["F"], fr["C"], thr)
@@ -176,19 +190,19 @@ def excise(qi, qq, n, k, thr):
     out_i = np.zeros_like(qi)
     out_q = np.zeros_like(qq)
     for i in range(k):
-        pi, pq = pack_phase([frames[(i, f)]["time"] for f in range(3)], n, big_g)
-        s = phase_samples(n, k, i)
+        pi, pq = pack_phase([frames[(i, f)]["time"] for f in range(per_phase)], n, big_g)
+        s = phase_samples(n, k, i, p)
         out_i[s] = pi
         out_q[s] = pq
     counts = {t: frames[t]["Z"] for t in frames}
-    return {"qi": out_i, "qq": out_q, "words": capture_words(out_i, out_q, n, k), "G": big_g, "shift": shift,
+    return {"qi": out_i, "qq": out_q, "words": capture_words(out_i, out_q, n, k, p), "G": big_g, "shift": shift,
             "zeroed": counts, "max_zeroed": max(counts.values()), "frames": frames, "order": order}
 
 
-def excise_words(words, n, k, thr):
+def excise_words(words, n, k, thr, p=1):
     """Same as excise() from capture words in the layout above."""
-    qi, qq = unpack_capture(words, n, k)
-    return excise(qi, qq, n, k, thr)
+    qi, qq = unpack_capture(words, n, k, p)
+    return excise(qi, qq, n, k, thr, p)
 
 
 def check_thr(on, thr):
