@@ -85,8 +85,9 @@
 `define XT_DESC_FCW       124:93
 `define XT_DESC_TAG       127:125
 
-// Excision frame number, the low bits of the step
-`define XT_DESC_FRAME     13:12
+// Excision frame number, the low bits of the step (frames 0 to 2P)
+`define XT_DESC_FRAME     15:12
+`define XT_EXC_FRAME_W    4
 
 // Window of an X frame, in the replica base field that X frames leave at 0
 `define XT_DESC_WINDOW    53:52
@@ -290,7 +291,7 @@
 `define XT_CTX_SKIPPED      465:458
 
 // Handoff command
-`define XT_HO_W           202
+`define XT_HO_W           204
 `define XT_HO_LINK         2:0
 `define XT_HO_LOG2N        6:3
 `define XT_HO_LOG2K        8:7
@@ -299,6 +300,7 @@
 `define XT_HO_FCW          73:42
 `define XT_HO_TIME         121:74
 `define XT_HO_CFG          201:122
+`define XT_HO_LOG2P        203:202
 
 // Committed tracking settings of one link
 `define XT_TRK_CFG_W      164
