@@ -140,22 +140,40 @@ range is symmetric, so ``-8`` is never produced.
 Capture layout
 ~~~~~~~~~~~~~~
 
-A capture holds ``4*N*K`` consecutive samples of one slot, starting with the
-first sample of the slot. Sample ``s`` of the capture (``s = 0`` at the
-capture start) belongs to channel ``c = s / (2*N*K)``, phase ``i = s mod K``
-and block position ``m = (s mod 2*N*K) / K``. Block ``(c, i)`` holds the
-``2*N`` samples of one channel and phase. The first ``N`` positions of a
-block are in lane 0 and the last ``N`` in lane 1, so the two samples of every
-engine beat lie in different banks. Channel 1 is in bank 0 of each lane and
-channel 2 in bank 1, at every N and K, so the banks of channel 1 can change
-owner while channel 2 is still being captured. Four samples share a word::
+A capture holds ``2*(P+1)*N*K`` consecutive samples of one slot, starting
+with the first sample of the slot, where ``P`` is the job's fold factor
+(``P = 1`` without folding). The first half is channel 1 and the second
+half channel 2. Sample ``s`` of the capture (``s = 0`` at the capture start)
+has channel ``c``, phase ``i``, position ``m`` and block ``b``::
 
-    lane    = m >= N
-    address = CAPTURE_BASE + c*0x1000 + i*(N/4) + (m mod N)/4
+    c = s / ((P+1)*N*K)                 0 = channel 1, 1 = channel 2
+    i = s mod K
+    m = (s mod ((P+1)*N*K)) / K         0 .. (P+1)*N - 1
+    b = m / N                           0 .. P
+
+Each channel and phase holds ``P+1`` blocks of ``N`` positions. The blocks
+alternate between the lanes, even blocks in lane 0 and odd blocks in lane 1,
+so any two consecutive blocks, and with them the two samples of every engine
+beat, lie in different banks. Two blocks ``2j`` and ``2j+1`` share their lane
+word addresses. Four samples share a word::
+
+    lane    = b & 1
+    address = CAPTURE_BASE + c*0x1000 + (b >> 1)*(N*K/4) + i*(N/4) + (m mod N)/4
     byte    = m mod 4          (bits 8*byte+7 .. 8*byte)
     byte    = {Q[3:0], I[3:0]}
 
-The capture timestamp is the sample time of sample 0.
+Channel 1 is in bank 0 of each lane and channel 2 in bank 1, at every legal
+N, K and P, so the banks of channel 1 can change owner while channel 2 is
+still being captured. The limits of a job (``K*P`` at most 4 and ``N*K*P`` at
+most 16,384) keep a channel within its bank: lane 0 holds
+``ceil((P+1)/2)*N*K/4`` words of each channel and lane 1
+``floor((P+1)/2)*N*K/4``, which is at most 3,072 and 2,048 words at
+``P = 4`` and at most 4,096 at ``P`` of 1 or 2. At ``P = 1`` block 0 is lane 0 and block 1 lane 1,
+which is the layout of earlier releases.
+
+The sample's capture time ``t = (c*(P+1)*N + m)*K + i`` equals ``s``, the
+number of samples after the capture start. The capture timestamp is the
+sample time of sample 0.
 
 A job with excision has its capture cleaned and written back in this layout
 before the search reads it (see the xt_excise page).
@@ -181,7 +199,7 @@ Regions
    * - capture
      - ``0x0000``-``0x1FFF``
      - 0-1
-     - ``N*K/2`` words per lane
+     - ``(P+1)*N*K/2`` words, see "Capture layout"
    * - spectra
      - ``0x2000``-``0x9FFF``
      - 2-9

@@ -68,6 +68,11 @@ Ports
      - in
      - 2
      - ``log2 K``, 0 to 2, with ``K*N`` at most 16,384
+   * - ``cap_log2p``
+     - in
+     - 2
+     - ``log2 P``, 0 to 2, with ``K*P`` at most 4 and ``N*K*P`` at most
+       16,384
    * - ``cap_abort``
      - in
      - 1
@@ -206,44 +211,49 @@ these hold:
   pipeline.
 * ``cap_abort`` is low in cycle ``t+1``.
 
-``cap_log2n`` and ``cap_log2k`` are taken in cycle ``t`` and hold for the
-whole capture. ``cap_start`` pulses in cycle ``t+4`` and ``cap_time`` takes
+``cap_log2n``, ``cap_log2k`` and ``cap_log2p`` are taken in cycle ``t``
+and hold for the whole capture. ``cap_start`` pulses in cycle ``t+4`` and ``cap_time`` takes
 the beat's sample time in the same cycle. The sequencer is expected to drop
 ``cap_arm`` after ``cap_start``, but a capture never starts while another
 runs.
 
-The capture takes the ``4*N*K`` consecutive beats of the slot that begin
-with the start beat, and stores them in the layout of the interface
-specification (section "Capture layout"). Sample ``s`` has channel
-``c = s / (2*N*K)``, phase ``i = s mod K`` and position
-``m = (s mod 2*N*K) / K``. The sample goes to byte ``m mod 4`` of the word
-at::
+The capture takes the ``2*(P+1)*N*K`` consecutive beats of the slot that
+begin with the start beat, where ``P`` is the fold factor (``P = 1``, the
+capture of ``4*N*K`` samples, when ``cap_log2p`` is 0). It stores them in
+the layout of the interface specification (section "Capture layout").
+Sample ``s`` has channel ``c = s / ((P+1)*N*K)``, phase ``i = s mod K``,
+position ``m = (s mod (P+1)*N*K) / K`` and block ``b = m / N``. The sample
+goes to byte ``m mod 4`` of the word at::
 
-    m_mem_addr[16]   = (m >= N)
-    m_mem_addr[15:0] = c*0x1000 + i*(N/4) + (m mod N)/4
+    m_mem_addr[16]   = b & 1
+    m_mem_addr[15:0] = c*0x1000 + (b >> 1)*(N*K/4) + i*(N/4) + (m mod N)/4
 
-Channel 1 is in bank 0 of each lane and channel 2 in bank 1, at every N and
-K, so the banks of channel 1 can pass to a reader while channel 2 is still
-being written.
+Channel 1 is in bank 0 of each lane and channel 2 in bank 1, at every legal
+N, K and P, so the banks of channel 1 can pass to a reader while channel 2
+is still being written. The index counts the phase, the position within the
+block, the block and the channel, each with its own wrap, so it needs no
+multiply or divide.
 
 One packing register per phase collects four samples. The beat that fills
 byte 3 (``m mod 4 = 3``) issues the write of the whole word in cycle
 ``t+4``, so the ingress writes at most one word per cycle and at most one
-word per accepted beat, and it never falls behind. A capture writes ``N*K``
-words, ``N*K/2`` in each lane, each exactly once, in order of the beat that
-completes it. The last word is written by sample ``4*N*K - 1``, and
+word per accepted beat, and it never falls behind. A capture writes
+``(P+1)*N*K/2`` words, each exactly once, in order of the beat that
+completes it. Of the words of a channel, lane 0 takes
+``ceil((P+1)/2)*N*K/4`` and lane 1 ``floor((P+1)/2)*N*K/4`` (``N*K/4`` each
+at ``P = 1``). The last word is written by sample ``2*(P+1)*N*K - 1``, and
 ``cap_done`` pulses in the cycle of that write request (cycle ``t+4`` of the
 last beat). The memory checks ownership against the owner in the cycle of
 the request, so you can move the capture banks to another port as soon as
 you see ``cap_done``.
 
-Channel 1 is complete one half earlier. Sample ``2*N*K - 1`` writes the
-last word of lane bank 0 of both lanes, and ``cap_half`` pulses in the cycle
-of that write request, so you can move lane bank 0 to a reader as soon as
+Channel 1 is complete one half earlier. Sample ``(P+1)*N*K - 1`` writes the
+last word of lane bank 0, and ``cap_half`` pulses in the cycle of that write
+request, so you can move lane bank 0 to a reader as soon as
 you see ``cap_half`` while channel 2 is still written to lane bank 1.
 ``cap_half`` follows the rules of ``cap_done``: it pulses once per capture,
 before ``cap_done``, and never for a beat that ends the capture with a drop
-(a beat with ``tlast`` high on sample ``2*N*K - 1`` gives ``cap_drop``
+(a beat with ``tlast`` high on sample ``(P+1)*N*K - 1`` gives ``cap_drop``
 only) or after ``cap_abort`` has cancelled the capture. A capture dropped or
 aborted later in channel 2 has given ``cap_half`` and gives no
 ``cap_done``.
@@ -253,7 +263,8 @@ Capture drop
 
 The slot ends before the capture is complete in two ways:
 
-* A beat of the capture other than sample ``4*N*K - 1`` has ``tlast`` high.
+* A beat of the capture other than sample ``2*(P+1)*N*K - 1`` has ``tlast``
+  high.
   That beat still belongs to the capture, and if it completes a word the
   word is written in cycle ``t+4``. ``cap_drop`` pulses in cycle ``t+4``.
 * A beat arrives with ``tuser[3]`` low, with another link, or starting a new
@@ -308,7 +319,7 @@ Timing summary
    * - Beat accepted, ``sample_time`` is its time
      - ``t``
    * - ``requant_shift`` (slot start), ``cap_arm``, ``cap_link``,
-       ``cap_log2n``, ``cap_log2k`` sampled
+       ``cap_log2n``, ``cap_log2k``, ``cap_log2p`` sampled
      - ``t``
    * - ``m_trk_*``, ``slot_start``, ``sat_event``, ``cap_start``,
        ``cap_half``, ``cap_done``, ``cap_drop``, ``m_mem_*`` write for the

@@ -10,6 +10,7 @@ module xt_ingress_formal_sva #(
     input logic                   s_axis_sample_tready,
     input logic [`XT_LOG2N_W-1:0] cap_log2n,
     input logic [`XT_LOG2K_W-1:0] cap_log2k,
+    input logic [`XT_LOG2P_W-1:0] cap_log2p,
     input logic                   cap_abort,
     input logic                   cap_start,
     input logic                   cap_half,
@@ -25,34 +26,48 @@ module xt_ingress_formal_sva #(
   localparam int LW = `XT_LANE_AW;
   localparam int NW = `XT_LOG2N_W;
   localparam int KW = `XT_LOG2K_W;
+  localparam int PW = `XT_LOG2P_W;
 
   // Delay the capture size to the start pulse
   logic [3:0][NW-1:0] log2n_pipe_reg;
   logic [3:0][KW-1:0] log2k_pipe_reg;
+  logic [3:0][PW-1:0] log2p_pipe_reg;
 
   always_ff @(posedge clk) begin
     log2n_pipe_reg <= {log2n_pipe_reg[2:0], cap_log2n};
     log2k_pipe_reg <= {log2k_pipe_reg[2:0], cap_log2k};
+    log2p_pipe_reg <= {log2p_pipe_reg[2:0], cap_log2p};
   end
 
   // Follow the open capture and its size
   logic open_reg;
   logic [NW-1:0] log2n_reg;
   logic [KW-1:0] log2k_reg;
+  logic [PW-1:0] log2p_reg;
   logic [NW-1:0] log2n_now;
   logic [KW-1:0] log2k_now;
-  logic [LW-1:0] channel_words;
+  logic [PW-1:0] log2p_now;
+  logic [LW-1:0] block_words;
+  logic [2:0] fold;
+  logic [LW-1:0] lane0_words;
+  logic [LW-1:0] lane1_words;
   logic in_capture;
 
   assign log2n_now = cap_start ? log2n_pipe_reg[3] : log2n_reg;
   assign log2k_now = cap_start ? log2k_pipe_reg[3] : log2k_reg;
-  assign channel_words = LW'(1) << (log2n_now + NW'(log2k_now) - NW'(2));
+  assign log2p_now = cap_start ? log2p_pipe_reg[3] : log2p_reg;
+  assign block_words = LW'(1) << (log2n_now + NW'(log2k_now) - NW'(2));
+  assign fold = 3'(1) << log2p_now;
   assign in_capture = open_reg || cap_start;
+
+  // A channel's P+1 blocks alternate between the lanes, lane 0 taking the even ones
+  assign lane0_words = LW'(({1'b0, fold} + 4'd2) >> 1) * block_words;
+  assign lane1_words = LW'(({1'b0, fold} + 4'd1) >> 1) * block_words;
 
   // Each channel takes the first words of its own bank in both lanes
   function automatic logic in_region(input logic [AW-1:0] address);
     return address[LW-1:`XT_BANK_AW+1] == '0 &&
-        LW'(address[`XT_BANK_AW-1:0]) < channel_words;
+        LW'(address[`XT_BANK_AW-1:0]) < (address[AW-1] ? lane1_words : lane0_words);
   endfunction
 
   // Channel 1 complete in the open capture
@@ -66,6 +81,7 @@ module xt_ingress_formal_sva #(
     if (cap_start) begin
       log2n_reg <= log2n_pipe_reg[3];
       log2k_reg <= log2k_pipe_reg[3];
+      log2p_reg <= log2p_pipe_reg[3];
     end
   end
 
@@ -150,6 +166,7 @@ bind xt_ingress xt_ingress_formal_sva u_formal_sva (
     .s_axis_sample_tready(s_axis_sample_tready),
     .cap_log2n           (cap_log2n),
     .cap_log2k           (cap_log2k),
+    .cap_log2p           (cap_log2p),
     .cap_abort           (cap_abort),
     .cap_start           (cap_start),
     .cap_half            (cap_half),

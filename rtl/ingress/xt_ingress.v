@@ -16,6 +16,7 @@ module xt_ingress (
     input  wire [        `XT_LINK_W-1:0] cap_link,
     input  wire [       `XT_LOG2N_W-1:0] cap_log2n,
     input  wire [       `XT_LOG2K_W-1:0] cap_log2k,
+    input  wire [       `XT_LOG2P_W-1:0] cap_log2p,
     input  wire                          cap_abort,
     // Capture status
     output wire                          cap_start,
@@ -67,6 +68,7 @@ module xt_ingress (
   reg [        `XT_LINK_W-1:0] s1_cap_link_reg;
   reg [       `XT_LOG2N_W-1:0] s1_log2n_reg;
   reg [       `XT_LOG2K_W-1:0] s1_log2k_reg;
+  reg [       `XT_LOG2P_W-1:0] s1_log2p_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -88,6 +90,7 @@ module xt_ingress (
     s1_cap_link_reg <= cap_link;
     s1_log2n_reg    <= cap_log2n;
     s1_log2k_reg    <= cap_log2k;
+    s1_log2p_reg    <= cap_log2p;
   end
 
   // Decode slot starts against the previous beat
@@ -230,6 +233,7 @@ module xt_ingress (
       .cap_link    (s1_cap_link_reg),
       .cap_log2n   (s1_log2n_reg),
       .cap_log2k   (s1_log2k_reg),
+      .cap_log2p   (s1_log2p_reg),
       .cap_abort   (cap_abort),
       .quant_sample(s3_sample_reg),
       .quant_time  (s3_time_reg),

@@ -15,6 +15,7 @@ module xt_ingress_capture (
     input  wire [ `XT_LINK_W-1:0] cap_link,
     input  wire [`XT_LOG2N_W-1:0] cap_log2n,
     input  wire [`XT_LOG2K_W-1:0] cap_log2k,
+    input  wire [`XT_LOG2P_W-1:0] cap_log2p,
     input  wire                   cap_abort,
     // Requantized beat, two cycles later
     input  wire [            7:0] quant_sample,
@@ -32,7 +33,9 @@ module xt_ingress_capture (
     output reg  [ `XT_WORD_W-1:0] m_mem_wdata
 );
 
-  localparam POS_W = `XT_LOG2NK_MAX;
+  localparam POS_W = `XT_LOG2N_MAX;
+  localparam BLOCK_W = 3;
+  localparam ROW_W = 2;
   localparam PHASES = 4;
   localparam OFFSET_W = `XT_LANE_AW;
   localparam [`XT_LANE_AW-1:0] CAPTURE_BASE = `XT_CAPTURE_BASE;
@@ -42,8 +45,10 @@ module xt_ingress_capture (
   reg [ `XT_LINK_W-1:0] link_reg;
   reg [`XT_LOG2N_W-1:0] log2n_reg;
   reg [`XT_LOG2K_W-1:0] log2k_reg;
+  reg [`XT_LOG2P_W-1:0] log2p_reg;
   reg [            1:0] phase_reg;
   reg [      POS_W-1:0] pos_reg;
+  reg [    BLOCK_W-1:0] block_reg;
   reg                   chan_reg;
 
   reg                   start;
@@ -51,19 +56,25 @@ module xt_ingress_capture (
   reg                   slot_over;
   reg [`XT_LOG2N_W-1:0] log2n_now;
   reg [`XT_LOG2K_W-1:0] log2k_now;
+  reg [`XT_LOG2P_W-1:0] log2p_now;
   reg [            1:0] phase_now;
   reg [      POS_W-1:0] pos_now;
+  reg [    BLOCK_W-1:0] block_now;
   reg                   chan_now;
   reg [            1:0] phase_mask;
   reg [      POS_W-1:0] pos_mask;
+  reg [    BLOCK_W-1:0] block_final;
   reg                   phase_wrap;
   reg                   pos_wrap;
+  reg                   block_wrap;
+  reg                   stretch_end;
   reg                   half_sample;
   reg                   last_sample;
   reg                   drop;
   reg                   run_next;
   reg [            1:0] phase_next;
   reg [      POS_W-1:0] pos_next;
+  reg [    BLOCK_W-1:0] block_next;
   reg                   chan_next;
 
   always @(*) begin
@@ -77,23 +88,29 @@ module xt_ingress_capture (
     // Select the index of this beat
     log2n_now = start ? cap_log2n : log2n_reg;
     log2k_now = start ? cap_log2k : log2k_reg;
+    log2p_now = start ? cap_log2p : log2p_reg;
     phase_now = start ? 2'd0 : phase_reg;
     pos_now = start ? {POS_W{1'b0}} : pos_reg;
+    block_now = start ? {BLOCK_W{1'b0}} : block_reg;
     chan_now = start ? 1'b0 : chan_reg;
 
-    // Find the wrap points of phase and position
+    // Find the wrap points of phase, position in the block and block
     phase_mask = ~(2'b11 << log2k_now);
-    pos_mask = ~({POS_W{1'b1}} << (log2n_now + 4'd1));
+    pos_mask = ~({POS_W{1'b1}} << log2n_now);
+    block_final = {{(BLOCK_W - 1) {1'b0}}, 1'b1} << log2p_now;
     phase_wrap = (phase_now == phase_mask);
     pos_wrap = (pos_now == pos_mask);
-    half_sample = phase_wrap && pos_wrap && !chan_now;
-    last_sample = phase_wrap && pos_wrap && chan_now;
+    block_wrap = (block_now == block_final);
+    stretch_end = phase_wrap && pos_wrap;
+    half_sample = stretch_end && block_wrap && !chan_now;
+    last_sample = stretch_end && block_wrap && chan_now;
     drop = (in_capture && beat_last && !last_sample) || slot_over;
 
     // Advance the index
     phase_next = phase_wrap ? 2'd0 : phase_now + 2'd1;
     pos_next = !phase_wrap ? pos_now : (pos_wrap ? {POS_W{1'b0}} : pos_now + 1'b1);
-    chan_next = chan_now || (phase_wrap && pos_wrap);
+    block_next = !stretch_end ? block_now : (block_wrap ? {BLOCK_W{1'b0}} : block_now + 1'b1);
+    chan_next = chan_now || (stretch_end && block_wrap);
 
     // Keep running until the slot or the capture ends
     if (cap_abort) run_next = 1'b0;
@@ -113,24 +130,27 @@ module xt_ingress_capture (
     if (in_capture) begin
       phase_reg <= phase_next;
       pos_reg   <= pos_next;
+      block_reg <= block_next;
       chan_reg  <= chan_next;
     end
     if (start) begin
       link_reg  <= cap_link;
       log2n_reg <= cap_log2n;
       log2k_reg <= cap_log2k;
+      log2p_reg <= cap_log2p;
     end
   end
 
   // Index stage
-  reg             s2_capture_reg;
-  reg             s2_start_reg;
-  reg             s2_drop_reg;
-  reg             s2_half_reg;
-  reg             s2_done_reg;
-  reg [      1:0] s2_phase_reg;
-  reg [POS_W-1:0] s2_pos_reg;
-  reg             s2_chan_reg;
+  reg               s2_capture_reg;
+  reg               s2_start_reg;
+  reg               s2_drop_reg;
+  reg               s2_half_reg;
+  reg               s2_done_reg;
+  reg [        1:0] s2_phase_reg;
+  reg [  POS_W-1:0] s2_pos_reg;
+  reg [BLOCK_W-1:0] s2_block_reg;
+  reg               s2_chan_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -151,19 +171,18 @@ module xt_ingress_capture (
   always @(posedge clk) begin
     s2_phase_reg <= phase_now;
     s2_pos_reg   <= pos_now;
+    s2_block_reg <= block_now;
     s2_chan_reg  <= chan_now;
   end
 
-  // Form the word address
-  wire [POS_W-3:0] row_mask = ~({(POS_W - 2) {1'b1}} << (log2n_reg - 4'd2));
-  wire [POS_W-3:0] lane_row = s2_pos_reg[POS_W-1:2] & row_mask;
+  // Form the word address, blocks alternating between the lanes
+  wire [ROW_W-1:0] row_block = (s2_block_reg[BLOCK_W-1:1] << log2k_reg) | s2_phase_reg;
   wire [OFFSET_W-1:0] chan_base = {{(OFFSET_W - 1) {1'b0}}, s2_chan_reg} << `XT_BANK_AW;
-  wire [OFFSET_W-1:0] phase_base = {{(OFFSET_W - 2) {1'b0}}, s2_phase_reg} << (log2n_reg - 4'd2);
-  wire [OFFSET_W-1:0] block_base = chan_base | phase_base;
-  wire [OFFSET_W-1:0] word_offset = block_base | {{(OFFSET_W - POS_W + 2) {1'b0}}, lane_row};
-  // Pad the position to the reach of a 4-bit log2n
-  wire [(1 << `XT_LOG2N_W)-1:0] lane_pos = {{((1 << `XT_LOG2N_W) - POS_W) {1'b0}}, s2_pos_reg};
-  wire lane = lane_pos[log2n_reg];
+  wire [OFFSET_W-1:0] row_base = {{(OFFSET_W - ROW_W) {1'b0}}, row_block} << (log2n_reg - 4'd2);
+  wire [OFFSET_W-1:0] block_base = chan_base | row_base;
+  wire [OFFSET_W-1:0] word_offset = block_base |
+      {{(OFFSET_W - POS_W + 2) {1'b0}}, s2_pos_reg[POS_W-1:2]};
+  wire lane = s2_block_reg[0];
 
   // Address stage
   reg s3_capture_reg;

@@ -13,6 +13,7 @@ module ingress_formal (
     input logic [        `XT_LINK_W-1:0] cap_link,
     input logic [       `XT_LOG2N_W-1:0] cap_log2n,
     input logic [       `XT_LOG2K_W-1:0] cap_log2k,
+    input logic [       `XT_LOG2P_W-1:0] cap_log2p,
     input logic                          cap_abort,
     input logic [        `XT_MEM_AW-1:0] track_addr
 );
@@ -58,6 +59,7 @@ module ingress_formal (
       .cap_link            (cap_link),
       .cap_log2n           (cap_log2n),
       .cap_log2k           (cap_log2k),
+      .cap_log2p           (cap_log2p),
       .cap_abort           (cap_abort),
       .cap_start           (cap_start),
       .cap_time            (cap_time),
@@ -100,6 +102,7 @@ module ingress_formal (
       .s_axis_sample_tready(s_axis_sample_tready),
       .cap_log2n           (cap_log2n),
       .cap_log2k           (cap_log2k),
+      .cap_log2p           (cap_log2p),
       .cap_abort           (cap_abort),
       .cap_start           (cap_start),
       .cap_half            (cap_half),
@@ -121,5 +124,8 @@ module ingress_formal (
   assume property (@(posedge clk) cap_log2n >= LOG2N_LOW && cap_log2n <= LOG2N_HIGH);
   m_log2k :
   assume property (@(posedge clk) cap_log2k <= 2'd2 && 5'(cap_log2n) + 5'(cap_log2k) <= 5'd14);
+  m_log2p :
+  assume property (@(posedge clk) cap_log2p <= 2'd2 && 3'(cap_log2k) + 3'(cap_log2p) <= 3'd2 &&
+                   5'(cap_log2n) + 5'(cap_log2k) + 5'(cap_log2p) <= 5'd14);
 
 endmodule

@@ -24,6 +24,7 @@ module tb_xt_ingress;
   reg [2:0] cap_link = '0;
   reg [3:0] cap_log2n = 4'd10;
   reg [1:0] cap_log2k = '0;
+  reg [1:0] cap_log2p = '0;
   reg cap_abort = 1'b0;
   wire cap_start;
   wire [TW-1:0] cap_time;
@@ -61,6 +62,7 @@ module tb_xt_ingress;
       .cap_link            (cap_link),
       .cap_log2n           (cap_log2n),
       .cap_log2k           (cap_log2k),
+      .cap_log2p           (cap_log2p),
       .cap_abort           (cap_abort),
       .cap_start           (cap_start),
       .cap_time            (cap_time),
@@ -114,6 +116,7 @@ module tb_xt_ingress;
   int captures_wanted;
   int fixed_log2n;
   int fixed_log2k;
+  int fixed_log2p;
   string cases;
 
   // Model state
@@ -126,6 +129,7 @@ module tb_xt_ingress;
   bit running = 0;
   int run_n;
   int run_k;
+  int run_p;
   int run_link;
   int run_index;
   bit [7:0] run_samples[$];
@@ -139,6 +143,7 @@ module tb_xt_ingress;
   bit [7:0] image_samples[$];
   int image_n;
   int image_k;
+  int image_p;
 
   // Counters
   longint checks = 0;
@@ -274,30 +279,29 @@ module tb_xt_ingress;
     int i;
     int m;
     int address;
-    int lane;
+    int p;
     bit [7:0] got;
     n = image_n;
     k = image_k;
-    total = 4 * n * k;
-    check_equal("capture words", image_writes, n * k);
+    p = image_p;
+    total = 2 * (p + 1) * n * k;
+    check_equal("capture words", image_writes, total / 4);
     for (int s = 0; s < total; s++) begin
-      c = s / (2 * n * k);
-      i = s % k;
-      m = (s % (2 * n * k)) / k;
-      lane = (m >= n);
-      address = (lane << 16) | (c * 'h1000 + i * (n / 4) + (m % n) / 4);
+      address = layout_address(s, n, k, p);
       checks++;
       if (!image.exists(address)) begin
         fail($sformatf("sample %0d: word %h never written", s, address));
         break;
       end
-      got = image[address][8*(m%4)+:8];
+      got = image[address][8*layout_byte(s, n, k, p)+:8];
       if (got !== capture_sample(s)) begin
         fail($sformatf(
              "sample %0d at %h byte %0d is %h, expected %h",
              s,
              address,
-             m % 4,
+             layout_byte(
+                 s, n, k, p
+             ),
              got,
              capture_sample(
                  s
@@ -306,8 +310,26 @@ module tb_xt_ingress;
         break;
       end
     end
-    $display("cycle %0d: capture N=%0d K=%0d checked, %0d words", cycle, n, k, image_writes);
+    $display("cycle %0d: capture N=%0d K=%0d P=%0d checked, %0d words", cycle, n, k, p,
+             image_writes);
   endtask
+
+  // Capture layout of the interface specification: channel, phase, position, block
+  function automatic int layout_address(int s, int n, int k, int p);
+    int c;
+    int i;
+    int m;
+    int b;
+    c = s / ((p + 1) * n * k);
+    i = s % k;
+    m = (s % ((p + 1) * n * k)) / k;
+    b = m / n;
+    return ((b % 2) << 16) | (c * 'h1000 + (b / 2) * (n * k / 4) + i * (n / 4) + (m % n) / 4);
+  endfunction
+
+  function automatic int layout_byte(int s, int n, int k, int p);
+    return ((s % ((p + 1) * n * k)) / k) % 4;
+  endfunction
 
   function automatic bit [7:0] capture_sample(int s);
     return (s < image_samples.size()) ? image_samples[s] : 8'hxx;
@@ -323,10 +345,7 @@ module tb_xt_ingress;
     bit [7:0] entry_q;
     bit [7:0] sample;
     bit in_capture;
-    int c;
-    int i;
-    int m;
-    int address;
+    int run_total;
     slot = (cycle + LATENCY) % RING;
 
     if (!rst_n) begin
@@ -380,6 +399,7 @@ module tb_xt_ingress;
       running = 1;
       run_n = 1 << cap_log2n;
       run_k = 1 << cap_log2k;
+      run_p = 1 << cap_log2p;
       run_link = link;
       run_index = 0;
       run_samples.delete();
@@ -389,7 +409,7 @@ module tb_xt_ingress;
       // Abort some captures near or after the end of channel 1, every one with +late_abort=1
       late_abort_index = -1;
       if ($urandom_range(2) == 0 || late_only) begin
-        late_abort_index = 2 * run_n * run_k + $urandom_range(8) - 4;
+        late_abort_index = (run_p + 1) * run_n * run_k + $urandom_range(8) - 4;
         if ($urandom_range(1) != 0) late_abort_index += $urandom_range(run_n * run_k);
       end
       expected[slot].cap_start = 1;
@@ -400,13 +420,10 @@ module tb_xt_ingress;
     // Capture layout
     if (in_capture) begin
       run_samples.push_back(sample);
-      c = run_index / (2 * run_n * run_k);
-      i = run_index % run_k;
-      m = (run_index % (2 * run_n * run_k)) / run_k;
-      if (m % 4 == 3) begin
-        address = ((m >= run_n) << 16) | (c * 'h1000 + i * (run_n / 4) + (m % run_n) / 4);
+      run_total = 2 * (run_p + 1) * run_n * run_k;
+      if (layout_byte(run_index, run_n, run_k, run_p) == 3) begin
         expected[slot].mem_req = 1;
-        expected[slot].mem_addr = address;
+        expected[slot].mem_addr = layout_address(run_index, run_n, run_k, run_p);
         expected[slot].mem_wdata = {
           sample,
           run_samples[run_index-run_k],
@@ -414,16 +431,17 @@ module tb_xt_ingress;
           run_samples[run_index-3*run_k]
         };
       end
-      if (run_index == 4 * run_n * run_k - 1) begin
+      if (run_index == run_total - 1) begin
         expected[slot].cap_done = 1;
         running = 0;
         image_samples = run_samples;
         image_n = run_n;
         image_k = run_k;
+        image_p = run_p;
       end else if (tlast) begin
         expected[slot].cap_drop = 1;
         running = 0;
-      end else if (run_index == 2 * run_n * run_k - 1) begin
+      end else if (run_index == run_total / 2 - 1) begin
         expected[slot].cap_half = 1;
       end
       run_index++;
@@ -455,8 +473,14 @@ module tb_xt_ingress;
         seq_busy  = 1;
         cap_arm   = 1'b1;
         cap_log2n = (fixed_log2n > 0) ? fixed_log2n : 10 + $urandom_range(3);
+        cap_log2p = (fixed_log2p >= 0) ? fixed_log2p : $urandom_range(2);
         cap_log2k = (fixed_log2k >= 0) ? fixed_log2k : $urandom_range(2);
-        while ((1 << (cap_log2n + cap_log2k)) > 16384) cap_log2k--;
+        // Keep K*P within 4 and N*K*P within 16,384
+        while (cap_log2k + cap_log2p > 2 || cap_log2n + cap_log2k + cap_log2p > 14) begin
+          if (cap_log2k > 0 && fixed_log2k < 0) cap_log2k--;
+          else if (cap_log2p > 0) cap_log2p--;
+          else cap_log2k--;
+        end
       end
     end
     // Abort now and then while a capture is armed or running
@@ -517,7 +541,7 @@ module tb_xt_ingress;
 
   // Capture length of the command now in force
   function automatic int capture_length();
-    return 4 << (cap_log2n + cap_log2k);
+    return (2 + (2 << cap_log2p)) << (cap_log2n + cap_log2k);
   endfunction
 
   // Every 8-bit value at every shift, twice, with shift changes inside slots
@@ -584,6 +608,7 @@ module tb_xt_ingress;
     if (!$value$plusargs("captures=%d", captures_wanted)) captures_wanted = 3;
     if (!$value$plusargs("log2n=%d", fixed_log2n)) fixed_log2n = 0;
     if (!$value$plusargs("log2k=%d", fixed_log2k)) fixed_log2k = -1;
+    if (!$value$plusargs("log2p=%d", fixed_log2p)) fixed_log2p = 0;
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
     if (!$value$plusargs("late_abort=%d", late_only)) late_only = 0;
     void'($urandom(seed));
