@@ -25,6 +25,7 @@ module xt_wipe_sva (
     input wire [ 31:0] s_vcmd_fcw,
     input wire [  3:0] s_vcmd_log2n,
     input wire [  1:0] s_vcmd_log2k,
+    input wire [  1:0] s_vcmd_log2p,
     input wire         m_vs_valid,
     input wire         m_vs_first,
     input wire         m_vs_last,
@@ -38,6 +39,7 @@ module xt_wipe_sva (
   reg  [16:0] vbeat_reg;
   reg  [16:0] vlength_reg;
   wire [13:0] frame_length = 14'd1 << m_fr_desc[`XT_DESC_LOG2N];
+  wire [16:0] vspan = (17'd1 << s_vcmd_log2p) + 17'd1;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -48,7 +50,7 @@ module xt_wipe_sva (
       if (m_vs_valid) vbeat_reg <= m_vs_last ? 17'd0 : vbeat_reg + 17'd1;
     end
     if (s_vcmd_valid && s_vcmd_ready)
-      vlength_reg <= 17'd1 << ({1'b0, s_vcmd_log2n} + {3'b0, s_vcmd_log2k} + 5'd1);
+      vlength_reg <= vspan << ({1'b0, s_vcmd_log2n} + {3'b0, s_vcmd_log2k});
   end
 
   // Start only a prepared frame
@@ -115,8 +117,8 @@ module xt_wipe_sva (
   a_one_stream :
   assert property (@(posedge clk) disable iff (!rst_n) !(m_fr_valid && m_vs_valid));
 
-  // Read only the capture, each channel from its own lane except for the middle excision
-  // frame, which reads both lanes crossed
+  // Read only the capture. A verify read takes channel 1 for lane 0 and channel 2 for lane 1, and
+  // the two reads of a frame beat, which may take any lanes, never meet in one bank
   a_channel1_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mem_req[0] |-> m_mem_addr[15:0] < 16'h2000);
@@ -133,9 +135,9 @@ module xt_wipe_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mem_req == 2'b10 |-> m_mem_addr[33]);
 
-  a_lanes_differ :
+  a_banks_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_req == 2'b11 |-> m_mem_addr[16] != m_mem_addr[33]);
+      m_mem_req == 2'b11 |-> m_mem_addr[16:`XT_BANK_AW] != m_mem_addr[33:17+`XT_BANK_AW]);
 
   a_no_request_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> m_mem_req == 2'b00);

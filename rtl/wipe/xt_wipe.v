@@ -5,12 +5,13 @@ module xt_wipe (
     input wire clk,
     input wire rst_n,
 
-    input  wire                  s_prep_valid,
-    output wire                  s_prep_ready,
-    input  wire [`XT_DESC_W-1:0] s_prep_desc,
-    output wire                  prep_done,
-    input  wire                  go,
-    input  wire                  flush,
+    input  wire                   s_prep_valid,
+    output wire                   s_prep_ready,
+    input  wire [ `XT_DESC_W-1:0] s_prep_desc,
+    input  wire [`XT_LOG2P_W-1:0] cfg_log2p,
+    output wire                   prep_done,
+    input  wire                   go,
+    input  wire                   flush,
 
     output wire                     m_fr_valid,
     output wire                     m_fr_first,
@@ -29,6 +30,7 @@ module xt_wipe (
     input  wire [             31:0] s_vcmd_fcw,
     input  wire [  `XT_LOG2N_W-1:0] s_vcmd_log2n,
     input  wire [  `XT_LOG2K_W-1:0] s_vcmd_log2k,
+    input  wire [  `XT_LOG2P_W-1:0] s_vcmd_log2p,
     output wire                     m_vs_valid,
     output wire                     m_vs_first,
     output wire                     m_vs_last,
@@ -45,6 +47,10 @@ module xt_wipe (
   localparam VSTART_W = 8;
   localparam VCOUNT_W = 15;
   localparam ROT_STAGES = 4;
+  localparam BLOCK_W = 3;
+  localparam SPAN_W = 4;
+  localparam ROW_W = 2;
+  localparam FRAME_W = `XT_EXC_FRAME_W;
   localparam [`XT_FR_EXP_W-1:0] FRAME_EXP = -8'sd11;
 
   // Preparation steps
@@ -61,15 +67,23 @@ module xt_wipe (
   // Holding register and preparation
   reg hold_valid_reg;
   reg [`XT_DESC_W-1:0] hold_desc_reg;
+  reg [`XT_LOG2P_W-1:0] hold_log2p_reg;
   reg [2:0] prep_step_reg;
   reg [PHASE_W-1:0] part_a_reg;
   reg [PHASE_W-1:0] part_b_reg;
   reg [PHASE_W-1:0] part_c_reg;
+  reg [PHASE_W-1:0] part_d_reg;
+  reg carry_d_reg;
   reg [PHASE_W-1:0] half_reg;
   reg [PHASE_W-1:0] step_reg;
   reg [PHASE_W-1:0] start0_reg;
   reg [PHASE_W-1:0] start1_reg;
-  reg [LANE_AW-1:0] base_reg;
+  reg first_chan_reg;
+  reg second_chan_reg;
+  reg [BLOCK_W-1:0] first_block_reg;
+  reg [BLOCK_W-1:0] second_block_reg;
+  reg [LANE_AW-1:0] base0_reg;
+  reg [LANE_AW-1:0] base1_reg;
 
   wire verify_busy;
   wire search_busy;
@@ -83,14 +97,81 @@ module xt_wipe (
   wire [`XT_LOG2K_W-1:0] hold_log2k = hold_desc_reg[`XT_DESC_LOG2K];
   wire [1:0] hold_phase = hold_desc_reg[`XT_DESC_PHASE];
   wire hold_chan = hold_desc_reg[`XT_DESC_CHAN];
-  wire [4:0] shift_half = {1'b0, hold_log2n} + {3'b0, hold_log2k};
-  // An excision frame reads channel 1, both channels or channel 2 of its phase
+  wire [1:0] hold_window = hold_desc_reg[`XT_DESC_WINDOW];
+  wire [FRAME_W-1:0] hold_frame = hold_desc_reg[`XT_DESC_FRAME];
   wire hold_excise = (hold_desc_reg[`XT_DESC_KIND] == `XT_KIND_E);
-  wire [1:0] hold_frame = hold_desc_reg[13:12];
-  wire hold_split = hold_excise && (hold_frame == 2'd1);
-  wire hold_bank = hold_excise ? (hold_frame == 2'd2) : hold_chan;
-  wire [LANE_AW-1:0] hold_base = ({{(LANE_AW - 1) {1'b0}}, hold_bank} << `XT_BANK_AW) |
-      ({{(LANE_AW - 2) {1'b0}}, hold_phase} << (hold_log2n - 4'd2));
+  wire [4:0] shift_half = {1'b0, hold_log2n} + {3'b0, hold_log2k};
+  wire [PHASE_W-1:0] hold_half = hold_fcw << shift_half;
+
+  // Number the 2P+2 blocks of a phase across both channels, P+1 to a channel
+  wire [SPAN_W-1:0] hold_span = ({{(SPAN_W - 1) {1'b0}}, 1'b1} << hold_log2p_reg) + 1'b1;
+  wire [SPAN_W-1:0] hold_first = hold_excise ? hold_frame :
+      (({SPAN_W{hold_chan}} & hold_span) + {{(SPAN_W - 2) {1'b0}}, hold_window});
+  wire [SPAN_W-1:0] hold_second = hold_first + 1'b1;
+  wire hold_first_chan = (hold_first >= hold_span);
+  wire hold_second_chan = (hold_second >= hold_span);
+  wire [BLOCK_W-1:0] hold_first_block = hold_first_chan ?
+      hold_first[BLOCK_W-1:0] - hold_span[BLOCK_W-1:0] : hold_first[BLOCK_W-1:0];
+  wire [BLOCK_W-1:0] hold_second_block = hold_second_chan ?
+      hold_second[BLOCK_W-1:0] - hold_span[BLOCK_W-1:0] : hold_second[BLOCK_W-1:0];
+
+  // Write the first block times fcw*N*K as a major term plus or minus a minor one
+  reg [3:0] major_sel;
+  reg [1:0] minor_sel;
+  reg minor_negate;
+
+  always @(*) begin
+    major_sel = 4'b0000;
+    minor_sel = 2'b00;
+    minor_negate = 1'b0;
+    case (hold_first)
+      4'd1: major_sel = 4'b0001;
+      4'd2: major_sel = 4'b0010;
+      4'd3: begin
+        major_sel = 4'b0100;
+        minor_sel = 2'b01;
+        minor_negate = 1'b1;
+      end
+      4'd4: major_sel = 4'b0100;
+      4'd5: begin
+        major_sel = 4'b0100;
+        minor_sel = 2'b01;
+      end
+      4'd6: begin
+        major_sel = 4'b1000;
+        minor_sel = 2'b10;
+        minor_negate = 1'b1;
+      end
+      4'd7: begin
+        major_sel = 4'b1000;
+        minor_sel = 2'b01;
+        minor_negate = 1'b1;
+      end
+      4'd8: major_sel = 4'b1000;
+      default: ;
+    endcase
+  end
+
+  wire [PHASE_W-1:0] major_term = ({PHASE_W{major_sel[0]}} & hold_half) |
+      ({PHASE_W{major_sel[1]}} & (hold_half << 1)) | ({PHASE_W{major_sel[2]}} & (hold_half << 2)) |
+      ({PHASE_W{major_sel[3]}} & (hold_half << 3));
+  wire [PHASE_W-1:0] minor_term = ({PHASE_W{minor_sel[0]}} & hold_half) |
+      ({PHASE_W{minor_sel[1]}} & (hold_half << 1));
+
+  // Place a block by channel and block pair, the blocks of a pair sharing a word in both lanes
+  function automatic [LANE_AW-1:0] block_word;
+    input chan;
+    input [BLOCK_W-2:0] pair;
+    input [1:0] phase;
+    input [`XT_LOG2N_W-1:0] log2n;
+    input [`XT_LOG2K_W-1:0] log2k;
+    reg [ROW_W-1:0] row;
+    begin
+      row = (pair << log2k) | phase;
+      block_word = ({{(LANE_AW - 1) {1'b0}}, chan} << `XT_BANK_AW) |
+          ({{(LANE_AW - ROW_W) {1'b0}}, row} << (log2n - 4'd2));
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -109,17 +190,34 @@ module xt_wipe (
 
   // Build the start phases by shift and add
   always @(posedge clk) begin
-    if (s_prep_valid && s_prep_ready) hold_desc_reg <= s_prep_desc;
+    if (s_prep_valid && s_prep_ready) begin
+      hold_desc_reg  <= s_prep_desc;
+      hold_log2p_reg <= cfg_log2p;
+    end
     case (prep_step_reg)
       PREP_SHIFT: begin
         part_a_reg <= hold_phase[0] ? hold_fcw : {PHASE_W{1'b0}};
         part_b_reg <= hold_phase[1] ? (hold_fcw << 1) : {PHASE_W{1'b0}};
-        part_c_reg <= hold_chan ? (hold_fcw << (shift_half + 5'd1)) : {PHASE_W{1'b0}};
-        half_reg   <= hold_fcw << shift_half;
-        step_reg   <= hold_fcw << hold_log2k;
-        base_reg   <= hold_base;
+        part_c_reg <= major_term;
+        part_d_reg <= minor_term ^ {PHASE_W{minor_negate}};
+        carry_d_reg <= minor_negate;
+        half_reg <= hold_half;
+        step_reg <= hold_fcw << hold_log2k;
+        first_chan_reg <= hold_first_chan;
+        second_chan_reg <= hold_second_chan;
+        first_block_reg <= hold_first_block;
+        second_block_reg <= hold_second_block;
       end
-      PREP_PHASE: part_a_reg <= part_a_reg + part_b_reg;
+      PREP_PHASE: begin
+        part_a_reg <= part_a_reg + part_b_reg;
+        part_c_reg <= part_c_reg + part_d_reg + {{(PHASE_W - 1) {1'b0}}, carry_d_reg};
+        base0_reg <= block_word(
+            first_chan_reg, first_block_reg[BLOCK_W-1:1], hold_phase, hold_log2n, hold_log2k
+        );
+        base1_reg <= block_word(
+            second_chan_reg, second_block_reg[BLOCK_W-1:1], hold_phase, hold_log2n, hold_log2k
+        );
+      end
       PREP_START0: start0_reg <= part_a_reg + part_c_reg;
       PREP_START1: start1_reg <= start0_reg + half_reg;
       default: ;
@@ -132,8 +230,10 @@ module xt_wipe (
   reg [PHASE_W-1:0] launch_start0_reg;
   reg [PHASE_W-1:0] launch_start1_reg;
   reg [PHASE_W-1:0] launch_step_reg;
-  reg [LANE_AW-1:0] launch_base_reg;
-  reg launch_split_reg;
+  reg [LANE_AW-1:0] launch_base0_reg;
+  reg [LANE_AW-1:0] launch_base1_reg;
+  reg launch_lane0_reg;
+  reg launch_lane1_reg;
   reg [GO_DELAY-1:0] go_delay_reg;
 
   always @(posedge clk) begin
@@ -142,8 +242,10 @@ module xt_wipe (
       launch_start0_reg <= start0_reg;
       launch_start1_reg <= start1_reg;
       launch_step_reg   <= step_reg;
-      launch_base_reg   <= base_reg;
-      launch_split_reg  <= hold_split;
+      launch_base0_reg  <= base0_reg;
+      launch_base1_reg  <= base1_reg;
+      launch_lane0_reg  <= first_block_reg[0];
+      launch_lane1_reg  <= second_block_reg[0];
     end
   end
 
@@ -162,7 +264,7 @@ module xt_wipe (
   wire count_first;
   wire count_last;
   wire [BEAT_W-1:0] count_beat;
-  reg [LANE_AW-1:0] count_word_reg;
+  reg [LANE_AW-1:0] count_offset_reg;
 
   xt_beat_count #(
       .BEAT_W(BEAT_W)
@@ -178,13 +280,21 @@ module xt_wipe (
       .beat (count_beat)
   );
 
-  // Keep the lane crossing of the frame being read, the next go can come before its last read
-  reg count_split_reg;
+  // Keep the blocks of the frame being read, the next go can come before its last read
+  reg [LANE_AW-1:0] count_base0_reg;
+  reg [LANE_AW-1:0] count_base1_reg;
+  reg count_lane0_reg;
+  reg count_lane1_reg;
 
   always @(posedge clk) begin
-    if (search_start) count_word_reg <= launch_base_reg;
-    else if (count_beat[1:0] == 2'd3) count_word_reg <= count_word_reg + 1'b1;
-    if (search_start) count_split_reg <= launch_split_reg;
+    if (search_start) count_offset_reg <= {LANE_AW{1'b0}};
+    else if (count_beat[1:0] == 2'd3) count_offset_reg <= count_offset_reg + 1'b1;
+    if (search_start) begin
+      count_base0_reg <= launch_base0_reg;
+      count_base1_reg <= launch_base1_reg;
+      count_lane0_reg <= launch_lane0_reg;
+      count_lane1_reg <= launch_lane1_reg;
+    end
   end
 
   assign search_busy = (|go_delay_reg) || count_valid;
@@ -195,12 +305,13 @@ module xt_wipe (
   reg [2:0] vplan_slot_reg;
   reg vplan_half_reg;
   reg vplan_chan_reg;
-  reg vplan_lane_reg;
+  reg [BLOCK_W-1:0] vplan_block_reg;
   reg [LANE_AW-1:0] vplan_offset_reg;
   reg [LANE_AW-1:0] vplan_offset_end_reg;
   reg [2:0] vplan_slot_end_reg;
   reg [`XT_LOG2N_W-1:0] vcfg_log2n_reg;
   reg [`XT_LOG2K_W-1:0] vcfg_log2k_reg;
+  reg [`XT_LOG2P_W-1:0] vcfg_log2p_reg;
   reg [PHASE_W-1:0] vcfg_fcw_reg;
   reg [VSTART_W-1:0] vstart_reg;
   reg vsel_valid_reg;
@@ -212,11 +323,15 @@ module xt_wipe (
 
   wire vcmd_accept = s_vcmd_valid && s_vcmd_ready;
   wire vplan_group_end = (vplan_slot_reg == vplan_slot_end_reg);
-  wire vplan_last = vplan_group_end && vplan_chan_reg && vplan_lane_reg &&
-      (vplan_offset_reg == vplan_offset_end_reg);
+  wire vplan_row_end = (vplan_offset_reg == vplan_offset_end_reg);
+  wire [BLOCK_W-1:0] vplan_block_final = {{(BLOCK_W - 1) {1'b0}}, 1'b1} << vcfg_log2p_reg;
+  wire vplan_block_end = (vplan_block_reg == vplan_block_final);
+  wire vplan_last = vplan_group_end && vplan_chan_reg && vplan_block_end && vplan_row_end;
+  wire vplan_lane = vplan_block_reg[0];
   wire [1:0] vplan_phase = vplan_slot_reg[1:0];
   wire vplan_read = vplan_valid_reg && (vplan_slot_reg < ({2'b0, 1'b1} << vcfg_log2k_reg));
   wire vsel_last = (vsel_count_reg == vsel_end_reg);
+  wire [SPAN_W-1:0] vcfg_span = ({{(SPAN_W - 1) {1'b0}}, 1'b1} << vcfg_log2p_reg) + 1'b1;
   wire [2:0] vstart_tap = (3'd1 << vcfg_log2k_reg) + 3'd3;
   wire vsel_start = vstart_reg[vstart_tap];
 
@@ -227,11 +342,12 @@ module xt_wipe (
     if (vcmd_accept) begin
       vcfg_log2n_reg <= s_vcmd_log2n;
       vcfg_log2k_reg <= s_vcmd_log2k;
+      vcfg_log2p_reg <= s_vcmd_log2p;
       vcfg_fcw_reg   <= s_vcmd_fcw;
     end
   end
 
-  // Step through groups of 4K samples, K reads per group
+  // Step through groups of 4K samples, K reads per group, then blocks, then channels
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       vplan_valid_reg <= 1'b0;
@@ -247,7 +363,7 @@ module xt_wipe (
       vplan_slot_reg <= 3'd0;
       vplan_half_reg <= 1'b0;
       vplan_chan_reg <= 1'b0;
-      vplan_lane_reg <= 1'b0;
+      vplan_block_reg <= {BLOCK_W{1'b0}};
       vplan_offset_reg <= {LANE_AW{1'b0}};
       vplan_offset_end_reg <= ({{(LANE_AW - 1) {1'b0}}, 1'b1} << (s_vcmd_log2n - 4'd2)) - 1'b1;
       vplan_slot_end_reg <= ({2'b0, 1'b1} << (s_vcmd_log2k + 2'd1)) - 3'd1;
@@ -257,17 +373,18 @@ module xt_wipe (
         vplan_slot_reg   <= 3'd0;
         vplan_half_reg   <= !vplan_half_reg;
         vplan_offset_reg <= vplan_offset_reg + 1'b1;
-        if (vplan_offset_reg == vplan_offset_end_reg) begin
+        if (vplan_row_end) begin
           vplan_offset_reg <= {LANE_AW{1'b0}};
-          vplan_lane_reg   <= !vplan_lane_reg;
-          if (vplan_lane_reg) vplan_chan_reg <= 1'b1;
+          vplan_block_reg  <= vplan_block_end ? {BLOCK_W{1'b0}} : vplan_block_reg + 1'b1;
+          if (vplan_block_end) vplan_chan_reg <= 1'b1;
         end
       end
     end
   end
 
-  wire [LANE_AW-1:0] vplan_addr = ({{(LANE_AW - 1) {1'b0}}, vplan_chan_reg} << `XT_BANK_AW) |
-      ({{(LANE_AW - 2) {1'b0}}, vplan_phase} << (vcfg_log2n_reg - 4'd2)) | vplan_offset_reg;
+  wire [LANE_AW-1:0] vplan_addr = block_word(
+      vplan_chan_reg, vplan_block_reg[BLOCK_W-1:1], vplan_phase, vcfg_log2n_reg, vcfg_log2k_reg
+  ) | vplan_offset_reg;
 
   // Release the select stage once the group's words are in
   always @(posedge clk) begin
@@ -293,8 +410,8 @@ module xt_wipe (
       vsel_slot_reg <= 3'd0;
       vsel_half_reg <= 1'b0;
       vsel_count_reg <= {VCOUNT_W{1'b0}};
-      vsel_end_reg <= ({{(VCOUNT_W - 1) {1'b0}}, 1'b1} <<
-                       ({1'b0, vcfg_log2n_reg} + {3'b0, vcfg_log2k_reg} + 5'd1)) - 1'b1;
+      vsel_end_reg <= ({{(VCOUNT_W - SPAN_W) {1'b0}}, vcfg_span} <<
+                       ({1'b0, vcfg_log2n_reg} + {3'b0, vcfg_log2k_reg})) - 1'b1;
     end else begin
       vsel_count_reg <= vsel_count_reg + 1'b1;
       vsel_slot_reg  <= vsel_slot_reg + 3'd1;
@@ -308,35 +425,48 @@ module xt_wipe (
   // ---------------------------------------------------------------------------
   // Memory requests
   reg [1:0] mem_req_reg;
-  reg [LANE_AW-1:0] mem_word_reg;
-  reg mem_split_reg;
+  reg [LANE_AW-1:0] mem_word0_reg;
+  reg [LANE_AW-1:0] mem_word1_reg;
+  reg mem_lane0_reg;
+  reg mem_lane1_reg;
   wire search_read = count_valid && (count_beat[1:0] == 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       mem_req_reg <= 2'b00;
     end else begin
-      mem_req_reg[0] <= search_read || (vplan_read && !vplan_lane_reg);
-      mem_req_reg[1] <= search_read || (vplan_read && vplan_lane_reg);
+      mem_req_reg[0] <= search_read || (vplan_read && !vplan_lane);
+      mem_req_reg[1] <= search_read || (vplan_read && vplan_lane);
     end
   end
 
+  // Read a frame's first block through channel 1 and its second through channel 2, whatever
+  // their lanes, so the two halves of every beat return on their own channels
   always @(posedge clk) begin
-    if (search_read) mem_word_reg <= count_word_reg;
-    else if (vplan_read) mem_word_reg <= vplan_addr;
-    else mem_word_reg <= {LANE_AW{1'b0}};
-    mem_split_reg <= search_read && count_split_reg;
+    if (search_read) begin
+      mem_word0_reg <= count_base0_reg | count_offset_reg;
+      mem_word1_reg <= count_base1_reg | count_offset_reg;
+      mem_lane0_reg <= count_lane0_reg;
+      mem_lane1_reg <= count_lane1_reg;
+    end else if (vplan_read) begin
+      mem_word0_reg <= vplan_addr;
+      mem_word1_reg <= vplan_addr;
+      mem_lane0_reg <= 1'b0;
+      mem_lane1_reg <= 1'b1;
+    end else begin
+      mem_word0_reg <= {LANE_AW{1'b0}};
+      mem_word1_reg <= {LANE_AW{1'b0}};
+      mem_lane0_reg <= 1'b0;
+      mem_lane1_reg <= 1'b0;
+    end
   end
 
-  // Read the second half of channel 1 from lane 1 and the first half of channel 2 from lane 0
-  // for the middle excision frame, so the frame's two halves still arrive on their own lanes
-  wire [LANE_AW-1:0] mem_word1 = mem_word_reg | ({{(LANE_AW - 1) {1'b0}}, mem_split_reg} << `XT_BANK_AW);
   assign m_mem_req = mem_req_reg;
   assign m_mem_addr[`XT_MEM_AW-1:0] = {
-    mem_split_reg && mem_req_reg[0], mem_word_reg & {LANE_AW{mem_req_reg[0]}}
+    mem_lane0_reg && mem_req_reg[0], mem_word0_reg & {LANE_AW{mem_req_reg[0]}}
   };
   assign m_mem_addr[2*`XT_MEM_AW-1:`XT_MEM_AW] = {
-    mem_req_reg[1] && !mem_split_reg, mem_word1 & {LANE_AW{mem_req_reg[1]}}
+    mem_lane1_reg && mem_req_reg[1], mem_word1_reg & {LANE_AW{mem_req_reg[1]}}
   };
 
   // ---------------------------------------------------------------------------
@@ -370,7 +500,7 @@ module xt_wipe (
     ret_last_reg <= {ret_last_reg[RETURN_STAGES-2:0], count_valid && count_last};
     ret_byte_reg[0] <= count_beat[1:0];
     for (n = 1; n < RETURN_STAGES; n = n + 1) ret_byte_reg[n] <= ret_byte_reg[n-1];
-    vret_lane_reg <= {vret_lane_reg[VRET_STAGES-2:0], vplan_lane_reg};
+    vret_lane_reg <= {vret_lane_reg[VRET_STAGES-2:0], vplan_lane};
     vret_half_reg <= {vret_half_reg[VRET_STAGES-2:0], vplan_half_reg};
     vret_phase_reg[0] <= vplan_phase;
     for (n = 1; n < VRET_STAGES; n = n + 1) vret_phase_reg[n] <= vret_phase_reg[n-1];

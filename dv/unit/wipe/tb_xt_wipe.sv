@@ -13,6 +13,7 @@ module tb_xt_wipe;
   reg s_prep_valid = 1'b0;
   wire s_prep_ready;
   reg [127:0] s_prep_desc = '0;
+  reg [1:0] cfg_log2p = '0;
   wire prep_done;
   reg go = 1'b0;
   reg flush = 1'b0;
@@ -28,6 +29,7 @@ module tb_xt_wipe;
   reg [31:0] s_vcmd_fcw = '0;
   reg [3:0] s_vcmd_log2n = '0;
   reg [1:0] s_vcmd_log2k = '0;
+  reg [1:0] s_vcmd_log2p = '0;
   wire m_vs_valid, m_vs_first, m_vs_last;
   wire [31:0] m_vs_data0, m_vs_data1;
   wire [15:0] m_vs_index;
@@ -38,6 +40,7 @@ module tb_xt_wipe;
       .s_prep_valid(s_prep_valid),
       .s_prep_ready(s_prep_ready),
       .s_prep_desc(s_prep_desc),
+      .cfg_log2p(cfg_log2p),
       .prep_done(prep_done),
       .go(go),
       .flush(flush),
@@ -56,6 +59,7 @@ module tb_xt_wipe;
       .s_vcmd_fcw(s_vcmd_fcw),
       .s_vcmd_log2n(s_vcmd_log2n),
       .s_vcmd_log2k(s_vcmd_log2k),
+      .s_vcmd_log2p(s_vcmd_log2p),
       .m_vs_valid(m_vs_valid),
       .m_vs_first(m_vs_first),
       .m_vs_last(m_vs_last),
@@ -72,9 +76,10 @@ module tb_xt_wipe;
   reg [63:0] expect_vs[0:MAX_VBEATS-1];
   reg [127:0] plan_desc[0:MAX_FRAMES-1];
   integer plan_gap[0:MAX_FRAMES-1];
-  integer nframes, log2n, log2k, flush_frame;
+  integer nframes, log2n, log2k, log2p, flush_frame;
   reg [31:0] vfcw;
   integer n_points;
+  integer v_beats;
   string cases;
 
   integer cycle = 0;
@@ -88,22 +93,24 @@ module tb_xt_wipe;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Memory channels 1 and 2, read data three cycles after the request
+  // Memory channels 1 and 2 into either lane, read data three cycles after the request
   reg [31:0] rd_pipe0[0:2];
   reg [31:0] rd_pipe1[0:2];
   integer req_count = 0;
 
   always @(posedge clk) begin
-    rd_pipe0[0] <= m_mem_req[0] ? capture[{1'b0, m_mem_addr[12:0]}] : 32'd0;
-    rd_pipe1[0] <= m_mem_req[1] ? capture[{1'b1, m_mem_addr[29:17]}] : 32'd0;
+    rd_pipe0[0] <= m_mem_req[0] ? capture[{m_mem_addr[16], m_mem_addr[12:0]}] : 32'd0;
+    rd_pipe1[0] <= m_mem_req[1] ? capture[{m_mem_addr[33], m_mem_addr[29:17]}] : 32'd0;
     rd_pipe0[1] <= rd_pipe0[0];
     rd_pipe1[1] <= rd_pipe1[0];
     rd_pipe0[2] <= rd_pipe0[1];
     rd_pipe1[2] <= rd_pipe1[1];
-    if (rst_n && m_mem_req[0] && (m_mem_addr[16] || m_mem_addr[15:0] >= 16'h2000))
-      fail($sformatf("channel 1 read outside lane 0 capture: %h", m_mem_addr[16:0]));
-    if (rst_n && m_mem_req[1] && (!m_mem_addr[33] || m_mem_addr[32:17] >= 16'h2000))
-      fail($sformatf("channel 2 read outside lane 1 capture: %h", m_mem_addr[33:17]));
+    if (rst_n && m_mem_req[0] && m_mem_addr[15:0] >= 16'h2000)
+      fail($sformatf("channel 1 read outside the capture: %h", m_mem_addr[16:0]));
+    if (rst_n && m_mem_req[1] && m_mem_addr[32:17] >= 16'h2000)
+      fail($sformatf("channel 2 read outside the capture: %h", m_mem_addr[33:17]));
+    if (rst_n && m_mem_req == 2'b11 && m_mem_addr[16:12] == m_mem_addr[33:29])
+      fail($sformatf("both channels read bank %h", m_mem_addr[16:12]));
     if (m_mem_req != 0) req_count <= req_count + 1;
   end
 
@@ -177,10 +184,10 @@ module tb_xt_wipe;
       if (got !== expect_vs[vs_beats])
         fail($sformatf("verify beat %0d: got %h expected %h", vs_beats, got, expect_vs[vs_beats]));
       if (m_vs_index !== 16'(2 * vs_beats)) fail("verify index");
-      if (m_vs_last !== (vs_beats == 2 * n_points * (1 << log2k) - 1)) fail("verify last flag");
+      if (m_vs_last !== (vs_beats == v_beats - 1)) fail("verify last flag");
       checks   = checks + 1;
       vs_beats = vs_beats + 1;
-    end else if (rst_n && vs_beats != 0 && vs_beats != 2 * n_points * (1 << log2k)) begin
+    end else if (rst_n && vs_beats != 0 && vs_beats != v_beats) begin
       fail("gap in the verify stream");
     end
   end
@@ -197,14 +204,16 @@ module tb_xt_wipe;
       $display("TEST FAILED: no plan in %s", cases);
       $finish;
     end
-    code = $fscanf(fd, "%d %d %d %h %d", nframes, log2n, log2k, vfcw, flush_frame);
+    code = $fscanf(fd, "%d %d %d %d %h %d", nframes, log2n, log2k, log2p, vfcw, flush_frame);
     for (f = 0; f < nframes; f = f + 1) begin
       code = $fscanf(fd, "%h %d", plan_desc[f], plan_gap[f]);
       flushed[f] = 1'b0;
     end
     $fclose(fd);
-    n_points = 1 << log2n;
-    $display("wipe test: N %0d K %0d, %0d frames", n_points, 1 << log2k, nframes);
+    n_points  = 1 << log2n;
+    v_beats   = ((1 << log2p) + 1) << (log2n + log2k);
+    cfg_log2p = log2p[1:0];
+    $display("wipe test: N %0d K %0d P %0d, %0d frames", n_points, 1 << log2k, 1 << log2p, nframes);
 
     repeat (5) @(negedge clk);
     rst_n   = 1'b1;
@@ -219,7 +228,8 @@ module tb_xt_wipe;
       s_prep_desc  = '0;
       // Start it at its slot
       while (!prep_done || cycle < next_go) @(negedge clk);
-      if (cycle != next_go && plan_gap[f] == 0 && f != 0)
+      // A flush empties the holding register, so the frame after it cannot follow back to back
+      if (cycle != next_go && plan_gap[f] == 0 && f != 0 && f != flush_frame + 1)
         fail("frame could not start back to back");
       go = 1'b1;
       go_cycle[f] = cycle;
@@ -243,11 +253,12 @@ module tb_xt_wipe;
     s_vcmd_fcw = vfcw;
     s_vcmd_log2n = log2n[3:0];
     s_vcmd_log2k = log2k[1:0];
+    s_vcmd_log2p = log2p[1:0];
     vs_accept_cycle = cycle;
     @(negedge clk);
     s_vcmd_valid = 1'b0;
     if (prep_done) fail("prep_done high while verifying");
-    while (vs_beats < 2 * n_points * (1 << log2k)) @(negedge clk);
+    while (vs_beats < v_beats) @(negedge clk);
     repeat (30) @(negedge clk);
     if (m_mem_req != 0) fail("requests after the verify stream");
     if (frames_done != nframes - (flush_frame >= 0 ? 1 : 0))
