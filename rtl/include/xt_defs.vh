@@ -85,8 +85,9 @@
 `define XT_DESC_FCW       124:93
 `define XT_DESC_TAG       127:125
 
-// Excision frame number, the low bits of the step
-`define XT_DESC_FRAME     13:12
+// Excision frame number, the low bits of the step (frames 0 to 2P)
+`define XT_DESC_FRAME     15:12
+`define XT_EXC_FRAME_W    4
 
 // Window of an X frame, in the replica base field that X frames leave at 0
 `define XT_DESC_WINDOW    53:52
