@@ -5,9 +5,10 @@ Two units sit around the engine output. xt_specwr writes every X, H and
 excision frame (``XT_KIND_E``, forward spectra and inverse time frames) that
 leaves the engine into the shared memory, at ``wbase`` plus the output
 index in both lanes. xt_xmul builds the Y
-frames. It fuses the ``K`` phase spectra of one channel, multiplies the sum
-by the conjugate of the replica spectrum and streams the product into the
-engine, which runs it as an inverse transform. xt_xmul also watches the
+frames. It fuses the ``K*P`` spectra of one channel (``K`` phases, and
+``P`` windows when the job folds its input), multiplies the sum by the
+conjugate of the replica spectrum and streams the product into the engine,
+which runs it as an inverse transform. xt_xmul also watches the
 engine output and keeps the exponent and the largest component of every
 spectrum written, because it needs both to scale the product.
 
@@ -113,6 +114,10 @@ xt_xmul ports
      - in
      - 1
      - Drop the held frame and the frame in flight
+   * - ``cfg_log2p``
+     - in
+     - 2
+     - ``log2 P`` of the job, taken with each descriptor handover
    * - ``s_eng_valid``, ``s_eng_first``, ``s_eng_last``
      - in
      - 1
@@ -160,7 +165,8 @@ xt_xmul ports
 
 Every frame output is zero when ``m_fr_valid`` is low, and the address of a
 memory channel is zero while its request is low. xt_xmul does not use
-the job bus or the code configuration.
+the job bus or the code configuration. Of the job it needs only ``P``,
+which the sequencer holds on ``cfg_log2p`` from the job's activation.
 
 Spectrum records
 ----------------
@@ -184,21 +190,30 @@ exactly 16 cycles after ``go`` and the frame lasts ``N`` cycles, as for every
 frame source. ``m_fr_desc`` carries the descriptor unchanged (the sequencer
 sets ``inverse``).
 
-A Y descriptor names the channel ``c``, ``log2n``, ``log2k`` and ``hbase``.
-Phase ``i < K`` is read from the spectrum base::
+A Y descriptor names the channel ``c``, ``log2n``, ``log2k`` and ``hbase``,
+and ``cfg_log2p`` gives ``P``. The frame fuses the terms ``u = p*K + i``
+(``u < K*P``) of window ``p`` and phase ``i``. At ``P = 1`` the term is the
+phase and its spectrum base is::
 
     X(c, i) = 0x2000 + i*(0x8000 >> log2k) + c*(0x4000 >> log2k)
 
-Beat ``t`` reads lane word address ``X(c, i) + t`` of lane ``l`` through
-channel ``5 + 2i + l``, and ``hbase + t`` of lane ``l`` through channel
+At ``P`` of 2 and 4 the spectra are packed at ``B = max(N, 4096)`` lane
+words, so every term of a channel lies in a bank of its own::
+
+    X(c, u) = 0x2000 + (c*K*P + u)*B
+
+Beat ``t`` reads lane word address ``X(c, u) + t`` of lane ``l`` through
+channel ``5 + 2u + l``, and ``hbase + t`` of lane ``l`` through channel
 ``13 + l``, every read in the same cycle. Lane 0 gives point ``t`` and lane 1
-point ``t + N``. Channels of phases ``i >= K`` are never requested.
+point ``t + N``. Channels of terms ``u >= K*P`` are never requested. A job
+has ``K*P`` of at most 4 and ``N*K*P`` of at most 16,384, so the packed
+spectra end at or below lane word 0xA000.
 
 Arithmetic
 ----------
 
 Every operation below is exact integer arithmetic, and every component is
-handled alone. ``X_i`` is a 16-bit component of phase ``i`` with record
+handled alone. ``X_i`` is a 16-bit component of term ``i`` with record
 exponent ``e_i`` and record maximum ``m_i`` (record of bank
 ``X(c, i)[15:12]``), and ``H`` is a component of the replica with ``e_h``
 and ``m_h`` (record of bank ``hbase[15:12]``). The rounding shift used
@@ -211,10 +226,10 @@ which is an arithmetic right shift by ``a`` after adding ``2^(a-1)``.
 
 Alignment and fusion::
 
-    E   = max over i < K of e_i                 signed
+    E   = max over i < KP of e_i                signed
     a_i = min(E - e_i, 16)
     X'_i = rnd(X_i, a_i)                        fits 16 bits
-    Z   = sum over i < K of X'_i                18 bits, value Z * 2^E
+    Z   = sum over i < KP of X'_i               18 bits, value Z * 2^E
 
 Conjugate product of ``Z = Zr + j*Zi`` and ``H = Hr + j*Hi``::
 
@@ -225,7 +240,7 @@ Shift rule. ``bits(v)`` is the number of bits of the unsigned ``v`` (0 for
 0, 1 for 1, 16 for 32768)::
 
     r_i = rnd(m_i, a_i)
-    bZ  = bits(sum over i < K of r_i)
+    bZ  = bits(sum over i < KP of r_i)
     bH  = bits(m_h)
     sh  = max(0, bZ + bH - 14)
 
@@ -239,7 +254,9 @@ Because ``|Zr|`` and ``|Zi|`` are at most the sum of the ``r_i`` and ``|Hr|``,
 ``rnd(P, sh)`` lies in -32767 to 32767 for every input. When ``sh`` is
 above zero the bound ``2*(sum of r_i)*m_h/2^sh`` is at least a quarter of
 full scale. The frame value is ``data * 2^exp``. The records must hold true maxima of the stored spectra,
-as the engine's ``m_eng_max`` does.
+as the engine's ``m_eng_max`` does. Windows and phases are terms of the same
+sum with one alignment, so a frame at ``P = 1`` is exactly the fusion of the
+``K`` phases.
 
 Pipeline
 --------
@@ -261,8 +278,8 @@ Assertions
 
 The bound checkers check that ``go`` comes only while ``prep_done``, that
 frames are contiguous and ``N`` beats long, that xt_xmul reads only the
-channels of phases below ``K`` and of H, each in its own lane and in the
-spectra or replica region, that the product never leaves -32767 to 32767,
+channels of terms below ``K*P`` and of H, each in its own lane and in the
+spectra or replica region, every term of a frame in a bank of its own, that the product never leaves -32767 to 32767,
 and that xt_specwr writes only in its own lanes, in the spectra or replica
 region.
 

@@ -87,8 +87,9 @@ module xt_xmul_sva (
       $past(lane1_round_im)
   ));
 
-  // Read own lanes, in the spectra and replica banks, phases as a prefix
+  // Read own lanes, in the spectra and replica banks, terms as a prefix
   genvar g;
+  genvar h;
   generate
     for (g = 0; g < 10; g = g + 1) begin : g_channel
       a_lane :
@@ -101,8 +102,16 @@ module xt_xmul_sva (
       assert property (@(posedge clk) disable iff (!rst_n) m_mem_req[2*g] == m_mem_req[2*g+1]);
     end
     for (g = 1; g < 4; g = g + 1) begin : g_prefix
-      a_phase_prefix :
+      a_term_prefix :
       assert property (@(posedge clk) disable iff (!rst_n) m_mem_req[2*g] |-> m_mem_req[2*g-2]);
+    end
+    // Terms of one frame are read in the same cycle, so each needs a bank of its own
+    for (g = 1; g < 4; g = g + 1) begin : g_term_banks
+      for (h = 0; h < g; h = h + 1) begin : g_other
+        a_term_banks :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            m_mem_req[2*g] |-> m_mem_addr[2*g*17+12+:4] != m_mem_addr[2*h*17+12+:4]);
+      end
     end
   endgenerate
 

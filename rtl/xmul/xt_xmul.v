@@ -1,16 +1,17 @@
-// Polyphase fusion and conjugate product
+// Fusion of phases and windows, and conjugate product
 `include "xt_defs.vh"
 
 module xt_xmul (
     input wire clk,
     input wire rst_n,
 
-    input  wire                  s_prep_valid,
-    output wire                  s_prep_ready,
-    input  wire [`XT_DESC_W-1:0] s_prep_desc,
-    output wire                  prep_done,
-    input  wire                  go,
-    input  wire                  flush,
+    input  wire                   s_prep_valid,
+    output wire                   s_prep_ready,
+    input  wire [ `XT_DESC_W-1:0] s_prep_desc,
+    output wire                   prep_done,
+    input  wire                   go,
+    input  wire                   flush,
+    input  wire [`XT_LOG2P_W-1:0] cfg_log2p,
 
     input wire                    s_eng_valid,
     input wire                    s_eng_first,
@@ -44,6 +45,8 @@ module xt_xmul (
   localparam SHIFT_FLAG = 9;
   localparam OUT_FLAG = FLAG_STAGES - 1;
   localparam [LANE_AW-1:0] SPECTRA_BASE = `XT_SPECTRA_BASE;
+  localparam SHIFT_W = 4;
+  localparam [SHIFT_W-1:0] BANK_LOG2 = 4'd12;
 
   // Preparation steps
   localparam [1:0] PREP_IDLE = 2'd0;
@@ -58,13 +61,22 @@ module xt_xmul (
   reg hold_valid_reg;
   reg [1:0] prep_step_reg;
   reg [`XT_DESC_W-1:0] hold_desc_reg;
+  reg [`XT_LOG2K_W-1:0] hold_log2kp_reg;
+  reg [SHIFT_W-1:0] hold_chan_shift_reg;
+  reg [SHIFT_W-1:0] hold_term_shift_reg;
   reg [LANE_AW-1:0] chan_base_reg;
   reg [LANE_AW-1:0] x_base_reg[0:3];
 
   wire go_accept = go && prep_done;
-  wire [`XT_LOG2K_W-1:0] hold_log2k = hold_desc_reg[`XT_DESC_LOG2K];
   wire hold_chan = hold_desc_reg[`XT_DESC_CHAN];
   wire [LANE_AW-1:0] hold_hbase = hold_desc_reg[`XT_DESC_HBASE];
+
+  // Spacing of the spectra, packed at B = max(N, 4096) words when folded
+  wire [`XT_LOG2N_W-1:0] prep_log2n = s_prep_desc[`XT_DESC_LOG2N];
+  wire [`XT_LOG2K_W-1:0] prep_log2k = s_prep_desc[`XT_DESC_LOG2K];
+  wire prep_folded = (cfg_log2p != {`XT_LOG2P_W{1'b0}});
+  wire [SHIFT_W-1:0] prep_log2b = (prep_log2n > BANK_LOG2) ? prep_log2n : BANK_LOG2;
+  wire [`XT_LOG2K_W-1:0] prep_log2kp = prep_log2k + cfg_log2p;
 
   assign s_prep_ready = !hold_valid_reg;
   assign prep_done = hold_valid_reg && (prep_step_reg == PREP_DONE);
@@ -85,12 +97,22 @@ module xt_xmul (
   end
 
   always @(posedge clk) begin
-    if (s_prep_valid && s_prep_ready) hold_desc_reg <= s_prep_desc;
+    if (s_prep_valid && s_prep_ready) begin
+      hold_desc_reg   <= s_prep_desc;
+      hold_log2kp_reg <= prep_log2kp;
+      if (prep_folded) begin
+        hold_chan_shift_reg <= prep_log2b + {2'b00, prep_log2kp};
+        hold_term_shift_reg <= prep_log2b;
+      end else begin
+        hold_chan_shift_reg <= 4'd14 - {2'b00, prep_log2k};
+        hold_term_shift_reg <= 4'd15 - {2'b00, prep_log2k};
+      end
+    end
     if (prep_step_reg == PREP_CHANNEL)
-      chan_base_reg <= SPECTRA_BASE + ({{(LANE_AW - 1) {1'b0}}, hold_chan} << (4'd14 - {2'b00, hold_log2k}));
+      chan_base_reg <= SPECTRA_BASE + ({{(LANE_AW - 1) {1'b0}}, hold_chan} << hold_chan_shift_reg);
     if (prep_step_reg == PREP_PHASES) begin
       for (i = 0; i < 4; i = i + 1)
-      x_base_reg[i] <= chan_base_reg + (i[LANE_AW-1:0] << (4'd15 - {2'b00, hold_log2k}));
+      x_base_reg[i] <= chan_base_reg + (i[LANE_AW-1:0] << hold_term_shift_reg);
     end
   end
 
@@ -131,7 +153,7 @@ module xt_xmul (
   xt_xmul_scale u_scale (
       .clk(clk),
       .load(go_accept),
-      .s_log2k(hold_log2k),
+      .s_log2kp(hold_log2kp_reg),
       .s_x_exp(record_exp[4*`XT_FR_EXP_W-1:0]),
       .s_x_max(record_max[4*16-1:0]),
       .s_h_exp(record_exp[4*`XT_FR_EXP_W+:`XT_FR_EXP_W]),
@@ -144,12 +166,14 @@ module xt_xmul (
   // ---------------------------------------------------------------------------
   // Launch at go
   reg [`XT_DESC_W-1:0] launch_desc_reg;
+  reg [`XT_LOG2K_W-1:0] launch_log2kp_reg;
   reg [LANE_AW-1:0] launch_base_reg[0:4];
   reg [GO_DELAY-1:0] go_delay_reg;
 
   always @(posedge clk) begin
     if (go_accept) begin
-      launch_desc_reg <= hold_desc_reg;
+      launch_desc_reg   <= hold_desc_reg;
+      launch_log2kp_reg <= hold_log2kp_reg;
       for (i = 0; i < 4; i = i + 1) launch_base_reg[i] <= x_base_reg[i];
       launch_base_reg[4] <= hold_hbase;
     end
@@ -163,7 +187,9 @@ module xt_xmul (
 
   wire start = go_delay_reg[GO_DELAY-1];
   wire [`XT_LOG2N_W-1:0] launch_log2n = launch_desc_reg[`XT_DESC_LOG2N];
-  wire [`XT_LOG2K_W-1:0] launch_log2k = launch_desc_reg[`XT_DESC_LOG2K];
+  wire [3:0] launch_terms = {
+    launch_log2kp_reg == 2'd2, launch_log2kp_reg == 2'd2, launch_log2kp_reg != 2'd0, 1'b1
+  };
 
   // ---------------------------------------------------------------------------
   // Beat counter
@@ -171,7 +197,7 @@ module xt_xmul (
   wire count_first;
   wire count_last;
   wire [BEAT_W-1:0] count_beat;
-  reg [3:0] count_phases_reg;
+  reg [3:0] count_terms_reg;
   reg [LANE_AW-1:0] count_base_reg[0:4];
 
   xt_beat_count #(
@@ -190,13 +216,13 @@ module xt_xmul (
 
   always @(posedge clk) begin
     if (start) begin
-      count_phases_reg <= {launch_log2k == 2'd2, launch_log2k == 2'd2, launch_log2k != 2'd0, 1'b1};
+      count_terms_reg <= launch_terms;
       for (i = 0; i < 5; i = i + 1) count_base_reg[i] <= launch_base_reg[i];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Memory requests, X phase i lane l on 2i + l, H lane l on 8 + l
+  // Memory requests, X term u lane l on 2u + l, H lane l on 8 + l
   reg [CHANNELS-1:0] mem_req_reg;
   reg [LANE_AW-1:0] mem_word_reg[0:4];
   wire [LANE_AW-1:0] count_offset = {{(LANE_AW - BEAT_W) {1'b0}}, count_beat};
@@ -206,8 +232,8 @@ module xt_xmul (
       mem_req_reg <= {CHANNELS{1'b0}};
     end else begin
       for (i = 0; i < 4; i = i + 1) begin
-        mem_req_reg[2*i]   <= count_valid && count_phases_reg[i];
-        mem_req_reg[2*i+1] <= count_valid && count_phases_reg[i];
+        mem_req_reg[2*i]   <= count_valid && count_terms_reg[i];
+        mem_req_reg[2*i+1] <= count_valid && count_terms_reg[i];
       end
       mem_req_reg[H_CHANNEL]   <= count_valid;
       mem_req_reg[H_CHANNEL+1] <= count_valid;
@@ -232,7 +258,7 @@ module xt_xmul (
   reg [FLAG_STAGES-1:0] flag_first_reg;
   reg [FLAG_STAGES-1:0] flag_last_reg;
   reg [4*5-1:0] align_reg;
-  reg [3:0] phase_enable_reg;
+  reg [3:0] term_enable_reg;
   reg [5:0] shift_reg;
   reg [`XT_FR_EXP_W-1:0] out_exp_reg;
   reg [`XT_DESC_W-1:0] out_desc_reg;
@@ -255,7 +281,7 @@ module xt_xmul (
   always @(posedge clk) begin
     if (return_first) begin
       align_reg <= scale_align;
-      phase_enable_reg <= {launch_log2k == 2'd2, launch_log2k == 2'd2, launch_log2k != 2'd0, 1'b1};
+      term_enable_reg <= launch_terms;
     end
     if (shift_first) shift_reg <= scale_shift;
     if (out_first) begin
@@ -283,7 +309,7 @@ module xt_xmul (
       .s_x(lane0_x),
       .s_h(s_mem_rdata[H_CHANNEL*WORD_W+:WORD_W]),
       .s_align(align_reg),
-      .s_phase_enable(phase_enable_reg),
+      .s_term_enable(term_enable_reg),
       .s_shift(shift_reg),
       .m_data(lane0_data)
   );
@@ -293,7 +319,7 @@ module xt_xmul (
       .s_x(lane1_x),
       .s_h(s_mem_rdata[(H_CHANNEL+1)*WORD_W+:WORD_W]),
       .s_align(align_reg),
-      .s_phase_enable(phase_enable_reg),
+      .s_term_enable(term_enable_reg),
       .s_shift(shift_reg),
       .m_data(lane1_data)
   );

@@ -5,7 +5,7 @@ module xt_xmul_lane (
     input wire [4*32-1:0] s_x,
     input wire [  32-1:0] s_h,
     input wire [ 4*5-1:0] s_align,
-    input wire [     3:0] s_phase_enable,
+    input wire [     3:0] s_term_enable,
     input wire [     5:0] s_shift,
 
     output wire [31:0] m_data
@@ -37,14 +37,14 @@ module xt_xmul_lane (
     for (i = 1; i < 5; i = i + 1) h_reg[i] <= h_reg[i-1];
   end
 
-  // Shift each phase toward the largest exponent, keeping one fraction bit
+  // Shift each term toward the largest exponent, keeping one fraction bit
   // for the rounding
   reg signed [PRE_W-1:0] pre_re_reg[0:3];
   reg signed [PRE_W-1:0] pre_im_reg[0:3];
 
   always @(posedge clk) begin
     for (i = 0; i < 4; i = i + 1) begin
-      if (!s_phase_enable[i]) begin
+      if (!s_term_enable[i]) begin
         pre_re_reg[i] <= {PRE_W{1'b0}};
         pre_im_reg[i] <= {PRE_W{1'b0}};
       end else begin
@@ -54,7 +54,7 @@ module xt_xmul_lane (
     end
   end
 
-  // Round the aligned phases
+  // Round the aligned terms
   reg signed [COMP_W-1:0] aligned_re_reg[0:3];
   reg signed [COMP_W-1:0] aligned_im_reg[0:3];
   wire signed [PRE_W-1:0] half_re[0:3];
@@ -75,7 +75,7 @@ module xt_xmul_lane (
     end
   end
 
-  // Fuse the phases
+  // Fuse the terms
   reg signed [ PAIR_W-1:0] pair01_re_reg;
   reg signed [ PAIR_W-1:0] pair01_im_reg;
   reg signed [ PAIR_W-1:0] pair23_re_reg;

@@ -5,7 +5,7 @@ module xt_xmul_scale (
     input wire clk,
 
     input wire                      load,
-    input wire [   `XT_LOG2K_W-1:0] s_log2k,
+    input wire [   `XT_LOG2K_W-1:0] s_log2kp,
     input wire [4*`XT_FR_EXP_W-1:0] s_x_exp,
     input wire [          4*16-1:0] s_x_max,
     input wire [  `XT_FR_EXP_W-1:0] s_h_exp,
@@ -50,11 +50,11 @@ module xt_xmul_scale (
   reg [EXP_W-1:0] exp_reg;
   integer i;
 
-  // Take the records, unused phases at the lowest exponent
+  // Take the records, unused terms at the lowest exponent
   always @(posedge clk) begin
     if (load) begin
       for (i = 0; i < 4; i = i + 1) begin
-        if (i < (1 << s_log2k)) begin
+        if (i < (1 << s_log2kp)) begin
           x_exp_reg[i] <= $signed(s_x_exp[i*EXP_W+:EXP_W]);
           x_max_reg[i] <= s_x_max[i*16+:16];
         end else begin

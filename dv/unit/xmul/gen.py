@@ -2,15 +2,25 @@
 """Spectra, records, Y frame plan and expected products from the unit specification."""
 import argparse
 import random
+import sys
 from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import xt_model  # noqa: E402
 
 
 def rnd(v, a):
     return v if a == 0 else (v + (1 << (a - 1))) >> a
 
 
-def x_base(c, i, log2k):
-    return 0x2000 + i * (0x8000 >> log2k) + c * (0x4000 >> log2k)
+def x_base(c, u, log2n, log2k, log2p):
+    """Spectrum of term u = p*K + i of channel c: P = 1 keeps the phase map, P above 1 packs at max(N, 4096)."""
+    if log2p == 0:
+        return 0x2000 + u * (0x8000 >> log2k) + c * (0x4000 >> log2k)
+    terms = 1 << (log2k + log2p)
+    return 0x2000 + (c * terms + u) * max(1 << log2n, 4096)
 
 
 def h_base(slot, n):
@@ -67,23 +77,27 @@ def main():
         return
     log2n = int(opts.get("LOG2N", 8))
     log2k = int(opts.get("LOG2K", 0))
+    log2p = int(opts.get("LOG2P", 0))
     mode = opts.get("MODE", "random")
     epochs = int(opts.get("EPOCHS", 2))
     frames = int(opts.get("FRAMES", 4))
     rng = random.Random(args.seed)
-    n, k = 1 << log2n, 1 << log2k
+    n, k, p = 1 << log2n, 1 << log2k, 1 << log2p
+    terms = k * p
+    if terms > 4 or n * terms > 16384:
+        raise SystemExit("no such job: N %d K %d P %d" % (n, k, p))
     out = Path(args.out)
-    print("product cases: N %d K %d mode %s seed %d" % (n, k, mode, args.seed))
+    print("product cases: N %d K %d P %d mode %s seed %d" % (n, k, p, mode, args.seed))
 
     store = {}
-    plan = ["%d %d %d" % (log2n, log2k, epochs)]
+    plan = ["%d %d %d %d" % (log2n, log2k, log2p, epochs)]
     for epoch in range(epochs):
         # Spectra written in this epoch: every X at first, then a few
         specs = []
         for c in range(2):
-            for i in range(k):
+            for u in range(terms):
                 if epoch == 0 or rng.random() < 0.5:
-                    specs.append((0, x_base(c, i, log2k)))
+                    specs.append((0, x_base(c, u, log2n, log2k, log2p)))
         for slot in range(2):
             if epoch == 0 or rng.random() < 0.5:
                 specs.append((1, h_base(slot, n)))
@@ -105,16 +119,26 @@ def main():
                 hb = h_base(slot, n)
                 desc = make_desc(rng, chan, log2n, log2k, hb)
                 gap = rng.randrange(1, 30) if f % 3 == 2 else 0
-                xs = [store[x_base(chan, i, log2k)] for i in range(k)]
+                xs = [store[x_base(chan, u, log2n, log2k, log2p)] for u in range(terms)]
                 hpoints, hexp, hmax = store[hb]
                 exp = None
+                frame = []
                 for t in range(n):
                     pair = []
-                    for p in (t, t + n):
-                        res, exp = product([x[0][p] for x in xs], [x[1] for x in xs], [x[2] for x in xs],
-                                           hpoints[p], hexp, hmax)
+                    for point in (t, t + n):
+                        res, exp = product([x[0][point] for x in xs], [x[1] for x in xs], [x[2] for x in xs],
+                                           hpoints[point], hexp, hmax)
                         pair.append(word(*res))
+                        frame.append(res)
                     handle.write("%08x%08x\n" % tuple(pair))
+                # Compare with the bit-exact model's fusion, word for word
+                order = [point for t in range(n) for point in (t, t + n)]
+                spectra = [(np.array([x[0][q][0] for q in order]), np.array([x[0][q][1] for q in order])) for x in xs]
+                records = [(x[1], x[2]) for x in xs]
+                h = (np.array([hpoints[q][0] for q in order]), np.array([hpoints[q][1] for q in order]))
+                mre, mim, mexp = xt_model.xmul(spectra, records, h, (hexp, hmax))
+                if [tuple(v) for v in frame] != list(zip(mre.tolist(), mim.tolist())) or mexp & 0xFF != exp:
+                    raise SystemExit("frame %d differs from the bit-exact model" % f)
                 ylines.append("%032x %d %02x" % (desc, gap, exp))
         plan.append("%d %d" % (len(lines), len(ylines)))
         plan += lines + ylines

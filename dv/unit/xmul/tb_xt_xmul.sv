@@ -16,6 +16,7 @@ module tb_xt_xmul;
   wire prep_done;
   reg go = 1'b0;
   reg flush = 1'b0;
+  reg [1:0] cfg_log2p = 2'd0;
   reg s_eng_valid = 1'b0;
   reg s_eng_first = 1'b0;
   reg s_eng_last = 1'b0;
@@ -39,6 +40,7 @@ module tb_xt_xmul;
       .prep_done(prep_done),
       .go(go),
       .flush(flush),
+      .cfg_log2p(cfg_log2p),
       .s_eng_valid(s_eng_valid),
       .s_eng_first(s_eng_first),
       .s_eng_last(s_eng_last),
@@ -66,7 +68,7 @@ module tb_xt_xmul;
   reg [127:0] frame_desc[0:MAX_FRAMES-1];
   reg [7:0] frame_exp[0:MAX_FRAMES-1];
   integer frame_gap[0:MAX_FRAMES-1];
-  integer log2n, log2k, epochs, n_points;
+  integer log2n, log2k, log2p, log2kp, epochs, n_points;
   string  cases;
 
   integer cycle = 0;
@@ -93,14 +95,14 @@ module tb_xt_xmul;
         if (a[16] != ch[0]) fail($sformatf("channel %0d reads the other lane", ch + 5));
         if (a[15:0] < 16'h2000 || a[15:0] >= 16'hE000)
           fail($sformatf("channel %0d reads outside the spectra: %h", ch + 5, a));
-        if (ch < 8 && ch / 2 >= (1 << log2k))
-          fail($sformatf("channel %0d of an unused phase", ch + 5));
+        if (ch < 8 && ch / 2 >= (1 << log2kp))
+          fail($sformatf("channel %0d of an unused term", ch + 5));
       end
       if (rst_n && !m_mem_req[ch] && a != 17'd0)
         fail($sformatf("idle channel %0d drives address %h", ch + 5, a));
     end
-    if (rst_n && m_mem_req != 0 && m_mem_req != {2'b11, 8'((1 << (2 << log2k)) - 1)})
-      fail($sformatf("requests %b for K %0d", m_mem_req, 1 << log2k));
+    if (rst_n && m_mem_req != 0 && m_mem_req != {2'b11, 8'((1 << (2 << log2kp)) - 1)})
+      fail($sformatf("requests %b for K*P %0d", m_mem_req, 1 << log2kp));
     rd_pipe[1] <= rd_pipe[0];
     rd_pipe[2] <= rd_pipe[1];
   end
@@ -202,9 +204,11 @@ module tb_xt_xmul;
       $display("TEST FAILED: no plan in %s", cases);
       $finish;
     end
-    code = $fscanf(fd, "%d %d %d", log2n, log2k, epochs);
+    code = $fscanf(fd, "%d %d %d %d", log2n, log2k, log2p, epochs);
     n_points = 1 << log2n;
-    $display("product test: N %0d K %0d, %0d epochs", n_points, 1 << log2k, epochs);
+    log2kp = log2k + log2p;
+    $display("product test: N %0d K %0d P %0d, %0d epochs", n_points, 1 << log2k, 1 << log2p, epochs);
+    cfg_log2p = 2'(log2p);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
