@@ -108,10 +108,11 @@ Ports
      - out
      - 32
      - Carrier word of the pass
-   * - ``m_vcmd_log2n``, ``m_vcmd_log2k``
+   * - ``m_vcmd_log2n``, ``m_vcmd_log2k``, ``m_vcmd_log2p``
      - out
-     - 4, 2
-     - Capture size of the job
+     - 4, 2, 2
+     - Capture size of the job (``JOB_LOG2N``, ``JOB_LOG2K``,
+       ``JOB_LOG2P``)
    * - ``s_vs_valid``, ``s_vs_first``, ``s_vs_last``
      - in
      - 1
@@ -170,8 +171,9 @@ Ports
      - Metric of the winner at segment resolution
 
 The outputs of ``m_cell_*`` and ``m_vdone_*`` hold their values until the
-next pulse. ``N`` = ``2^JOB_LOG2N``, ``K`` = ``2^JOB_LOG2K``, ``F`` =
-``JOB_F``, ``Nth`` = ``JOB_NTH`` and ``L`` = ``code_cfg`` length throughout.
+next pulse. ``N`` = ``2^JOB_LOG2N``, ``K`` = ``2^JOB_LOG2K``, ``P`` =
+``2^JOB_LOG2P``, ``F`` = ``JOB_F``, ``Nth`` = ``JOB_NTH`` and ``L`` =
+``code_cfg`` length throughout.
 
 Cell decision
 -------------
@@ -213,7 +215,8 @@ and the lowest defining peak number among them defines that group, so a cell
 has at most four distinct groups. The result does not depend on the order
 in which the peaks are examined. Of a group you take:
 
-* ``Ns``, the number of its members (1 to 4);
+* ``Ns``, the number of its members (1 to 4), counted as described under
+  folded jobs below;
 * the leader, its strongest member;
 * ``d`` = leader position mod ``N``;
 * the segment range, below.
@@ -221,6 +224,26 @@ in which the peaks are examined. Of a group you take:
 A group is verified when ``Ns >= Nth`` and its segment range is not empty.
 The cell is a candidate when at least one group is verified. ``Ns`` of the
 cell is the largest ``Ns`` of its distinct groups, verified or not.
+
+Folded jobs
+~~~~~~~~~~~
+
+When ``P`` is above 1 the windows of a channel overlap by ``N`` samples, so
+noise alone correlates a channel's lags ``tau`` and ``tau + N`` and often
+places its two peaks ``N`` apart. Such a pair must not count as two
+agreeing peaks. At ``P`` of 2 and 4, a group that holds both peaks of one
+channel counts them as one member unless the two positions ``a`` and ``b``
+are adjacent, that is::
+
+    u = (a - b) mod 2N
+    adjacent = min(u, 2N - u) <= 1
+
+Each channel is handled alone, so a group holding all four peaks at ``d``
+and ``d + N`` has ``Ns = 2``. Agreement at offset ``N`` therefore counts
+only across channels. Membership, the leader, ``d``, the segment range,
+duplicate groups and the group order are formed from the members exactly
+as above, and only ``Ns`` changes. The queue accepts only ``Nth`` of 1 and
+2 with ``P`` above 1. At ``P = 1`` both peaks of a channel count as before.
 
 Full and partial peaks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -233,8 +256,11 @@ If the code phase at the capture start is ``p + j*N - d`` with
 exist. Channel 1 starts ``2N`` chips later and shows segment ``j + 2`` at
 ``d`` and segments ``j + 3`` and ``j + 1`` at ``d + N``. A position below
 ``N`` is therefore a full peak and a position of ``N`` or more is two
-stacked partial peaks or one partial peak. From the position alone you
-cannot tell which segment matched, and when ``Nth`` is 1 or 2 or the
+stacked partial peaks or one partial peak. With ``P`` above 1, window
+``p`` of a channel shows segment ``j + p`` at the same positions, and
+channel 1 starts ``(P+1)*N`` chips later, so its windows show segments
+``j + P + 1`` to ``j + 2P`` at ``d`` and their neighbours at ``d + N``.
+From the position alone you cannot tell which segment matched, and when ``Nth`` is 1 or 2 or the
 agreeing peaks are at relative position 0 you also cannot tell whether a
 peak is full or partial. A partial peak near position ``2N`` can also be
 split by a fractional delay across the wrap of the frame, so that part of it
@@ -277,7 +303,20 @@ in increasing ``j``, where ``p`` is ``code_base`` of the channel 0
 descriptor. The time-domain correlator then settles between them. With four
 agreeing peaks at ``F = 10`` and no wrap the range is ``0 .. 7`` (8
 candidates); a single channel 0 peak at ``N`` or above gives the full
-``-1 .. F`` (``F + 2`` candidates). As an example at ``F = 10``, a channel 0
+``-1 .. F`` (``F + 2`` candidates).
+
+The table and the range ``-1 .. F`` hold for every ``P``. A step of a
+folded job covers ``C(F, Nth, P) = (F - 2P)*N`` chips, which are the phases
+``p + j*N - d`` with ``j`` from 0 to ``F - 2P - 1``. There every window of
+both channels meets a segment of the replica, and the peaks fall at the
+same positions ``d`` and ``d + N`` as at ``P = 1``. These ``j`` are a
+subset of the ``0 .. F - 3`` that the table was built for at ``P = 1``,
+and of ``-1 .. F``, so every covered phase stays among the candidates of
+its group. A phase outside the coverage that some windows still meet can
+also give a peak and a candidate range that misses it. Such a phase is
+covered by a neighbouring step, where it gives the full fold.
+
+As an example at ``F = 10``, a channel 0
 first peak at ``N - 1`` (the leader, ``d = N - 1``) and a channel 0 second
 peak at ``N`` (``e = 0``, ``s = +1``, row ``-1 .. 10`` shifted to
 ``0 .. 11``) give the range ``0 .. 9``. With ``K = 1``, the same leader and
@@ -298,7 +337,10 @@ Verification passes
 -------------------
 
 A pass streams the whole capture once through xt_wipe at one carrier word,
-``4*N*K`` samples at two per cycle, and runs up to eight correlators on it.
+``2*(P+1)*N*K`` samples at two per cycle, and runs up to eight correlators
+on it. The stream must hold the capture samples ``s`` in increasing order,
+which is their order in time from the capture start, with ``s_vs_index``
+giving the ``s`` of ``data0`` and ``s_vs_last`` on the last beat.
 Correlator ``c`` of a pass has a start phase ``q_c`` (chips, ``0 .. L-1``)
 and a sample offset ``o_c``, and multiplies capture sample ``s`` by chip
 ``a((q_c + floor((s + o_c') / K)) mod L)`` with ``o_c' = o_c mod K`` and the
@@ -306,16 +348,16 @@ start phase already holding ``floor(o_c / K)``. Chip value 0 counts ``+1``
 and 1 counts ``-1``.
 
 Each correlator sums over sub-blocks of ``N*K`` consecutive samples
-(sub-block ``b`` holds samples ``b*N*K`` to ``(b+1)*N*K - 1``, four per
-capture, two per channel) and estimates the magnitude of each sub-block sum
-by shifts and adds::
+(sub-block ``b`` holds samples ``b*N*K`` to ``(b+1)*N*K - 1``, ``P + 1`` per
+channel and ``2*(P+1)`` per capture) and estimates the magnitude of each
+sub-block sum by shifts and adds::
 
     AI(b)  = sum over s in b of I(s) * c(s)
     AQ(b)  = sum over s in b of Q(s) * c(s)
     hi     = max(|AI(b)|, |AQ(b)|)
     lo     = min(|AI(b)|, |AQ(b)|)
     mag(b) = max(hi, hi - floor(hi/8) + floor(lo/2))
-    metric = mag(0) + mag(1) + mag(2) + mag(3)
+    metric = sum over b < 2*(P+1) of mag(b)
 
 ``I(s)`` and ``Q(s)`` are the 16-bit two's complement components that xt_wipe
 delivers, so the metric is in units of the wipe output's least significant
@@ -326,9 +368,11 @@ metric is used for segment resolution and for refinement. A data
 transition inside a sub-block can only reduce that sub-block's term. For a
 clean signal of complex amplitude ``r`` LSB per sample (``r`` =
 ``sqrt(A_I^2 + A_Q^2)``) and phase error below a sample, the true
-candidate's metric is about ``4*N*K*r``, whatever the carrier phase. A wrong
-phase gives a metric of about ``5*sqrt(N*K)*sigma``, with ``sigma`` the rms
-of one component of a sample. Set ``JOB_CONF_THR`` in the same units.
+candidate's metric is about ``2*(P+1)*N*K*r``, whatever the carrier phase. A
+wrong phase gives a metric of about ``2.5*(P+1)*sqrt(N*K)*sigma``, with
+``sigma`` the rms of one component of a sample. Set ``JOB_CONF_THR`` in the
+same units, so a job that moves to a larger ``P`` needs a threshold scaled
+by about ``(P+1)/2``.
 
 Segment resolution
 ~~~~~~~~~~~~~~~~~~
@@ -424,15 +468,18 @@ Timing
 
 A pass costs the phase set-up, one jump request per used correlator (each
 waits for its response), the wipe's latency from command to first beat, the
-``2*N*K`` beats of the stream and a 12-cycle drain. At ``N`` = 4,096,
-``F`` = 10, ``K`` = 1 a group needs at most two segment passes (``F + 2``
+``(P+1)*N*K`` beats of the stream and a 12-cycle drain. At ``N`` = 4,096,
+``F`` = 10, ``K`` = 1, ``P`` = 1 a group needs at most two segment passes (``F + 2``
 = 12 candidates) and three refinement passes, which is about
 ``5 * (8,192 + 8*70 + 60)`` = 44,000 cycles with the jump engine at its
 64-cycle bound, against two bin times (81,920 cycles). The testbench
 measures 43,499 cycles from ``verify_grant`` to ``m_vdone_valid`` for a
-group of ``F + 2`` candidates that is confirmed and refined. Each further
-group of a cell that fails adds its segment passes, about 9,000 cycles per
-pass, so a cell whose first group fails can exceed two bin times.
+group of ``F + 2`` candidates that is confirmed and refined
+(``verify_cycles_4096``). Each further group of a cell that fails adds its
+segment passes, about 9,000 cycles per pass, so a cell whose first group
+fails can exceed two bin times. At ``P = 2`` every pass streams 12,288
+beats, and the same group takes 63,977 cycles in the testbench
+(``verify_p2_cycles_4096``).
 
 Noise-free, the fraction is exact for an ideal correlation triangle. The
 partial correlation of the code over ``N*K`` samples adds an error of the
@@ -443,4 +490,5 @@ Parameters of later builds
 
 The rules above hold for ``K`` of 2 and 4 (agreement within one chip,
 offsets in samples, the second fraction formula), and the logic takes
-``K`` from the job. Only ``K = 1`` is exercised by the unit tests.
+``K`` from the job. Only ``K = 1`` is exercised by the unit tests, at
+``P`` of 1, 2 and 4.

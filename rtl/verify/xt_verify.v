@@ -27,6 +27,7 @@ module xt_verify (
     output wire [              31:0] m_vcmd_fcw,
     output wire [   `XT_LOG2N_W-1:0] m_vcmd_log2n,
     output wire [   `XT_LOG2K_W-1:0] m_vcmd_log2k,
+    output wire [   `XT_LOG2P_W-1:0] m_vcmd_log2p,
     input  wire                      s_vs_valid,
     input  wire                      s_vs_first,
     input  wire                      s_vs_last,
@@ -213,6 +214,7 @@ module xt_verify (
 
   assign m_vcmd_log2n = log2n;
   assign m_vcmd_log2k = log2k;
+  assign m_vcmd_log2p = job[`XT_JOB_LOG2P];
   assign m_jreq_cfg   = code_cfg_reg;
 
 endmodule

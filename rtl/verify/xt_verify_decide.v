@@ -58,9 +58,11 @@ module xt_verify_decide (
   wire [1:0] log2k = job[`XT_JOB_LOG2K];
   wire [`XT_F_W-1:0] job_f = job[`XT_JOB_F];
   wire [2:0] nth = job[`XT_JOB_NTH];
+  wire folded = (job[`XT_JOB_LOG2P] != {`XT_LOG2P_W{1'b0}});
   wire [`XT_JOB_W-1:0] unused_job = job;
   wire [POS_W-1:0] n_pos = 14'd1 << log2n;
   wire [POS_W-1:0] n_mask = n_pos - 14'd1;
+  wire [POS_W-1:0] frame_mask = {n_mask[POS_W-2:0], 1'b1};
   wire [POS_W-1:0] k_pos = 14'd1 << log2k;
 
   // Peaks agree within one chip at every K, so a peak split between two lags still agrees
@@ -90,6 +92,7 @@ module xt_verify_decide (
   reg signed [EXP_W-1:0] key_exp_reg[0:PEAKS-1];
   reg [MANT_W-1:0] key_mant_reg[0:PEAKS-1];
   reg [POS_W-1:0] dist_reg[0:PEAKS-1][0:PEAKS-1];
+  reg [1:0] apart_reg;
   reg [PEAKS-1:0] mask_reg[0:PEAKS-1];
   reg [PEAKS-1:0] str_reg[0:PEAKS-1];
   reg [PEAKS-1:0] distinct_reg;
@@ -245,6 +248,8 @@ module xt_verify_decide (
   reg signed [EXP_W-1:0] key_exp_next[0:PEAKS-1];
   reg [MANT_W-1:0] key_mant_next[0:PEAKS-1];
   reg [POS_W-1:0] dist_next[0:PEAKS-1][0:PEAKS-1];
+  reg [1:0] apart_next;
+  reg [POS_W-1:0] span;
   reg [PEAKS-1:0] mask_next[0:PEAKS-1];
   reg [PEAKS-1:0] str_next[0:PEAKS-1];
   reg [2:0] size_next[0:PEAKS-1];
@@ -269,6 +274,10 @@ module xt_verify_decide (
         dist_next[i][j] = (pos_reg[i] - pos_reg[j]) & n_mask;
       end
     end
+    for (i = 0; i < 2; i = i + 1) begin
+      span = (pos_reg[2*i] - pos_reg[2*i+1]) & frame_mask;
+      apart_next[i] = folded && (span > AGREE_POS) && (span < frame_mask);
+    end
   end
 
   // Agreement masks and strength order
@@ -284,6 +293,8 @@ module xt_verify_decide (
   end
 
   // Size, leader and duplicates of each group
+  // A folded channel's two peaks that agree without being adjacent are N
+  // apart, and the overlapping windows correlate them, so they count once.
   always @(*) begin
     for (i = 0; i < PEAKS; i = i + 1) begin
       count = 3'd0;
@@ -295,6 +306,9 @@ module xt_verify_decide (
           if (str_reg[j][lead] || (!str_reg[lead][j] && (j < lead))) lead = j[1:0];
         end
         if (j < i && kept_reg[j] && mask_reg[j] == mask_reg[i]) dup = 1'b1;
+      end
+      for (j = 0; j < 2; j = j + 1) begin
+        if (apart_reg[j] && mask_reg[i][2*j] && mask_reg[i][2*j+1]) count = count - 3'd1;
       end
       size_next[i] = count;
       leader_next[i] = lead;
@@ -371,6 +385,7 @@ module xt_verify_decide (
         key_exp_reg[i]  <= key_exp_next[i];
         for (j = 0; j < PEAKS; j = j + 1) dist_reg[i][j] <= dist_next[i][j];
       end
+      apart_reg <= apart_next;
     end
     if (state_reg == ST_DIST) begin
       for (i = 0; i < PEAKS; i = i + 1) begin

@@ -17,12 +17,14 @@ SAT = (1 << 32) - 1
 
 
 class Job:
-    def __init__(self, log2n, f, nth, conf, log2k=0):
+    def __init__(self, log2n, f, nth, conf, log2k=0, log2p=0):
         self.step_fcw = STEP_FCW
         self.log2n = log2n
         self.n = 1 << log2n
         self.log2k = log2k
         self.k = 1 << log2k
+        self.log2p = log2p
+        self.p = 1 << log2p
         self.f = f
         self.nth = nth
         self.conf = conf
@@ -51,7 +53,21 @@ def decide(job, peaks):
         t = (peaks[a][0] - peaks[b][0]) % n
         return min(t, (n - t) % n) <= 1
 
-    key = [(p[1], p[3]) for p in peaks]
+    def adjacent(a, b):
+        t = (peaks[a][0] - peaks[b][0]) % (2 * n)
+        return min(t, 2 * n - t) <= 1
+
+    def size(members):
+        # Folded, a channel's two agreeing peaks that are not adjacent lie N apart and count once
+        count = len(members)
+        if job.p > 1:
+            for a, b in ((0, 1), (2, 3)):
+                if a in members and b in members and not adjacent(a, b):
+                    count -= 1
+        return count
+
+    # Both peaks of a channel carry the exponent of their frame, which is the first peak's
+    key = [(p[1], peaks[i & 2][3]) for i, p in enumerate(peaks)]
     groups = []
     masks = []
     for i in range(4):
@@ -81,9 +97,10 @@ def decide(job, peaks):
             e = peaks[j][0] % n
             shift = 1 if 2 * (d - e) > n else (-1 if 2 * (d - e) < -n else 0)
             lo, hi = max(lo, rng[0] + shift), min(hi, rng[1] + shift)
-        cell_ns = max(cell_ns, len(members))
-        if len(members) >= job.nth and lo <= hi:
-            groups.append(dict(index=i, ns=len(members), lead=lead, d=peaks[lead][0] % n, lo=lo, hi=hi))
+        ns = size(members)
+        cell_ns = max(cell_ns, ns)
+        if ns >= job.nth and lo <= hi:
+            groups.append(dict(index=i, ns=ns, lead=lead, d=peaks[lead][0] % n, lo=lo, hi=hi))
 
     def before(a, b):
         if a["ns"] != b["ns"]:
@@ -120,14 +137,15 @@ def magnitude_sum(a, b):
 def correlate(job, stream, start, offset, term=magnitude):
     """Metric of a correlator with start phase (including floor(o/K)) and sub-chip o mod K."""
     nk = job.n * job.k
-    s = np.arange(4 * nk)
+    blocks = 2 * (job.p + 1)
+    s = np.arange(blocks * nk)
     sub = offset % job.k
     chips = xt_code.code_at(CFG, start + (s + sub) // job.k)
     signs = 1 - 2 * chips.astype(np.int64)
     i = stream[:, 0].astype(np.int64) * signs
     q = stream[:, 1].astype(np.int64) * signs
     metric = 0
-    for b in range(4):
+    for b in range(blocks):
         metric += term(int(i[b * nk:(b + 1) * nk].sum()), int(q[b * nk:(b + 1) * nk].sum()))
     return min(metric, SAT)
 
@@ -184,8 +202,9 @@ def verify(job, cell_ns, groups, base, fcw, binidx, streams, term=magnitude):
 def make_streams(job, rng, fcw, sig):
     """Wiped capture at the cell's word and at bin -1 and +1."""
     nk = job.n * job.k
-    s = np.arange(4 * nk)
-    base = np.zeros((4 * nk, 2))
+    samples = 2 * (job.p + 1) * nk
+    s = np.arange(samples)
+    base = np.zeros((samples, 2))
     if sig is not None:
         theta, amp, flip, frac, bin_err = sig[:5]
         # Chip-area samples: a sample straddles chips m and m+1 with weights 1-f and f
@@ -202,7 +221,7 @@ def make_streams(job, rng, fcw, sig):
         base[:, 0] = amp * wave * np.cos(phase)
         base[:, 1] = amp * wave * np.sin(phase)
     noise = sig[5] if sig is not None and len(sig) > 5 else 300
-    base += np.array([[rng.gauss(0, noise), rng.gauss(0, noise)] for _ in range(4 * nk)])
+    base += np.array([[rng.gauss(0, noise), rng.gauss(0, noise)] for _ in range(samples)])
     streams = {}
     for delta, shift in ((0, 0), (-job.step_fcw, -1), (job.step_fcw, 1)):
         phase = -2 * np.pi * shift * job.step_fcw / 2.0**32 * s
@@ -217,13 +236,32 @@ def peak(pos, val, passed, exp):
     return (pos, val, passed, exp)
 
 
-def build_cells(mode, rng, count):
+def fold(job, rng, log2p):
+    """Make the job a folded one that the queue accepts: F above 2P, Nth of 1 or 2."""
+    job.log2p = log2p
+    job.p = 1 << log2p
+    if job.f <= 2 * job.p:
+        job.f = rng.choice([f for f in (6, 8, 10, 12) if f > 2 * job.p])
+    if job.nth > 2:
+        job.nth = (job.nth - 1) % 2 + 1
+
+
+def covered(job, rng):
+    """Segment j of a true phase that every window of both channels meets."""
+    return rng.randrange(0, job.f - 2 * job.p)
+
+
+def build_cells(mode, rng, count, log2p=0):
+    if log2p and mode == "halfchip":
+        raise SystemExit("Nth = 4 takes no folded job")
     cells = []
     for c in range(count):
         if mode == "cycles":
             job = Job(12, 10, 1, 100000)
         else:
             job = Job(10, rng.choice([4, 6, 8, 10]), rng.randrange(1, 5), 1000000)
+        if log2p:
+            fold(job, rng, log2p)
         n = job.n
         base = rng.randrange(L)
         fcw = rng.randrange(1 << 32)
@@ -264,6 +302,8 @@ def build_cells(mode, rng, count):
             job.conf = 2000000
             job.step_fcw = 0x00100000
             j = rng.randrange(1, job.f - 3)
+            if log2p:
+                j = covered(job, rng)
             phi = (base + j * n - d) % L
             carrier = (0.0, 22.5, 45.0)[c % 3]
             frac = (0.0, 0.25)[(c // 3) % 2]
@@ -287,6 +327,12 @@ def build_cells(mode, rng, count):
                 poss = [d, (d + 7) % (2 * n), (d + 7 + n) % (2 * n), d + n]
             else:
                 poss = [d, (d + 1 + n) % (2 * n), (d + 1) % (2 * n), (d + 2 + n) % (2 * n)]
+            if log2p and rng.random() < 0.5:
+                # A channel's two peaks N apart within a position, or adjacent
+                second = (d + n + rng.choice([-1, 0, 1])) % (2 * n)
+                poss = [d, second, rng.choice([d, (d + 1) % (2 * n), rng.randrange(2 * n)]), rng.randrange(2 * n)]
+                if rng.random() < 0.3:
+                    poss[2], poss[3] = poss[0], (poss[0] + 1) % (2 * n)
             if mode == "cycles":
                 job.nth = 1
             peaks = [peak(p, rng.randrange(1 << 33), rng.random() < 0.85, rng.randrange(-2, 3)) for p in poss]
@@ -304,6 +350,10 @@ def build_cells(mode, rng, count):
             elif job.nth == 4 or mode != "signal":
                 job.f = max(job.f, 6)
                 j = rng.randrange(1, job.f - 3)
+            if log2p:
+                fold(job, rng, log2p)
+                if mode != "cycles":
+                    j = covered(job, rng)
             phi = (base + j * n - d) % L
             frac = 0.0
             if mode == "frac":
@@ -327,7 +377,7 @@ def build_cells(mode, rng, count):
                 peaks = [peak(wrong, big[0], True, big[1] + 1), peak(d + n, big[0], True, big[1]),
                          peak(d, 1000, False, 0), peak((d + 300) % (2 * n), 1000, False, 0)]
             if mode == "weak":
-                job.conf = 60 * 4 * n * job.k * 2 * 10
+                job.conf = 60 * 2 * (job.p + 1) * n * job.k * 2 * 10
             if mode == "cycles":
                 # One passing peak at N or above: the widest segment range
                 job.nth = 1
@@ -365,20 +415,21 @@ def main():
     opts = dict(a[1:].split("=", 1) for a in plus if a.startswith("+") and "=" in a)
     mode = opts.get("MODE", "decide")
     count = int(opts.get("CELLS", "6"))
+    log2p = int(opts.get("LOG2P", "0"))
     rng = random.Random(args.seed)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     chips = xt_code.code_chips(CFG)
     (out / "code.txt").write_text("\n".join(str(int(b)) for b in chips) + "\n")
-    cells = build_cells(mode, rng, count)
+    cells = build_cells(mode, rng, count, log2p)
     lines = ["%x" % len(cells)]
     for index, cell in enumerate(cells):
         job = cell["job"]
         res = cell["res"]
         desc_common = ((job.log2n << 5) | (cell["step"] << 12) | (cell["bin"] << 28) | (cell["base"] << 68)
                        | (cell["fcw"] << 93) | 2)
-        head = "C %x %x %x %x %x %x %x %x %x" % (job.log2n, job.log2k, job.f, job.nth, job.conf, job.step_fcw,
-                                                 cell["step"], cell["bin"], int(res is not None))
+        head = "C %x %x %x %x %x %x %x %x %x %x" % (job.log2n, job.log2k, job.f, job.nth, job.conf, job.step_fcw,
+                                                    cell["step"], cell["bin"], int(res is not None), job.log2p)
         lines.append(head)
         for ch in range(2):
             p0 = cell["peaks"][2 * ch]
@@ -408,7 +459,7 @@ def main():
         truth = ""
         if sig is not None:
             truth = " true phase %.4f" % ((sig[0] + sig[3]) % L)
-        print("cell %d: N %d F %d Nth %d groups [%s]%s -> %s" % (index, job.n, job.f, job.nth, groups, truth, res))
+        print("cell %d: N %d P %d F %d Nth %d groups [%s]%s -> %s" % (index, job.n, job.p, job.f, job.nth, groups, truth, res))
     (out / "cells.txt").write_text("\n".join(lines) + "\n")
 
 

@@ -31,6 +31,7 @@ module tb_xt_verify;
   wire [31:0] m_vcmd_fcw;
   wire [3:0] m_vcmd_log2n;
   wire [1:0] m_vcmd_log2k;
+  wire [1:0] m_vcmd_log2p;
   logic s_vs_valid = 1'b0;
   logic s_vs_first = 1'b0;
   logic s_vs_last = 1'b0;
@@ -71,6 +72,7 @@ module tb_xt_verify;
   int jump_latency = 40;
   int log2n_now = 10;
   int log2k_now = 0;
+  int log2p_now = 0;
   bit verifying = 1'b0;
   string cases;
 
@@ -138,12 +140,13 @@ module tb_xt_verify;
           $display("verify command with unknown carrier word %h", m_vcmd_fcw);
           which = 0;
         end
-        if (int'(m_vcmd_log2n) != log2n_now || int'(m_vcmd_log2k) != log2k_now) begin
+        if (int'(m_vcmd_log2n) != log2n_now || int'(m_vcmd_log2k) != log2k_now ||
+            int'(m_vcmd_log2p) != log2p_now) begin
           errors++;
           $display("verify command with a wrong capture size");
         end
         repeat ((1 << log2k_now) + 8) @(negedge clk);
-        beats = 2 << (log2n_now + log2k_now);
+        beats = ((1 << log2p_now) + 1) << (log2n_now + log2k_now);
         for (int u = 0; u < beats; u++) begin
           s_vs_valid = 1'b1;
           s_vs_first = (u == 0);
@@ -202,7 +205,7 @@ module tb_xt_verify;
     int fd;
     int code;
     int cells;
-    int log2n, log2k, f, nth, has;
+    int log2n, log2k, log2p, f, nth, has;
     longint conf;
     int step_fcw, step, bin;
     string tag;
@@ -240,7 +243,7 @@ module tb_xt_verify;
     for (int c = 0; c < cells; c++) begin
       code = $fscanf(
           fd,
-          "%s %h %h %h %h %h %h %h %h %h",
+          "%s %h %h %h %h %h %h %h %h %h %h",
           tag,
           log2n,
           log2k,
@@ -250,7 +253,8 @@ module tb_xt_verify;
           step_fcw,
           step,
           bin,
-          has
+          has,
+          log2p
       );
       for (int ch = 0; ch < 2; ch++) begin
         code = $fscanf(
@@ -277,9 +281,11 @@ module tb_xt_verify;
       end
       log2n_now = log2n;
       log2k_now = log2k;
+      log2p_now = log2p;
       job = '0;
       job[`XT_JOB_LOG2N] = log2n[3:0];
       job[`XT_JOB_LOG2K] = log2k[1:0];
+      job[`XT_JOB_LOG2P] = log2p[1:0];
       job[`XT_JOB_F] = f[5:0];
       job[`XT_JOB_NTH] = nth[2:0];
       job[`XT_JOB_CONF_THR] = conf[31:0];
