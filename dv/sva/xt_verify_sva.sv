@@ -10,6 +10,9 @@ module xt_verify_sva (
     input wire                  m_vcmd_valid,
     input wire                  m_vcmd_ready,
     input wire [          31:0] m_vcmd_fcw,
+    input wire [           3:0] m_vcmd_log2n,
+    input wire [           1:0] m_vcmd_log2k,
+    input wire [           1:0] m_vcmd_log2p,
     input wire                  m_jreq_valid,
     input wire                  m_jreq_ready,
     input wire [`XT_CODE_W-1:0] m_jreq_phase,
@@ -31,7 +34,7 @@ module xt_verify_sva (
   property p_vcmd_hold;
     @(posedge clk) disable iff (!rst_n || flush)
         m_vcmd_valid && !m_vcmd_ready |=> m_vcmd_valid && $stable(
-        m_vcmd_fcw
+        {m_vcmd_fcw, m_vcmd_log2n, m_vcmd_log2k, m_vcmd_log2p}
     );
   endproperty
   assert property (p_vcmd_hold);
