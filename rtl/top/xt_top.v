@@ -197,6 +197,7 @@ module xt_top (
   wire [                               31:0] vcmd_fcw;
   wire [                    `XT_LOG2N_W-1:0] vcmd_log2n;
   wire [                    `XT_LOG2K_W-1:0] vcmd_log2k;
+  wire [                    `XT_LOG2P_W-1:0] vcmd_log2p;
   wire                                       vs_valid;
   wire                                       vs_first;
   wire                                       vs_last;
@@ -273,6 +274,7 @@ module xt_top (
       .cap_link(cap_link),
       .cap_log2n(cap_log2n),
       .cap_log2k(cap_log2k),
+      .cap_log2p(cap_log2p),
       .cap_abort(cap_abort),
       .cap_start(cap_start),
       .cap_time(cap_time),
@@ -410,9 +412,6 @@ module xt_top (
       .lost_pulse(trk_lost)
   );
 
-  // Fold factor, read by the units once they take it
-  wire unused_fold = ^{cap_log2p, cfg_log2p};
-
   xt_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -497,6 +496,7 @@ module xt_top (
       .s_prep_valid(prep_valid[0]),
       .s_prep_ready(prep_ready[0]),
       .s_prep_desc(prep_desc[0+:`XT_DESC_W]),
+      .cfg_log2p(cfg_log2p),
       .prep_done(prep_done[0]),
       .go(go[0]),
       .flush(flush[0]),
@@ -515,6 +515,7 @@ module xt_top (
       .s_vcmd_fcw(vcmd_fcw),
       .s_vcmd_log2n(vcmd_log2n),
       .s_vcmd_log2k(vcmd_log2k),
+      .s_vcmd_log2p(vcmd_log2p),
       .m_vs_valid(vs_valid),
       .m_vs_first(vs_first),
       .m_vs_last(vs_last),
@@ -556,6 +557,7 @@ module xt_top (
       .s_prep_valid(prep_valid[2]),
       .s_prep_ready(prep_ready[2]),
       .s_prep_desc(prep_desc[2*`XT_DESC_W+:`XT_DESC_W]),
+      .cfg_log2p(cfg_log2p),
       .prep_done(prep_done[2]),
       .go(go[2]),
       .flush(flush[2]),
@@ -758,6 +760,7 @@ module xt_top (
       .m_vcmd_fcw(vcmd_fcw),
       .m_vcmd_log2n(vcmd_log2n),
       .m_vcmd_log2k(vcmd_log2k),
+      .m_vcmd_log2p(vcmd_log2p),
       .s_vs_valid(vs_valid),
       .s_vs_first(vs_first),
       .s_vs_last(vs_last),
