@@ -249,9 +249,9 @@ reports the earlier reason, with one exception. Reason 7 compares the step
 with ``C(F, Nth, P)``, which exists only for a fold factor that passes 17,
 18 and 19, so a job that fails one of those reports it and never 7.
 Reason 5 still judges the pair ``(F, Nth)`` alone, as at P = 1. At P = 1
-``C(F, Nth, 1)`` is ``C(F, Nth)``, and every answer is as in release 1.3. Reason 20 keeps the
-``2P + 1`` excision frames of a phase, each a spectrum and a time frame of
-``2N`` words, within the 24 banks outside the capture.
+``C(F, Nth, 1)`` is ``C(F, Nth)``, and every answer is as in release 1.3.
+Reason 20 keeps the ``2P + 1`` excision frames of a phase, each a spectrum
+and a time frame of ``2N`` words, within the 24 banks outside the capture.
 
 Reason 15 matches the tracker's handoff pass, whose periods are ``N*K/4``
 samples long. A step at the limit turns one such period by 1/8 cycle, so the
