@@ -9,8 +9,9 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from xt_code import CodeConfig  # noqa: E402
-from xt_ingress import requantize  # noqa: E402
-from xt_model import Acquisition, check_job, coverage, correlate, elapsed, wipe_stream  # noqa: E402
+from xt_ingress import capture_time, requantize  # noqa: E402
+from xt_model import (Acquisition, check_job, coverage, correlate, elapsed, fold_factor, search_rate,  # noqa: E402
+                      wipe_stream)
 from xt_signal import Segment, SignalConfig, generate, stream, write_stream  # noqa: E402
 
 IDLE = 400
@@ -108,6 +109,11 @@ def poly_case(name, log2k, log2n, folds, nth, d, segment, sub, seed, **kw):
     base = window + (n if nth <= 3 else 0)
     phase = (base + segment * n - d) % code.length + sub / float(k)
     return Case(name, job, code, phase, window=window, seed=seed, **kw)
+
+
+def fold_flip(log2n, log2k, log2p, chan, position):
+    """Sample time of a data transition at position m of a channel (phase 0) of the capture."""
+    return IDLE + capture_time(chan, position, 0, 1 << log2n, 1 << log2k, 1 << log2p)
 
 
 def refine_end_case(name, log2k, upper, seed):
@@ -346,14 +352,14 @@ def add_paths(case, beats, start, count):
 def expected_conf(case, qi, qq):
     """Confirmation threshold well above the wrong-phase metric and below the true one."""
     job = case.job
-    n, k = 1 << job["log2n"], 1 << job["log2k"]
-    di, dq = wipe_stream(qi, qq, 0, n, k)
+    n, k, p = 1 << job["log2n"], 1 << job["log2k"], fold_factor(job)
+    di, dq = wipe_stream(qi, qq, 0, n, k, p)
     sigma = float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2) / 2.0))
     noise = 5.0 * np.sqrt(n * k) * sigma
     if not case.signal:
         return int(job["conf_thr"] or 9 * noise)
-    true_metric = correlate(*wipe_stream(qi, qq, int(round(case.fcw * 2 ** 32)) & 0xFFFFFFFF, n, k), case.code,
-                            int(np.floor(case.phase)), 0, n, k)
+    true_metric = correlate(*wipe_stream(qi, qq, int(round(case.fcw * 2 ** 32)) & 0xFFFFFFFF, n, k, p), case.code,
+                            int(np.floor(case.phase)), 0, n, k, p)
     return int(max(4.5 * noise, case.conf_share * true_metric))
 
 
@@ -400,8 +406,16 @@ def main():
           "signal: %.1f dB, %.6f cycles per sample, flips %s" % (
               job["ref_time"], job["win_start"], case.code.taps, case.code.degree, job["excl"], job["peak_thr"], job["center_fcw"], job["step_fcw"],
               job["conf_thr"], case.snr_db, case.fcw, list(case.flips)))
+    if reason == 0:
+        rate = search_rate(job, case.code)
+        print("model: %d steps, replica %s (%d slots), %d cycles and %d chips per bin" % (
+            rate["steps"], "kept" if rate["kept"] else "recomputed", rate["slots"], rate["cycles"], rate["chips"]))
     acq = Acquisition(job, case.code, qi, qq, cap_time)
-    result = acq.run()
+    if reason != 0 and job.get("log2p", 0) > 0:
+        # A fold factor outside its rules has no defined search
+        result = {"state": 7, "visited": 0}
+    else:
+        result = acq.run()
     # Print the peaks of every candidate cell as channel, position and pass flag
     for cell in acq.cells:
         if cell["candidate"]:
