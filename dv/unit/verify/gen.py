@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import xt_code  # noqa: E402
+import xt_model  # noqa: E402
 
 CFG = xt_code.CodeConfig()
 L = CFG.length
@@ -118,7 +119,18 @@ def decide(job, peaks):
         rank = sum(1 for h in groups if h is not g and before(h, g))
         ordered.append((rank, g))
     ordered.sort(key=lambda x: x[0])
-    return cell_ns, [g for _, g in ordered]
+    result = [g for _, g in ordered]
+
+    # Compare with the bit-exact model's decision
+    model_peaks = [(i // 2, p[0], p[1], p[2]) for i, p in enumerate(peaks)]
+    verified, model_ns = xt_model.cell_groups(model_peaks, [peaks[0][3], peaks[2][3]], n, k, job.f, job.nth,
+                                              p=job.p)
+    mine = [(g["ns"], g["d"], g["lo"], g["hi"]) for g in result]
+    theirs = [(g["ns"], g["d"], g["lo"], g["hi"]) for g in verified]
+    if model_ns != cell_ns or mine != theirs:
+        raise SystemExit("decision differs from the bit-exact model: %s %s against %s %s"
+                         % (cell_ns, mine, model_ns, theirs))
+    return cell_ns, result
 
 
 # Correlator model
@@ -147,7 +159,14 @@ def correlate(job, stream, start, offset, term=magnitude):
     metric = 0
     for b in range(blocks):
         metric += term(int(i[b * nk:(b + 1) * nk].sum()), int(q[b * nk:(b + 1) * nk].sum()))
-    return min(metric, SAT)
+    metric = min(metric, SAT)
+    if term is magnitude:
+        # Compare with the bit-exact model's correlator over the same stream
+        model = xt_model.correlate(stream[:, 0], stream[:, 1], CFG, (start - offset // job.k) % L, offset, job.n,
+                                   job.k, job.p)
+        if model != metric:
+            raise SystemExit("metric %d differs from the bit-exact model's %d" % (metric, model))
+    return metric
 
 
 def verify(job, cell_ns, groups, base, fcw, binidx, streams, term=magnitude):

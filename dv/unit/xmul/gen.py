@@ -88,6 +88,10 @@ def main():
         raise SystemExit("no such job: N %d K %d P %d" % (n, k, p))
     out = Path(args.out)
     print("product cases: N %d K %d P %d mode %s seed %d" % (n, k, p, mode, args.seed))
+    for c in range(2):
+        for u in range(terms):
+            if x_base(c, u, log2n, log2k, log2p) != xt_model.spectrum_base(c, u, log2n, log2k, log2p):
+                raise SystemExit("spectrum base of channel %d term %d differs from the bit-exact model" % (c, u))
 
     store = {}
     plan = ["%d %d %d %d" % (log2n, log2k, log2p, epochs)]
