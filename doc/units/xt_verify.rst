@@ -260,9 +260,9 @@ stacked partial peaks or one partial peak. With ``P`` above 1, window
 ``p`` of a channel shows segment ``j + p`` at the same positions, and
 channel 1 starts ``(P+1)*N`` chips later, so its windows show segments
 ``j + P + 1`` to ``j + 2P`` at ``d`` and their neighbours at ``d + N``.
-From the position alone you cannot tell which segment matched, and when ``Nth`` is 1 or 2 or the
-agreeing peaks are at relative position 0 you also cannot tell whether a
-peak is full or partial. A partial peak near position ``2N`` can also be
+From the position alone you cannot tell which segment matched, and when
+``Nth`` is 1 or 2 or the agreeing peaks are at relative position 0 you
+also cannot tell whether a peak is full or partial. A partial peak near position ``2N`` can also be
 split by a fractional delay across the wrap of the frame, so that part of it
 shows at position 0 .. ``K - 1``. A position below ``K`` is therefore
 treated like a position of ``N`` or more. The verifier resolves all this by
@@ -316,10 +316,10 @@ its group. A phase outside the coverage that some windows still meet can
 also give a peak and a candidate range that misses it. Such a phase is
 covered by a neighbouring step, where it gives the full fold.
 
-As an example at ``F = 10``, a channel 0
-first peak at ``N - 1`` (the leader, ``d = N - 1``) and a channel 0 second
-peak at ``N`` (``e = 0``, ``s = +1``, row ``-1 .. 10`` shifted to
-``0 .. 11``) give the range ``0 .. 9``. With ``K = 1``, the same leader and
+As an example at ``F = 10``, a channel 0 first peak at ``N - 1`` (the
+leader, ``d = N - 1``) and a channel 0 second peak at ``N`` (``e = 0``,
+``s = +1``, row ``-1 .. 10`` shifted to ``0 .. 11``) give the range
+``0 .. 9``. With ``K = 1``, the same leader and
 a channel 0 second peak at position 0 instead (``e = 0``, ``s = +1``, row
 ``-1 .. 10`` because 0 is below ``K``) give the same range.
 
@@ -469,8 +469,8 @@ Timing
 A pass costs the phase set-up, one jump request per used correlator (each
 waits for its response), the wipe's latency from command to first beat, the
 ``(P+1)*N*K`` beats of the stream and a 12-cycle drain. At ``N`` = 4,096,
-``F`` = 10, ``K`` = 1, ``P`` = 1 a group needs at most two segment passes (``F + 2``
-= 12 candidates) and three refinement passes, which is about
+``F`` = 10, ``K`` = 1, ``P`` = 1 a group needs at most two segment passes
+(``F + 2`` = 12 candidates) and three refinement passes, which is about
 ``5 * (8,192 + 8*70 + 60)`` = 44,000 cycles with the jump engine at its
 64-cycle bound, against two bin times (81,920 cycles). The testbench
 measures 43,499 cycles from ``verify_grant`` to ``m_vdone_valid`` for a
