@@ -1,7 +1,40 @@
 #!/usr/bin/env python3
-"""Writes the requantization table that the ingress testbench checks against."""
+"""Writes the requantization table and the model's capture layout that the ingress testbench checks against."""
 import argparse
+import random
+import sys
 from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import xt_ingress as xi  # noqa: E402
+
+LAYOUT_SAMPLES = 200
+
+
+def legal_sizes():
+    """Every (log2 N, log2 K, log2 P) that a job may have."""
+    for log2n in range(10, 14):
+        for log2k in range(3):
+            for log2p in range(3):
+                if log2k + log2p <= 2 and log2n + log2k + log2p <= 14:
+                    yield log2n, log2k, log2p
+
+
+def layout_lines(rng):
+    """Model lane, word and byte of the first, last, channel-end and random samples of every size."""
+    lines = []
+    for log2n, log2k, log2p in legal_sizes():
+        n, k, p = 1 << log2n, 1 << log2k, 1 << log2p
+        total = xi.capture_length(n, k, p)
+        half, done = xi.capture_marks(n, k, p)
+        picks = {0, half, half + 1, done} | {rng.randrange(total) for _ in range(LAYOUT_SAMPLES)}
+        picks = sorted(picks)
+        lane, address, byte = xi.capture_address(np.array(picks), n, k, p)
+        for s, ln, ad, by in zip(picks, lane.tolist(), address.tolist(), byte.tolist()):
+            lines.append("%d %d %d %d %d %d %d %d %d" % (log2n, log2k, log2p, s, ln, ad, by, half, done))
+    return lines
 
 
 def requantize(x, shift):
@@ -27,6 +60,9 @@ def main():
             lines.append("%02x" % ((int(sat) << 4) | (q & 0xF)))
     (out / "requant.hex").write_text("\n".join(lines) + "\n")
     print("requantization table: 8 shifts x 256 values, %d saturated entries" % saturated)
+    layout = layout_lines(random.Random(args.seed))
+    (out / "layout.txt").write_text("%d\n" % len(layout) + "\n".join(layout) + "\n")
+    print("capture layout of the model: %d samples over %d sizes" % (len(layout), len(list(legal_sizes()))))
 
 
 if __name__ == "__main__":

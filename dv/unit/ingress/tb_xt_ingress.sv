@@ -331,6 +331,56 @@ module tb_xt_ingress;
     return ((s % ((p + 1) * n * k)) / k) % 4;
   endfunction
 
+  // Compare the layout above with the bit-exact model's at every legal size
+  task automatic check_layout_model();
+    int fd;
+    int count;
+    int log2n;
+    int log2k;
+    int log2p;
+    int s;
+    int lane;
+    int address;
+    int byte_index;
+    int half;
+    int done;
+    int n;
+    int k;
+    int p;
+    fd = $fopen({cases, "/layout.txt"}, "r");
+    if (fd == 0) begin
+      fail("no model layout");
+      return;
+    end
+    void'($fscanf(fd, "%d", count));
+    for (int line = 0; line < count; line++) begin
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d",
+          log2n,
+          log2k,
+          log2p,
+          s,
+          lane,
+          address,
+          byte_index,
+          half,
+          done
+      ));
+      n = 1 << log2n;
+      k = 1 << log2k;
+      p = 1 << log2p;
+      check_equal($sformatf("layout of sample %0d at N %0d K %0d P %0d", s, n, k, p),
+                  layout_address(s, n, k, p), (lane << 16) | address);
+      check_equal("layout byte", layout_byte(s, n, k, p), byte_index);
+      check_equal("sample of cap_half", (p + 1) * n * k - 1, half);
+      check_equal("sample of cap_done", 2 * (p + 1) * n * k - 1, done);
+    end
+    $fclose(fd);
+    if (count == 0) fail("empty model layout");
+    $display("capture layout agrees with the model at %0d samples", count);
+  endtask
+
   function automatic bit [7:0] capture_sample(int s);
     return (s < image_samples.size()) ? image_samples[s] : 8'hxx;
   endfunction
@@ -618,6 +668,7 @@ module tb_xt_ingress;
     $readmemh({cases, "/requant.hex"}, requant_table);
     if (requant_table[2047] !== 8'h00 && requant_table[2047] !== 8'h0f)
       fail("requantization table not loaded");
+    check_layout_model();
     for (int s = 0; s < RING; s++) clear_slot(s);
     cap_link = 3'($urandom_range(7));
 

@@ -1,9 +1,17 @@
 #!/usr/bin/env python3
-"""Capture, frame plan and expected wipe outputs from the unit specification."""
+"""Capture, frame plan and expected wipe outputs from the bit-exact model, checked against the unit specification."""
 import argparse
 import math
 import random
+import sys
 from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import xt_excise as xe  # noqa: E402
+import xt_ingress as xi  # noqa: E402
+import xt_model as xm  # noqa: E402
 
 MASK32 = (1 << 32) - 1
 LANE_WORDS = 8192
@@ -103,6 +111,14 @@ def main():
         lane, addr, byte = layout(s, n, k, p)
         value = ((im & 15) << 4) | (re & 15)
         mem[lane][addr] = (mem[lane][addr] & ~(0xFF << (8 * byte))) | (value << (8 * byte))
+    # Compare the layout with the model's packing of the same samples
+    qi = np.array([re for re, _ in samples])
+    qq = np.array([im for _, im in samples])
+    model_words = xi.capture_words(qi, qq, n, k, p)
+    lanes, addresses, _ = xi.capture_address(np.arange(total), n, k, p)
+    for lane, addr in set(zip(lanes.tolist(), addresses.tolist())):
+        if mem[lane][addr] != model_words[lane][addr]:
+            raise SystemExit("capture layout differs from the model at lane %d word %04x" % (lane, addr))
     with open(out / "capture.hex", "w") as handle:
         for lane in range(2):
             for w in mem[lane]:
@@ -120,19 +136,28 @@ def main():
             fcw = fcws[f]
             gap = 0 if f % 2 == 0 else rng.randrange(1, 40)
             plan.append((make_desc(rng, kind, chan, phase, window, frame, log2n, log2k, fcw), gap))
+            if kind == KIND_X:
+                model_i, model_q, _ = xm.wipe_block(qi, qq, fcw, n, k, chan, phase, window, p)
+            else:
+                index = xe.phase_samples(n, k, phase, p)[frame * n:frame * n + 2 * n]
+                model_i, model_q = xm.wipe_samples(qi[index], qq[index], fcw, index)
             first = (chan * (p + 1) + window) * n if kind == KIND_X else frame * n
             for t in range(n):
                 pair = []
-                for q in (first + t, first + t + n):
+                for half, q in enumerate((first + t, first + t + n)):
                     s = q * k + phase
                     ph = (s * fcw) & MASK32
                     res = rotate(samples[s], ph)
                     check_accuracy(samples[s], ph, res, stats)
-                    pair.append(word(*res))
+                    model = (int(model_i[t + half * n]), int(model_q[t + half * n]))
+                    if res != model:
+                        raise SystemExit("frame %d beat %d: specification gives %s, model %s" % (f, t, res, model))
+                    pair.append(word(*model))
                 handle.write("%08x%08x\n" % tuple(pair))
 
     # Verify stream
     vfcw = rng.getrandbits(32)
+    model_i, model_q = xm.wipe_stream(qi, qq, vfcw, n, k, p)
     with open(out / "expect_vs.hex", "w") as handle:
         for u in range(total // 2):
             pair = []
@@ -140,13 +165,17 @@ def main():
                 ph = (s * vfcw) & MASK32
                 res = rotate(samples[s], ph)
                 check_accuracy(samples[s], ph, res, stats)
-                pair.append(word(*res))
+                model = (int(model_i[s]), int(model_q[s]))
+                if res != model:
+                    raise SystemExit("verify sample %d: specification gives %s, model %s" % (s, res, model))
+                pair.append(word(*model))
             handle.write("%08x%08x\n" % tuple(pair))
 
     with open(out / "plan.txt", "w") as handle:
         handle.write("%d %d %d %d %08x %d\n" % (nframes, log2n, log2k, log2p, vfcw, flush_frame))
         for desc, gap in plan:
             handle.write("%032x %d\n" % (desc, gap))
+    print("frames and verify stream agree with the bit-exact model")
     print("largest model error against the exact rotation: %.5f" % stats["max"])
 
 
