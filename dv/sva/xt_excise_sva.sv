@@ -20,6 +20,11 @@ module xt_excise_sva (
     input wire         reader_valid,
     input wire [  4:0] m_mem_req,
     input wire [ 84:0] m_mem_addr,
+    input wire [  1:0] reader_req,
+    input wire [ 33:0] reader_addr,
+    input wire [  3:0] pack_req,
+    input wire [ 67:0] pack_addr,
+    input wire         folded,
     input wire         m_cap_req,
     input wire         m_cap_we,
     input wire [ 16:0] m_cap_addr,
@@ -79,15 +84,28 @@ module xt_excise_sva (
 
   // Reads: both lanes of one word, the three pack reads together, inside the frame buffers
   a_reader_together :
-  assert property (@(posedge clk) disable iff (!rst_n) m_mem_req[0] == m_mem_req[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) reader_req[0] == reader_req[1]);
 
   a_reader_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_req[0] |-> !m_mem_addr[16] && m_mem_addr[33] && m_mem_addr[15:0] == m_mem_addr[32:17]);
+      reader_req[0] |-> !reader_addr[16] && reader_addr[33] && reader_addr[15:0] == reader_addr[32:17]);
 
   a_pack_together :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_req[2] == m_mem_req[3] && m_mem_req[3] == m_mem_req[4]);
+      pack_req[1] == pack_req[2] && pack_req[2] == pack_req[3]);
+
+  // The fourth pack read shares the reader's lane 0 channel, only in a folded middle group
+  a_pack_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_req[0] |-> pack_req[1] && folded && !reader_req[0] && !pack_addr[16]);
+
+  a_pack_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_req[1] |-> pack_addr[33] && !pack_addr[50] && pack_addr[32:17] == pack_addr[49:34]);
+
+  a_channel_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mem_req == {pack_req[3:1], reader_req[1], reader_req[0] | pack_req[0]});
 
   genvar g;
   generate
@@ -108,11 +126,16 @@ module xt_excise_sva (
   a_capture_region :
   assert property (@(posedge clk) disable iff (!rst_n) m_cap_req |-> m_cap_addr[15:0] < 16'h2000);
 
-  // A flush in the cycle of the lane 0 write cancels lane 1. The flush is part of the
+  // A flush in the cycle of the first write cancels the second. The flush is part of the
   // antecedent, because simulators sample a disable condition at different times.
+  a_write_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cap_req && !$past(m_cap_req) && !flush |=> m_cap_req);
+
+  // Without folding the pair is lane 0, then lane 1 of the same word
   a_lane_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cap_req && !m_cap_addr[16] && !flush |=> m_cap_req && m_cap_addr[16] &&
+      !folded && m_cap_req && !m_cap_addr[16] && !flush |=> m_cap_req && m_cap_addr[16] &&
           m_cap_addr[15:0] == $past(
       m_cap_addr[15:0]
   ));

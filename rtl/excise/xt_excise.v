@@ -6,19 +6,18 @@ module xt_excise (
     input wire rst_n,
 
     // Pass commands from the sequencer
-    input  wire                   s_cmd_valid,
-    output wire                   s_cmd_ready,
-    input  wire [            1:0] s_cmd_pass,
-    input  wire [`XT_LOG2N_W-1:0] s_cmd_log2n,
-    input  wire [`XT_LOG2K_W-1:0] s_cmd_log2k,
-    input  wire [            7:0] s_cmd_thr,
-    input  wire [            1:0] s_cmd_frame,
-    input  wire [            1:0] s_cmd_phase,
-    input  wire [`XT_LANE_AW-1:0] s_cmd_base0,
-    input  wire [`XT_LANE_AW-1:0] s_cmd_base1,
-    input  wire [`XT_LANE_AW-1:0] s_cmd_base2,
-    input  wire [ `XT_DESC_W-1:0] s_cmd_desc,
-    input  wire                   flush,
+    input  wire                       s_cmd_valid,
+    output wire                       s_cmd_ready,
+    input  wire [                1:0] s_cmd_pass,
+    input  wire [    `XT_LOG2N_W-1:0] s_cmd_log2n,
+    input  wire [    `XT_LOG2K_W-1:0] s_cmd_log2k,
+    input  wire [    `XT_LOG2P_W-1:0] s_cmd_log2p,
+    input  wire [                7:0] s_cmd_thr,
+    input  wire [`XT_EXC_FRAME_W-1:0] s_cmd_frame,
+    input  wire [                1:0] s_cmd_phase,
+    input  wire [    `XT_LANE_AW-1:0] s_cmd_base0,
+    input  wire [     `XT_DESC_W-1:0] s_cmd_desc,
+    input  wire                       flush,
 
     // Pass completion
     output wire [3:0] m_done,
@@ -68,6 +67,7 @@ module xt_excise (
 );
 
   localparam FRAMES = 12;
+  localparam PHASE_FRAMES = 9;
   localparam INDEX_W = 4;
   localparam RECORDS = 1 << INDEX_W;
   localparam GAIN_W = 10;
@@ -84,6 +84,16 @@ module xt_excise (
     record_index = (index < FRAMES) ? index : {INDEX_W{1'b0}};
   endfunction
 
+  // Frame f of phase i is record (2P + 1) * i + f
+  function automatic [INDEX_W-1:0] frame_index(input [1:0] phase, input [`XT_EXC_FRAME_W-1:0] frame,
+                                               input [`XT_LOG2P_W-1:0] fold_log2p);
+    reg [INDEX_W-1:0] wide_phase;
+    begin
+      wide_phase  = {{(INDEX_W - 2) {1'b0}}, phase};
+      frame_index = (wide_phase << (fold_log2p + 2'd1)) + wide_phase + frame;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Commands
   wire reader_busy;
@@ -92,16 +102,21 @@ module xt_excise (
   reg [INDEX_W-1:0] scan_index_reg;
   reg [`XT_LANE_AW-1:0] scan_base_reg;
   reg [`XT_LOG2N_W-1:0] log2n_reg;
+  reg [`XT_LOG2K_W-1:0] log2k_reg;
+  reg [`XT_LOG2P_W-1:0] log2p_reg;
   reg [7:0] thr_reg;
   reg [FRAMES-1:0] power_valid_reg;
 
+  // A folded pack pass takes the reader's lane 0 channel in its middle groups, so at P above 1
+  // the reader and the pack pass never run together
+  wire folded = log2p_reg != {`XT_LOG2P_W{1'b0}};
   wire reader_free = !reader_busy && !scan_wait_reg;
-  wire cmd_free = (s_cmd_pass == PASS_PACK) ? !pack_busy :
-      (s_cmd_pass == PASS_START) ? reader_free && !pack_busy : reader_free;
+  wire cmd_free = (s_cmd_pass == PASS_PACK) ? !pack_busy && (!folded || reader_free) :
+      (s_cmd_pass == PASS_START) ? reader_free && !pack_busy :
+      reader_free && (!folded || !pack_busy);
   wire cmd_accept = s_cmd_valid && cmd_free;
-  wire [INDEX_W-1:0] cmd_index = {s_cmd_phase, 1'b0, 1'b0} - {2'b00, s_cmd_phase} +
-      {2'b00, s_cmd_frame};
-  wire [INDEX_W-1:0] phase_index = {s_cmd_phase, 1'b0, 1'b0} - {2'b00, s_cmd_phase};
+  wire [INDEX_W-1:0] cmd_index = frame_index(s_cmd_phase, s_cmd_frame, log2p_reg);
+  wire [INDEX_W-1:0] phase_index = frame_index(s_cmd_phase, {`XT_EXC_FRAME_W{1'b0}}, log2p_reg);
   wire start_pass = cmd_accept && s_cmd_pass == PASS_START;
   wire scan_pass = cmd_accept && s_cmd_pass == PASS_SCAN;
   wire inverse_pass = cmd_accept && s_cmd_pass == PASS_INVERSE;
@@ -128,9 +143,13 @@ module xt_excise (
   always @(posedge clk) begin
     if (!rst_n) begin
       log2n_reg <= `XT_LOG2N_MIN;
+      log2k_reg <= {`XT_LOG2K_W{1'b0}};
+      log2p_reg <= {`XT_LOG2P_W{1'b0}};
       thr_reg   <= 8'd0;
     end else if (start_pass) begin
       log2n_reg <= s_cmd_log2n;
+      log2k_reg <= s_cmd_log2k;
+      log2p_reg <= s_cmd_log2p;
       thr_reg   <= s_cmd_thr;
     end
   end
@@ -149,6 +168,7 @@ module xt_excise (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
+      .log2p(log2p_reg),
       .s_wipe_valid(s_wipe_valid),
       .s_wipe_first(s_wipe_first),
       .s_wipe_last(s_wipe_last),
@@ -169,8 +189,8 @@ module xt_excise (
   // Power sums and exponents on the engine output
   wire eng_excise = s_eng_desc[`XT_DESC_KIND] == `XT_KIND_E;
   wire [1:0] eng_phase = s_eng_desc[`XT_DESC_PHASE];
-  wire [1:0] eng_frame = s_eng_desc[`XT_DESC_FRAME];
-  wire [INDEX_W-1:0] eng_index = {eng_phase, 1'b0, 1'b0} - {2'b00, eng_phase} + {2'b00, eng_frame};
+  wire [`XT_EXC_FRAME_W-1:0] eng_frame = s_eng_desc[`XT_DESC_FRAME];
+  wire [INDEX_W-1:0] eng_index = frame_index(eng_phase, eng_frame, log2p_reg);
   reg forward_reg;
   reg [INDEX_W-1:0] forward_index_reg;
   reg [INDEX_W-1:0] done_index_reg;
@@ -244,6 +264,8 @@ module xt_excise (
   // Scan and inverse reads
   wire reader_start = scan_start || inverse_pass;
   wire [INDEX_W-1:0] reader_index = record_index(inverse_pass ? cmd_index : scan_index_reg);
+  wire [1:0] reader_req;
+  wire [2*`XT_MEM_AW-1:0] reader_addr;
   wire reader_valid;
   wire reader_first;
   wire reader_last;
@@ -274,8 +296,8 @@ module xt_excise (
       .start_exp(forward_exp_reg[reader_index]),
       .start_desc(s_cmd_desc),
       .busy(reader_busy),
-      .m_mem_req(m_mem_req[1:0]),
-      .m_mem_addr(m_mem_addr[0+:2*`XT_MEM_AW]),
+      .m_mem_req(reader_req),
+      .m_mem_addr(reader_addr),
       .s_mem_rdata(s_mem_rdata[0+:2*`XT_WORD_W]),
       .m_fr_valid(reader_valid),
       .m_fr_first(reader_first),
@@ -357,31 +379,51 @@ module xt_excise (
   // ---------------------------------------------------------------------------
   // Pack pass
   wire pack_done;
+  wire [3:0] pack_req;
+  wire [4*`XT_MEM_AW-1:0] pack_addr;
+  reg [PHASE_FRAMES*`XT_FR_EXP_W-1:0] pack_exp;
+  integer f;
 
-  xt_excise_pack u_pack (
+  // Gather the inverse exponents of the phase's frames
+  always @(*) begin
+    for (f = 0; f < PHASE_FRAMES; f = f + 1) begin
+      pack_exp[f*`XT_FR_EXP_W+:`XT_FR_EXP_W] =
+          inverse_exp_reg[record_index(phase_index+f[INDEX_W-1:0])];
+    end
+  end
+
+  xt_excise_pack #(
+      .PHASE_FRAMES(PHASE_FRAMES)
+  ) u_pack (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
       .start(pack_pass),
-      .start_base0(s_cmd_base0),
-      .start_base1(s_cmd_base1),
-      .start_base2(s_cmd_base2),
+      .start_base(s_cmd_base0),
       .start_phase(s_cmd_phase),
       .start_log2n(log2n_reg),
-      .start_exp0(inverse_exp_reg[record_index(phase_index)]),
-      .start_exp1(inverse_exp_reg[record_index(phase_index+4'd1)]),
-      .start_exp2(inverse_exp_reg[record_index(phase_index+4'd2)]),
+      .start_log2k(log2k_reg),
+      .start_log2p(log2p_reg),
+      .start_exp(pack_exp),
       .start_gain(gain_reg),
       .busy(pack_busy),
-      .m_mem_req(m_mem_req[4:2]),
-      .m_mem_addr(m_mem_addr[2*`XT_MEM_AW+:3*`XT_MEM_AW]),
-      .s_mem_rdata(s_mem_rdata[2*`XT_WORD_W+:3*`XT_WORD_W]),
+      .m_mem_req(pack_req),
+      .m_mem_addr(pack_addr),
+      .s_mem_rdata({s_mem_rdata[2*`XT_WORD_W+:3*`XT_WORD_W], s_mem_rdata[0+:`XT_WORD_W]}),
       .m_cap_req(m_cap_req),
       .m_cap_we(m_cap_we),
       .m_cap_addr(m_cap_addr),
       .m_cap_wdata(m_cap_wdata),
       .done(pack_done)
   );
+
+  // Reader on channels 0 and 1, pack pass on 2 to 4 and, in a folded middle group, on 0
+  assign m_mem_req = {pack_req[3:1], reader_req[1], reader_req[0] | pack_req[0]};
+  assign m_mem_addr = {
+    pack_addr[`XT_MEM_AW+:3*`XT_MEM_AW],
+    reader_addr[`XT_MEM_AW+:`XT_MEM_AW],
+    reader_addr[0+:`XT_MEM_AW] | pack_addr[0+:`XT_MEM_AW]
+  };
 
   // ---------------------------------------------------------------------------
   // Engine input, each source zero when idle

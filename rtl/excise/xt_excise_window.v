@@ -6,6 +6,9 @@ module xt_excise_window (
     input wire rst_n,
     input wire flush,
 
+    // Fold factor of the activation
+    input wire [`XT_LOG2P_W-1:0] log2p,
+
     input wire                     s_wipe_valid,
     input wire                     s_wipe_first,
     input wire                     s_wipe_last,
@@ -36,7 +39,7 @@ module xt_excise_window (
 
   reg active_reg;
   reg [BEAT_W-1:0] beat_reg;
-  reg [1:0] frame_reg;
+  reg [`XT_EXC_FRAME_W-1:0] frame_reg;
   reg [1:0] step_reg;
   reg [`XT_DESC_W-1:0] desc_reg;
   reg [`XT_FR_EXP_W-1:0] exp_reg;
@@ -44,7 +47,8 @@ module xt_excise_window (
   wire take_first = s_wipe_valid && s_wipe_first && frame_kind;
   wire take = take_first || (s_wipe_valid && !s_wipe_first && active_reg);
   wire [BEAT_W-1:0] beat = take_first ? {BEAT_W{1'b0}} : beat_reg;
-  wire [1:0] frame = take_first ? s_wipe_desc[13:12] : frame_reg;
+  wire [`XT_EXC_FRAME_W-1:0] frame = take_first ? s_wipe_desc[`XT_DESC_FRAME] : frame_reg;
+  wire [`XT_EXC_FRAME_W-1:0] last_frame = {{(`XT_EXC_FRAME_W - 2) {1'b0}}, 2'd2} << log2p;
   // log2n is 10 to 13, so its two low bits plus two give log2n - 10
   wire [1:0] step = take_first ? s_wipe_desc[6:5] + 2'd2 : step_reg;
 
@@ -52,7 +56,7 @@ module xt_excise_window (
     if (!rst_n || flush) begin
       active_reg <= 1'b0;
       beat_reg   <= {BEAT_W{1'b0}};
-      frame_reg  <= 2'd0;
+      frame_reg  <= {`XT_EXC_FRAME_W{1'b0}};
       step_reg   <= 2'd0;
     end else if (take) begin
       active_reg <= !s_wipe_last;
@@ -92,7 +96,8 @@ module xt_excise_window (
   reg lookup_first_reg;
   reg lookup_last_reg;
   reg lookup_mirror_reg;
-  reg [1:0] lookup_frame_reg;
+  reg lookup_head_reg;
+  reg lookup_tail_reg;
   reg [14:0] lookup_value_reg;
   reg [`XT_FR_DATA_W-1:0] lookup_data0_reg;
   reg [`XT_FR_DATA_W-1:0] lookup_data1_reg;
@@ -108,7 +113,8 @@ module xt_excise_window (
       lookup_last_reg  <= take && s_wipe_last;
     end
     lookup_mirror_reg <= index[9];
-    lookup_frame_reg  <= frame;
+    lookup_head_reg   <= frame == {`XT_EXC_FRAME_W{1'b0}};
+    lookup_tail_reg   <= frame == last_frame;
     lookup_value_reg  <= rom_value;
     lookup_data0_reg  <= s_wipe_data0;
     lookup_data1_reg  <= s_wipe_data1;
@@ -136,8 +142,8 @@ module xt_excise_window (
       weight_first_reg <= lookup_first_reg;
       weight_last_reg  <= lookup_last_reg;
     end
-    weight0_reg <= (lookup_frame_reg == 2'd0) ? ONE : rising;
-    weight1_reg <= (lookup_frame_reg == 2'd2) ? ONE : ONE - rising;
+    weight0_reg <= lookup_head_reg ? ONE : rising;
+    weight1_reg <= lookup_tail_reg ? ONE : ONE - rising;
     weight_data0_reg <= lookup_data0_reg;
     weight_data1_reg <= lookup_data1_reg;
   end

@@ -11,9 +11,9 @@ import xt_excise as xe  # noqa: E402
 import xt_model as xm  # noqa: E402
 
 
-def capture(rng, n, k, mode):
-    """4-bit capture of 4*N*K samples (qi, qq)."""
-    total = 4 * n * k
+def capture(rng, n, k, p, mode):
+    """4-bit capture of 2(P+1)*N*K samples (qi, qq)."""
+    total = 2 * (p + 1) * n * k
     if mode == "zeros":
         return np.zeros(total, dtype=np.int64), np.zeros(total, dtype=np.int64)
     if mode == "fullscale":
@@ -30,13 +30,13 @@ def capture(rng, n, k, mode):
     return qi, qq
 
 
-def skew_times(rng, result, n, k):
+def skew_times(rng, result, n, k, p):
     """Scale every time frame and move its exponent, as a stand-in engine may, and pack again."""
-    qi = np.zeros(4 * n * k, dtype=np.int64)
-    qq = np.zeros(4 * n * k, dtype=np.int64)
+    qi = np.zeros(2 * (p + 1) * n * k, dtype=np.int64)
+    qq = np.zeros(2 * (p + 1) * n * k, dtype=np.int64)
     for i in range(k):
         times = []
-        for f in range(3):
+        for f in range(xe.frame_count(p)):
             fr = result["frames"][(i, f)]
             yr, yi, ey, ymax = fr["time"]
             # Bring the frame to full scale, so that alignment and scaling reach their limits
@@ -45,10 +45,10 @@ def skew_times(rng, result, n, k):
             fr["time"] = (yr, yi, int(np.clip(ey + rng.integers(-20, 21), -128, 127)), ymax * gain)
             times.append(fr["time"])
         pi, pq = xe.pack_phase(times, n, result["G"])
-        s = xe.phase_samples(n, k, i)
+        s = xe.phase_samples(n, k, i, p)
         qi[s] = pi
         qq[s] = pq
-    result["words"] = xe.capture_words(qi, qq, n, k)
+    result["words"] = xe.capture_words(qi, qq, n, k, p)
 
 
 def word(re, im):
@@ -63,31 +63,35 @@ def main():
     opts = dict(a[1:].split("=", 1) for a in plusargs if a.startswith("+") and "=" in a)
     log2n = int(opts.get("LOG2N", 10))
     log2k = int(opts.get("LOG2K", 0))
+    log2p = int(opts.get("LOG2P", 0))
     thr = int(opts.get("THR", "0x60"), 0)
     modes = opts.get("MODE", "carrier").split(",")
     epochs = int(opts.get("EPOCHS", 1))
     skew = opts.get("SKEW", "0") == "1"
-    n, k = 1 << log2n, 1 << log2k
+    n, k, fold = 1 << log2n, 1 << log2k, 1 << log2p
+    per_phase = xe.frame_count(fold)
+    if k * fold > 4 or n * k * fold > 16384 or not xe.fits(n, fold):
+        sys.exit("N %d K %d P %d is not a legal excision job" % (n, k, fold))
     rng = np.random.default_rng(args.seed)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    print("excision cases: N %d K %d thr 0x%02x modes %s epochs %d seed %d%s"
-          % (n, k, thr, ",".join(modes), epochs, args.seed, ", time exponents moved" if skew else ""))
+    print("excision cases: N %d K %d P %d thr 0x%02x modes %s epochs %d seed %d%s"
+          % (n, k, fold, thr, ",".join(modes), epochs, args.seed, ", time exponents moved" if skew else ""))
 
     files = {name: open(out / (name + ".hex"), "w") for name in ["wipe", "window", "spectrum", "kept", "time",
                                                                   "capture"]}
-    plan = ["%d %d %d %d" % (log2n, log2k, thr, epochs)]
+    plan = ["%d %d %d %d %d" % (log2n, log2k, thr, epochs, log2p)]
     for epoch in range(epochs):
         mode = modes[epoch % len(modes)]
-        qi, qq = capture(rng, n, k, mode)
-        result = xe.excise(qi, qq, n, k, thr)
+        qi, qq = capture(rng, n, k, fold, mode)
+        result = xe.excise(qi, qq, n, k, thr, fold)
         if skew:
-            skew_times(rng, result, n, k)
+            skew_times(rng, result, n, k, fold)
         plan.append("%d %d %d" % (result["shift"], result["max_zeroed"], result["G"]))
-        for t in range(3 * k):
-            i, f = t // 3, t % 3
+        for t in range(per_phase * k):
+            i, f = t // per_phase, t % per_phase
             fr = result["frames"][(i, f)]
-            s = xe.phase_samples(n, k, i)[f * n:f * n + 2 * n]
+            s = xe.phase_samples(n, k, i, fold)[f * n:f * n + 2 * n]
             di, dq = xm.wipe_samples(qi[s], qq[s], 0, s)
             wr, wi, _ = fr["window"]
             xr, xi, ex, _ = fr["spectrum"]
@@ -108,7 +112,8 @@ def main():
                 files["capture"].write("%08x\n" % int(words[lane][a]))
         print("epoch %d: mode %s shift %d G %d largest zeroed %d, zeroed per frame %s"
               % (epoch, mode, result["shift"], result["G"], result["max_zeroed"],
-                 [fr["Z"] for fr in (result["frames"][(t // 3, t % 3)] for t in range(3 * k))]))
+                 [fr["Z"] for fr in (result["frames"][(t // per_phase, t % per_phase)]
+                                     for t in range(per_phase * k))]))
     for handle in files.values():
         handle.close()
     (out / "plan.txt").write_text("\n".join(plan) + "\n")

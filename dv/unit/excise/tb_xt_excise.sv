@@ -19,12 +19,11 @@ module tb_xt_excise;
   reg [1:0] s_cmd_pass = 2'd0;
   reg [3:0] s_cmd_log2n = 4'd0;
   reg [1:0] s_cmd_log2k = 2'd0;
+  reg [1:0] s_cmd_log2p = 2'd0;
   reg [7:0] s_cmd_thr = 8'd0;
-  reg [1:0] s_cmd_frame = 2'd0;
+  reg [3:0] s_cmd_frame = 4'd0;
   reg [1:0] s_cmd_phase = 2'd0;
   reg [15:0] s_cmd_base0 = 16'd0;
-  reg [15:0] s_cmd_base1 = 16'd0;
-  reg [15:0] s_cmd_base2 = 16'd0;
   reg [127:0] s_cmd_desc = '0;
   wire [3:0] m_done;
   reg s_wipe_valid = 1'b0;
@@ -63,12 +62,11 @@ module tb_xt_excise;
       .s_cmd_pass(s_cmd_pass),
       .s_cmd_log2n(s_cmd_log2n),
       .s_cmd_log2k(s_cmd_log2k),
+      .s_cmd_log2p(s_cmd_log2p),
       .s_cmd_thr(s_cmd_thr),
       .s_cmd_frame(s_cmd_frame),
       .s_cmd_phase(s_cmd_phase),
       .s_cmd_base0(s_cmd_base0),
-      .s_cmd_base1(s_cmd_base1),
-      .s_cmd_base2(s_cmd_base2),
       .s_cmd_desc(s_cmd_desc),
       .flush(flush),
       .m_done(m_done),
@@ -121,7 +119,7 @@ module tb_xt_excise;
   integer expect_count[0:MAX_FRAMES-1];
   integer expect_zeroed[0:MAX_FRAMES-1];
   integer expect_shift, expect_largest, expect_gain;
-  integer log2n, log2k, thr, epochs, n_points, k_phases, frames;
+  integer log2n, log2k, log2p, thr, epochs, n_points, k_phases, per_phase, frames;
   integer epoch = 0;
   string cases;
 
@@ -279,7 +277,8 @@ module tb_xt_excise;
       if (m_fr_first) begin
         if (mon_beat != 0) fail("new frame before the last beat");
         if (m_fr_desc[`XT_DESC_KIND] != `XT_KIND_E) fail("a frame of another kind came out");
-        mon_job = m_fr_desc[4:3] * 3 + m_fr_desc[13:12] + (m_fr_desc[`XT_DESC_INVERSE] ? MAX_FRAMES : 0);
+        mon_job = m_fr_desc[`XT_DESC_PHASE] * per_phase + m_fr_desc[`XT_DESC_FRAME] +
+            (m_fr_desc[`XT_DESC_INVERSE] ? MAX_FRAMES : 0);
         if (m_fr_desc[`XT_DESC_INVERSE] && cycle - inverse_accept[mon_job%MAX_FRAMES] != `XT_GO_LATENCY)
           fail($sformatf("inverse frame %0d first beat %0d cycles after its command", mon_job % MAX_FRAMES,
                          cycle - inverse_accept[mon_job%MAX_FRAMES]));
@@ -319,18 +318,17 @@ module tb_xt_excise;
 
   task automatic issue(input command_t c);
     integer i, f;
-    i = c.t / 3;
-    f = c.t % 3;
+    i = c.t / per_phase;
+    f = c.t % per_phase;
     s_cmd_valid = 1'b1;
     s_cmd_pass = c.pass;
     s_cmd_log2n = log2n;
     s_cmd_log2k = log2k;
+    s_cmd_log2p = log2p;
     s_cmd_thr = thr;
     s_cmd_phase = i;
-    s_cmd_frame = (c.pass == 3) ? 2'd0 : f;
-    s_cmd_base0 = (c.pass == 3) ? buffer_base(3 * i) : buffer_base(c.t);
-    s_cmd_base1 = (c.pass == 3) ? buffer_base(3 * i + 1) : 16'd0;
-    s_cmd_base2 = (c.pass == 3) ? buffer_base(3 * i + 2) : 16'd0;
+    s_cmd_frame = (c.pass == 3) ? 4'd0 : f;
+    s_cmd_base0 = (c.pass == 3) ? buffer_base(per_phase * i) : buffer_base(c.t);
     s_cmd_desc = (c.pass == 2) ? frame_desc[MAX_FRAMES+c.t] : {$urandom(), $urandom(), $urandom(), $urandom()};
     #0.2;
     while (!s_cmd_ready && !kill) begin
@@ -350,11 +348,11 @@ module tb_xt_excise;
     d = {$urandom(), $urandom(), $urandom(), $urandom()};
     d[`XT_DESC_KIND] = `XT_KIND_E;
     d[`XT_DESC_CHAN] = 1'b0;
-    d[`XT_DESC_PHASE] = t / 3;
+    d[`XT_DESC_PHASE] = t / per_phase;
     d[`XT_DESC_LOG2N] = log2n;
     d[`XT_DESC_LOG2K] = log2k;
     d[`XT_DESC_INVERSE] = inverse;
-    d[`XT_DESC_STEP] = t % 3;
+    d[`XT_DESC_STEP] = t % per_phase;
     d[`XT_DESC_BIN] = 8'd0;
     d[`XT_DESC_WBASE] = buffer_base(t);
     make_desc = d;
@@ -392,6 +390,13 @@ module tb_xt_excise;
     s_wipe_exp   = '0;
   endtask
 
+  function automatic bit phase_written(input integer phase);
+    integer f;
+    phase_written = 1'b1;
+    for (f = 0; f < per_phase; f = f + 1)
+    if (!inverse_written[per_phase*phase+f]) phase_written = 1'b0;
+  endfunction
+
   // One activation; returns early when killed
   integer kill_event;
 
@@ -413,11 +418,11 @@ module tb_xt_excise;
       // Forward frames in the order of the specification
       begin
         integer fw, iw;
-        for (fw = 0; fw < 3 && !kill; fw = fw + 1)
+        for (fw = 0; fw < per_phase && !kill; fw = fw + 1)
         for (iw = 0; iw < k_phases && !kill; iw = iw + 1) begin
           repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 40) : 0) @(negedge clk);
           if ($urandom_range(0, 5) == 0) wipe_frame(0, 1);
-          wipe_frame(3 * iw + fw, 0);
+          wipe_frame(per_phase * iw + fw, 0);
         end
       end
       // Engine
@@ -431,12 +436,12 @@ module tb_xt_excise;
       begin
         integer fs, is, ts;
         command_t cs;
-        for (fs = 0; fs < 3 && !kill; fs = fs + 1)
+        for (fs = 0; fs < per_phase && !kill; fs = fs + 1)
         for (is = 0; is < k_phases && !kill; is = is + 1) begin
-          while (!forward_written[3*is+fs] && !kill) @(negedge clk);
+          while (!forward_written[per_phase*is+fs] && !kill) @(negedge clk);
           repeat ($urandom_range(0, 6)) @(negedge clk);
           cs.pass = 1;
-          cs.t = 3 * is + fs;
+          cs.t = per_phase * is + fs;
           command_queue.push_back(cs);
         end
         // Inverse frames once every scan has ended
@@ -447,16 +452,15 @@ module tb_xt_excise;
           command_queue.push_back(cs);
         end
       end
-      // Pack passes after the three inverse frames of a phase
+      // Pack passes after the inverse frames of a phase
       begin
         integer ip;
         command_t cp;
         for (ip = 0; ip < k_phases && !kill; ip = ip + 1) begin
-          while (!(inverse_written[3*ip] && inverse_written[3*ip+1] && inverse_written[3*ip+2]) && !kill)
-            @(negedge clk);
+          while (!phase_written(ip) && !kill) @(negedge clk);
           repeat ($urandom_range(0, 10)) @(negedge clk);
           cp.pass = 3;
-          cp.t = 3 * ip;
+          cp.t = per_phase * ip;
           command_queue.push_back(cp);
         end
       end
@@ -500,17 +504,19 @@ module tb_xt_excise;
       $display("TEST FAILED: no plan in %s", cases);
       $finish;
     end
-    code = $fscanf(fd, "%d %d %d %d", log2n, log2k, thr, epochs);
+    code = $fscanf(fd, "%d %d %d %d %d", log2n, log2k, thr, epochs, log2p);
     n_points = 1 << log2n;
     k_phases = 1 << log2k;
-    frames = 3 * k_phases;
+    per_phase = (2 << log2p) + 1;
+    frames = per_phase * k_phases;
     $readmemh({cases, "/wipe.hex"}, wipe_beats);
     $readmemh({cases, "/window.hex"}, window_beats);
     $readmemh({cases, "/kept.hex"}, kept_beats);
     $readmemh({cases, "/spectrum.hex"}, spectrum_words);
     $readmemh({cases, "/time.hex"}, time_words);
     $readmemh({cases, "/capture.hex"}, capture_words);
-    $display("excision test: N %0d K %0d thr %0d, %0d activations", n_points, k_phases, thr, epochs);
+    $display("excision test: N %0d K %0d P %0d thr %0d, %0d activations", n_points, k_phases,
+             1 << log2p, thr, epochs);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -519,12 +525,12 @@ module tb_xt_excise;
       code = $fscanf(fd, "%d %d %d", expect_shift, expect_largest, expect_gain);
       for (t = 0; t < frames; t = t + 1) begin
         code = $fscanf(fd, "%d %d %h %h %h %h %d %d", fi, ff, ex, ey, sp, fp, cnt, zed);
-        forward_exp[3*fi+ff] = ex;
-        inverse_exp[3*fi+ff] = ey;
-        expect_power[3*fi+ff] = sp;
-        expect_floor[3*fi+ff] = fp;
-        expect_count[3*fi+ff] = cnt;
-        expect_zeroed[3*fi+ff] = zed;
+        forward_exp[per_phase*fi+ff] = ex;
+        inverse_exp[per_phase*fi+ff] = ey;
+        expect_power[per_phase*fi+ff] = sp;
+        expect_floor[per_phase*fi+ff] = fp;
+        expect_count[per_phase*fi+ff] = cnt;
+        expect_zeroed[per_phase*fi+ff] = zed;
       end
       for (w = 0; w < 2 * LANE_WORDS; w = w + 1) if (w % LANE_WORDS < 16'h2000) mem[w] = 32'hDEAD0000 + w;
       // An interrupted first try, then the full activation
@@ -554,7 +560,8 @@ module tb_xt_excise;
       // Every stage of the activation
       if (power_dones != frames || scan_dones != frames || inverse_dones != frames || pack_dones != k_phases)
         fail($sformatf("done pulses %0d %0d %0d %0d", power_dones, scan_dones, inverse_dones, pack_dones));
-      if (cap_writes != n_points * k_phases) fail($sformatf("%0d capture writes", cap_writes));
+      if (cap_writes != ((2 << log2p) + 2) * n_points * k_phases / 4)
+        fail($sformatf("%0d capture writes", cap_writes));
       for (t = 0; t < frames; t = t + 1) begin
         if (dut.power_reg[t] !== expect_power[t])
           fail($sformatf("frame %0d power sum %h expected %h", t, dut.power_reg[t], expect_power[t]));
@@ -566,7 +573,9 @@ module tb_xt_excise;
       end
       for (lane = 0; lane < 2; lane = lane + 1)
       for (w = 0; w < 8192; w = w + 1) begin
-        if (w % 4096 < n_points * k_phases / 4) begin
+        // Lane 0 holds the even blocks 0 to P of a channel, lane 1 the odd ones
+        if (w % 4096 < (lane == 0 ? (1 << log2p) / 2 + 1 : ((1 << log2p) + 1) / 2) * n_points * k_phases / 4)
+        begin
           word_want = capture_words[e*CAPTURE_WORDS+lane*8192+w];
           if (mem[lane*LANE_WORDS+w] !== word_want)
             fail($sformatf("cleaned capture lane %0d word %h: %h expected %h", lane, w,
