@@ -19,6 +19,7 @@ module xt_seq_excise_sva #(
     input logic                   cap_complete,
     input logic [`XT_LOG2N_W-1:0] log2n,
     input logic [`XT_LOG2K_W-1:0] log2k,
+    input logic [`XT_LOG2P_W-1:0] log2p,
     input logic                   m_prep_valid,
     input logic                   s_prep_ready,
     input logic [ `XT_DESC_W-1:0] m_prep_desc,
@@ -28,11 +29,9 @@ module xt_seq_excise_sva #(
     input logic                   m_cmd_valid,
     input logic                   s_cmd_ready,
     input logic [            1:0] m_cmd_pass,
-    input logic [            1:0] m_cmd_frame,
+    input logic [            3:0] m_cmd_frame,
     input logic [            1:0] m_cmd_phase,
     input logic [`XT_LANE_AW-1:0] m_cmd_base0,
-    input logic [`XT_LANE_AW-1:0] m_cmd_base1,
-    input logic [`XT_LANE_AW-1:0] m_cmd_base2,
     input logic [ `XT_DESC_W-1:0] m_cmd_desc,
     input logic [            3:0] s_done,
     input logic                   s_fr_valid,
@@ -53,7 +52,7 @@ module xt_seq_excise_sva #(
     input logic [            3:0] scan_issued_reg,
     input logic [            3:0] scan_done_reg,
     input logic [            1:0] inverse_phase_reg,
-    input logic [            1:0] inverse_frame_reg,
+    input logic [            3:0] inverse_frame_reg,
     input logic [            3:0] inverse_issued_reg,
     input logic [            3:0] inverse_end_reg,
     input logic [            3:0] inverse_written_reg,
@@ -72,34 +71,39 @@ module xt_seq_excise_sva #(
   localparam logic [2:0] X_DRAIN = 3'd4;
   localparam int SETTLE_CYCLES = 4;
 
-  // Job size
+  // Job size: 2P + 1 frames for each of the K phases
+  logic [3:0] per_phase;
+  logic [3:0] last_frame;
   logic [3:0] frames;
   logic [2:0] phases;
   logic wide;
 
-  assign frames = 4'd3 << log2k;
+  assign last_frame = 4'd2 << log2p;
+  assign per_phase = last_frame + 4'd1;
+  assign frames = 4'(per_phase << log2k);
   assign phases = 3'd1 << log2k;
   assign wide = (log2n == 4'd13);
 
-  // Frame (i, f) is buffer 3i + f, the forward frames go in the order f*K + i
-  function automatic logic [3:0] buffer_index(input logic [1:0] phase, input logic [1:0] frame);
-    return 4'd3 * 4'(phase) + 4'(frame);
+  // Frame (i, f) is buffer (2P + 1)i + f, the forward frames go in the order f*K + i
+  function automatic logic [3:0] buffer_index(input logic [1:0] phase, input logic [3:0] frame);
+    return 4'(per_phase * 4'(phase)) + frame;
   endfunction
 
   function automatic logic [1:0] index_phase(input logic [3:0] index);
-    return (index >= 4'd9) ? 2'd3 : (index >= 4'd6) ? 2'd2 : (index >= 4'd3) ? 2'd1 : 2'd0;
+    return (5'(index) >= 5'(per_phase) * 5'd3) ? 2'd3 : (5'(index) >= 5'(per_phase) * 5'd2) ? 2'd2 :
+        (index >= per_phase) ? 2'd1 : 2'd0;
   endfunction
 
-  function automatic logic [1:0] index_frame(input logic [3:0] index);
-    return 2'(index - 4'd3 * 4'(index_phase(index)));
+  function automatic logic [3:0] index_frame(input logic [3:0] index);
+    return index - 4'(per_phase * 4'(index_phase(index)));
   endfunction
 
   function automatic logic [3:0] forward_order(input logic [3:0] index, input logic [1:0] k_log2);
-    return (4'(index_frame(index)) << k_log2) + 4'(index_phase(index));
+    return (index_frame(index) << k_log2) + 4'(index_phase(index));
   endfunction
 
   function automatic logic [3:0] order_index(input logic [3:0] order, input logic [1:0] k_log2);
-    return buffer_index(2'(order & ~(4'hF << k_log2)), 2'(order >> k_log2));
+    return buffer_index(2'(order & ~(4'hF << k_log2)), order >> k_log2);
   endfunction
 
   function automatic logic [`XT_LANE_AW-1:0] buffer_base(input logic [3:0] index,
@@ -113,7 +117,7 @@ module xt_seq_excise_sva #(
                                    input logic [`XT_LOG2K_W-1:0] size_log2k);
     return desc[`XT_DESC_KIND] == `XT_KIND_E && desc[`XT_DESC_INVERSE] == inverse &&
         desc[`XT_DESC_PHASE] == index_phase(index) &&
-        desc[`XT_DESC_STEP] == 16'(index_frame(index)) &&
+        desc[`XT_DESC_STEP] == 16'(index_frame(index)) && desc[`XT_DESC_FRAME] == index_frame(index) &&
         desc[`XT_DESC_LOG2N] == size_log2n && desc[`XT_DESC_LOG2K] == size_log2k &&
         desc[`XT_DESC_WBASE] == buffer_base(index, size_log2n == 4'd13) &&
         desc[`XT_DESC_CHAN] == 1'b0 && desc[`XT_DESC_BIN] == '0;
@@ -146,9 +150,9 @@ module xt_seq_excise_sva #(
   assign beat = s_fr_valid && s_fr_last;
   assign done_excise = s_done_valid && s_done_desc[`XT_DESC_KIND] == `XT_KIND_E;
   assign done_inverse = s_done_desc[`XT_DESC_INVERSE];
-  assign done_index = buffer_index(s_done_desc[`XT_DESC_PHASE], s_done_desc[13:12]);
+  assign done_index = buffer_index(s_done_desc[`XT_DESC_PHASE], s_done_desc[`XT_DESC_FRAME]);
   assign cmd_index = buffer_index(m_cmd_phase, m_cmd_frame);
-  assign pack_first = buffer_index(m_cmd_phase, 2'd0);
+  assign pack_first = buffer_index(m_cmd_phase, 4'd0);
 
   // ---------------------------------------------------------------------------
   // Follow the activation from the ports: frames issued, past the engine input and written,
@@ -233,6 +237,7 @@ module xt_seq_excise_sva #(
   logic [FRAMES-1:0] owner_d1_reg;
   logic [`XT_LOG2N_W-1:0] log2n_d1_reg;
   logic [`XT_LOG2K_W-1:0] log2k_d1_reg;
+  logic [`XT_LOG2P_W-1:0] log2p_d1_reg;
   logic run_d1_reg;
 
   always_ff @(posedge clk) begin
@@ -250,6 +255,7 @@ module xt_seq_excise_sva #(
     owner_d1_reg <= engine_owner;
     log2n_d1_reg <= log2n;
     log2k_d1_reg <= log2k;
+    log2p_d1_reg <= log2p;
     run_d1_reg <= start || active || !idle;
   end
 
@@ -300,7 +306,8 @@ module xt_seq_excise_sva #(
                    written_inverse_reg);
   a_count_next_inverse :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !active || (inverse_frame_reg != 2'd3 && (issued_inverse_reg == frames ||
+                   !active || (inverse_frame_reg <= last_frame && (issued_inverse_reg == frames ||
+                   3'(inverse_phase_reg) < phases) && (issued_inverse_reg == frames ||
                    buffer_index(inverse_phase_reg, inverse_frame_reg) == issued_inverse_reg)));
 
   // Each event follows the one before it for the same frame or pass
@@ -316,7 +323,8 @@ module xt_seq_excise_sva #(
                    !(active || !idle) || (issued_forward_reg <= frames &&
                    issued_scan_reg <= written_forward_reg && issued_inverse_reg <= frames &&
                    (issued_inverse_reg == '0 || ended_scan_reg == frames) &&
-                   issued_pack_reg <= phases && 4'd3 * 4'(issued_pack_reg) <= written_inverse_reg));
+                   issued_pack_reg <= phases &&
+                   4'(per_phase * 4'(issued_pack_reg)) <= written_inverse_reg));
 
   // States of the stage
   a_state_known :
@@ -345,12 +353,15 @@ module xt_seq_excise_sva #(
   r_size_held :
   `XT_EXCISE_RULE property (@(posedge clk) disable iff (!rst_n)
                             !live_reg || !run_d1_reg || (log2n == log2n_d1_reg &&
-                                                        log2k == log2k_d1_reg));
+                                                        log2k == log2k_d1_reg &&
+                                                        log2p == log2p_d1_reg));
 `ifndef FORMAL
   r_size_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(start || active) || (log2n >= 4'd10 && log2n <= 4'd13 && log2k <= 2'd2 &&
-                                          5'(log2n) + 5'(log2k) <= 5'd14));
+                                          5'(log2n) + 5'(log2k) + 5'(log2p) <= 5'd14 &&
+                                          3'(log2k) + 3'(log2p) <= 3'd2 &&
+                                          (log2p == 2'd0 || 5'(log2n) + 5'(log2p) <= 5'd13)));
 `endif
 
   // Channel 2 stays captured from its end until the stage is idle again
@@ -398,11 +409,10 @@ module xt_seq_excise_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(scan_offer || inverse_offer) || !engine_owner[cmd_index]);
 
-  // A pack pass is offered for three buffers that the writer does not own
+  // A pack pass is offered for 2P + 1 buffers that the writer does not own
   a_pack_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !pack_offer || (!engine_owner[pack_first] && !engine_owner[pack_first+4'd1] &&
-                                  !engine_owner[pack_first+4'd2]));
+                   !pack_offer || ((16'(engine_owner) >> pack_first) & ~(16'hFFFF << per_phase)) == '0);
 
   // Only buffers of the job's frames change owner
   a_owner_in_use :
@@ -438,7 +448,8 @@ module xt_seq_excise_sva #(
   // A scan offered for a written forward frame, in the order the frames were written
   a_scan_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !scan_offer || (cmd_index < frames && m_cmd_frame != 2'd3 &&
+                   !scan_offer || (cmd_index < frames && m_cmd_frame <= last_frame &&
+                                  3'(m_cmd_phase) < phases &&
                                   forward_order(cmd_index, log2k) < written_forward_reg));
   a_scan_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -446,28 +457,27 @@ module xt_seq_excise_sva #(
                                    cmd_index == order_index(issued_scan_reg, log2k) &&
                                   m_cmd_base0 == buffer_base(cmd_index, wide)));
 
-  // Inverse frames offered after every scan has ended, in the order (i, 0), (i, 1), (i, 2)
+  // Inverse frames offered after every scan has ended, in the order (i, 0) to (i, 2P)
   a_inverse_scanned :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !inverse_offer || ended_scan_reg == frames);
   a_inverse_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !inverse_offer || (m_cmd_frame != 2'd3 && cmd_index == issued_inverse_reg &&
+                   !inverse_offer || (m_cmd_frame <= last_frame && 3'(m_cmd_phase) < phases &&
+                                     cmd_index == issued_inverse_reg &&
                                      issued_inverse_reg < frames &&
                                      m_cmd_base0 == buffer_base(cmd_index, wide) &&
                                      desc_ok(m_cmd_desc, cmd_index, 1'b1, log2n, log2k)));
 
-  // The pack pass of phase i offered after its three inverse frames were written, one per phase in
-  // order
+  // The pack pass of phase i offered after its 2P + 1 inverse frames were written, one per phase
+  // in order
   a_pack_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !pack_offer || (written_inverse_reg >= pack_first + 4'd3 &&
+                   !pack_offer || (5'(written_inverse_reg) >= 5'(pack_first) + 5'(per_phase) &&
                                   3'(m_cmd_phase) == issued_pack_reg && issued_pack_reg < phases));
   a_pack_buffers :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !pack_offer || (m_cmd_base0 == buffer_base(pack_first, wide) &&
-                                  m_cmd_base1 == buffer_base(pack_first + 4'd1, wide) &&
-                                  m_cmd_base2 == buffer_base(pack_first + 4'd2, wide)));
+                   !pack_offer || m_cmd_base0 == buffer_base(pack_first, wide));
 
   // The start command first, in the start state, and no frame or pass before it
   a_start_first :
@@ -507,13 +517,15 @@ module xt_seq_excise_sva #(
 
   // ---------------------------------------------------------------------------
   // Channel 2 of the capture
-  // Only the frames 0 before channel 2 is captured, requests, preparations and starts alike
+  // Only the frames 0 to P - 1 before channel 2 is captured, requests, preparations and starts
+  // alike
   a_prep_channel2 :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !m_prep_valid || m_prep_desc[`XT_DESC_STEP] == '0 || cap_complete);
+                   !m_prep_valid || m_prep_desc[`XT_DESC_STEP] < (16'd1 << log2p) || cap_complete);
   a_go_channel2 :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !(m_go || held_reg) || cap_complete || issued_forward_reg < 4'(phases));
+                   !(m_go || held_reg) || cap_complete ||
+                   issued_forward_reg < (4'(phases) << log2p));
 
   // ---------------------------------------------------------------------------
   // Stop

@@ -4,42 +4,41 @@
 module xt_seq_excise #(
     parameter FRAMES = 12
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   start,
-    input  wire                   stop,
-    input  wire                   cap_complete,
-    input  wire [`XT_LOG2N_W-1:0] log2n,
-    input  wire [`XT_LOG2K_W-1:0] log2k,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire                       stop,
+    input  wire                       cap_complete,
+    input  wire [    `XT_LOG2N_W-1:0] log2n,
+    input  wire [    `XT_LOG2K_W-1:0] log2k,
+    input  wire [    `XT_LOG2P_W-1:0] log2p,
     // wipe
-    output reg                    m_prep_valid,
-    input  wire                   s_prep_ready,
-    output wire [ `XT_DESC_W-1:0] m_prep_desc,
-    input  wire                   s_prep_done,
-    output reg                    m_go,
-    output reg                    m_flush,
+    output reg                        m_prep_valid,
+    input  wire                       s_prep_ready,
+    output wire [     `XT_DESC_W-1:0] m_prep_desc,
+    input  wire                       s_prep_done,
+    output reg                        m_go,
+    output reg                        m_flush,
     // excision unit
-    output reg                    m_cmd_valid,
-    input  wire                   s_cmd_ready,
-    output reg  [            1:0] m_cmd_pass,
-    output reg  [            1:0] m_cmd_frame,
-    output reg  [            1:0] m_cmd_phase,
-    output reg  [`XT_LANE_AW-1:0] m_cmd_base0,
-    output reg  [`XT_LANE_AW-1:0] m_cmd_base1,
-    output reg  [`XT_LANE_AW-1:0] m_cmd_base2,
-    output reg  [ `XT_DESC_W-1:0] m_cmd_desc,
-    input  wire [            3:0] s_done,
+    output reg                        m_cmd_valid,
+    input  wire                       s_cmd_ready,
+    output reg  [                1:0] m_cmd_pass,
+    output reg  [`XT_EXC_FRAME_W-1:0] m_cmd_frame,
+    output reg  [                1:0] m_cmd_phase,
+    output reg  [    `XT_LANE_AW-1:0] m_cmd_base0,
+    output reg  [     `XT_DESC_W-1:0] m_cmd_desc,
+    input  wire [                3:0] s_done,
     // engine input and writer
-    input  wire                   s_fr_valid,
-    input  wire                   s_fr_last,
-    input  wire                   s_done_valid,
-    input  wire [ `XT_DESC_W-1:0] s_done_desc,
+    input  wire                       s_fr_valid,
+    input  wire                       s_fr_last,
+    input  wire                       s_done_valid,
+    input  wire [     `XT_DESC_W-1:0] s_done_desc,
     // owners and status
-    output wire                   capture_ingress,
-    output reg  [     FRAMES-1:0] engine_owner,
-    output wire                   active,
-    output wire                   idle,
-    output reg                    done
+    output wire                       capture_ingress,
+    output reg  [         FRAMES-1:0] engine_owner,
+    output wire                       active,
+    output wire                       idle,
+    output reg                        done
 );
 
   localparam [1:0] PASS_START = 2'd0;
@@ -54,6 +53,7 @@ module xt_seq_excise #(
   localparam [2:0] X_DRAIN = 3'd4;
 
   localparam COUNT_W = 4;
+  localparam FRAME_W = `XT_EXC_FRAME_W;
   localparam GAP_W = `XT_LOG2N_MAX + 1;
 
   reg [2:0] state_reg;
@@ -64,7 +64,7 @@ module xt_seq_excise #(
   reg [COUNT_W-1:0] scan_issued_reg;
   reg [COUNT_W-1:0] scan_done_reg;
   reg [1:0] inverse_phase_reg;
-  reg [1:0] inverse_frame_reg;
+  reg [FRAME_W-1:0] inverse_frame_reg;
   reg [COUNT_W-1:0] inverse_issued_reg;
   reg [COUNT_W-1:0] inverse_end_reg;
   reg [COUNT_W-1:0] inverse_written_reg;
@@ -73,26 +73,39 @@ module xt_seq_excise #(
   reg [COUNT_W-1:0] fly_reg;
   reg [COUNT_W-1:0] unwritten_reg;
 
-  // Frame counts of the job
-  wire [COUNT_W-1:0] frames = 4'd3 << log2k;
+  // Frame counts of the job: 2P + 1 frames for each of the K phases
+  wire [FRAME_W-1:0] last_frame = {{(FRAME_W - 2) {1'b0}}, 2'd2} << log2p;
+  wire [COUNT_W-1:0] frames = ({{(COUNT_W - 2) {1'b0}}, 2'd2} << (log2k + log2p)) +
+      ({{(COUNT_W - 1) {1'b0}}, 1'b1} << log2k);
   wire [2:0] phases = 3'd1 << log2k;
   wire [1:0] phase_mask = ~(2'b11 << log2k);
 
   // Frame buffer of frame (i, f): one bank each, two at N = 8,192
   wire wide = (log2n == 4'd13);
 
-  function automatic [`XT_LANE_AW-1:0] buffer_base(input [1:0] phase, input [1:0] frame,
+  function automatic [3:0] buffer_index(input [1:0] phase, input [FRAME_W-1:0] frame,
+                                        input [`XT_LOG2P_W-1:0] fold_log2p);
+    reg [3:0] wide_phase;
+    begin
+      wide_phase   = {2'b00, phase};
+      buffer_index = (wide_phase << (fold_log2p + 2'd1)) + wide_phase + frame;
+    end
+  endfunction
+
+  function automatic [`XT_LANE_AW-1:0] buffer_base(input [1:0] phase, input [FRAME_W-1:0] frame,
+                                                   input [`XT_LOG2P_W-1:0] fold_log2p,
                                                    input two_banks);
     reg [3:0] index;
     begin
-      index = {phase, 1'b0, 1'b0} - {2'b00, phase} + {2'b00, frame};
+      index = buffer_index(phase, frame, fold_log2p);
       buffer_base = `XT_SPECTRA_BASE + ({12'd0, index} << (two_banks ? 4'd13 : 4'd12));
     end
   endfunction
 
-  function automatic [`XT_DESC_W-1:0] frame_desc(input [1:0] phase, input [1:0] frame,
+  function automatic [`XT_DESC_W-1:0] frame_desc(input [1:0] phase, input [FRAME_W-1:0] frame,
                                                  input inverse, input [`XT_LOG2N_W-1:0] size_log2n,
-                                                 input [`XT_LOG2K_W-1:0] size_log2k);
+                                                 input [`XT_LOG2K_W-1:0] size_log2k,
+                                                 input [`XT_LOG2P_W-1:0] fold_log2p);
     begin
       frame_desc = {`XT_DESC_W{1'b0}};
       frame_desc[`XT_DESC_KIND] = `XT_KIND_E;
@@ -100,8 +113,8 @@ module xt_seq_excise #(
       frame_desc[`XT_DESC_LOG2N] = size_log2n;
       frame_desc[`XT_DESC_LOG2K] = size_log2k;
       frame_desc[`XT_DESC_INVERSE] = inverse;
-      frame_desc[`XT_DESC_STEP] = {14'd0, frame};
-      frame_desc[`XT_DESC_WBASE] = buffer_base(phase, frame, size_log2n == 4'd13);
+      frame_desc[`XT_DESC_FRAME] = frame;
+      frame_desc[`XT_DESC_WBASE] = buffer_base(phase, frame, fold_log2p, size_log2n == 4'd13);
     end
   endfunction
 
@@ -109,28 +122,28 @@ module xt_seq_excise #(
   wire [COUNT_W-1:0] forward_high = forward_reg >> log2k;
   wire [COUNT_W-1:0] scan_high = scan_issued_reg >> log2k;
   wire [1:0] forward_phase = forward_reg[1:0] & phase_mask;
-  wire [1:0] forward_frame = forward_high[1:0];
+  wire [FRAME_W-1:0] forward_frame = forward_high;
   wire [1:0] scan_phase = scan_issued_reg[1:0] & phase_mask;
-  wire [1:0] scan_frame = scan_high[1:0];
+  wire [FRAME_W-1:0] scan_frame = scan_high;
 
   // Frame index of a written excision frame
   wire done_excise = s_done_valid && (s_done_desc[`XT_DESC_KIND] == `XT_KIND_E);
   wire done_inverse = s_done_desc[`XT_DESC_INVERSE];
   wire [1:0] done_phase = s_done_desc[`XT_DESC_PHASE];
-  wire [3:0] done_index = {done_phase, 1'b0, 1'b0} - {2'b00, done_phase} +
-      {2'b00, s_done_desc[13:12]};
+  wire [3:0] done_index = buffer_index(done_phase, s_done_desc[`XT_DESC_FRAME], log2p);
   wire [3:0] end_index = inverse_end_reg;
 
-  // Pass issue decisions
+  // Pass issue decisions: frames 0 to P - 1 lie in channel 1
   wire running = (state_reg == X_RUN);
   wire forward_left = (forward_reg != frames);
-  wire forward_open = cap_complete || (forward_frame == 2'd0);
+  wire forward_open = cap_complete || (forward_frame < ({{(FRAME_W - 1) {1'b0}}, 1'b1} << log2p));
   wire go_fire = running && forward_left && prep_sent_reg && s_prep_done && (gap_reg == 0);
   wire scans_left = (scan_issued_reg != frames);
   wire scan_ready = scans_left && (forward_written_reg > scan_issued_reg);
   wire inverse_ready = (scan_done_reg == frames) && (inverse_issued_reg != frames);
+  wire [COUNT_W-1:0] packs_next = {1'b0, pack_issued_reg} + 4'd1;
   wire pack_ready = (pack_issued_reg != phases) &&
-      (inverse_written_reg >= ({1'b0, pack_issued_reg} + 4'd1) * 4'd3);
+      (inverse_written_reg >= (packs_next << (log2p + 2'd1)) + packs_next);
   wire cmd_fire = m_cmd_valid && s_cmd_ready;
   wire inverse_fire = cmd_fire && (m_cmd_pass == PASS_INVERSE);
   wire end_fire = s_fr_valid && s_fr_last && (fly_reg != 0);
@@ -202,7 +215,7 @@ module xt_seq_excise #(
   end
 
   assign m_prep_desc = m_prep_valid ? frame_desc(
-      forward_phase, forward_frame, 1'b0, log2n, log2k
+      forward_phase, forward_frame, 1'b0, log2n, log2k, log2p
   ) : {`XT_DESC_W{1'b0}};
 
   // Commands: the start, then pack passes first, inverse frames, then scans
@@ -210,11 +223,9 @@ module xt_seq_excise #(
     if (!rst_n || start) begin
       m_cmd_valid <= 1'b0;
       m_cmd_pass  <= PASS_START;
-      m_cmd_frame <= 2'd0;
+      m_cmd_frame <= {FRAME_W{1'b0}};
       m_cmd_phase <= 2'd0;
       m_cmd_base0 <= {`XT_LANE_AW{1'b0}};
-      m_cmd_base1 <= {`XT_LANE_AW{1'b0}};
-      m_cmd_base2 <= {`XT_LANE_AW{1'b0}};
       m_cmd_desc  <= {`XT_DESC_W{1'b0}};
     end else if (cmd_fire || stop) begin
       m_cmd_valid <= 1'b0;
@@ -225,25 +236,23 @@ module xt_seq_excise #(
       if (pack_ready) begin
         m_cmd_valid <= 1'b1;
         m_cmd_pass  <= PASS_PACK;
-        m_cmd_frame <= 2'd0;
+        m_cmd_frame <= {FRAME_W{1'b0}};
         m_cmd_phase <= pack_issued_reg[1:0];
-        m_cmd_base0 <= buffer_base(pack_issued_reg[1:0], 2'd0, wide);
-        m_cmd_base1 <= buffer_base(pack_issued_reg[1:0], 2'd1, wide);
-        m_cmd_base2 <= buffer_base(pack_issued_reg[1:0], 2'd2, wide);
+        m_cmd_base0 <= buffer_base(pack_issued_reg[1:0], {FRAME_W{1'b0}}, log2p, wide);
         m_cmd_desc  <= {`XT_DESC_W{1'b0}};
       end else if (inverse_ready) begin
         m_cmd_valid <= 1'b1;
         m_cmd_pass  <= PASS_INVERSE;
         m_cmd_frame <= inverse_frame_reg;
         m_cmd_phase <= inverse_phase_reg;
-        m_cmd_base0 <= buffer_base(inverse_phase_reg, inverse_frame_reg, wide);
-        m_cmd_desc  <= frame_desc(inverse_phase_reg, inverse_frame_reg, 1'b1, log2n, log2k);
+        m_cmd_base0 <= buffer_base(inverse_phase_reg, inverse_frame_reg, log2p, wide);
+        m_cmd_desc  <= frame_desc(inverse_phase_reg, inverse_frame_reg, 1'b1, log2n, log2k, log2p);
       end else if (scan_ready) begin
         m_cmd_valid <= 1'b1;
         m_cmd_pass  <= PASS_SCAN;
         m_cmd_frame <= scan_frame;
         m_cmd_phase <= scan_phase;
-        m_cmd_base0 <= buffer_base(scan_phase, scan_frame, wide);
+        m_cmd_base0 <= buffer_base(scan_phase, scan_frame, log2p, wide);
         m_cmd_desc  <= {`XT_DESC_W{1'b0}};
       end
     end
@@ -256,7 +265,7 @@ module xt_seq_excise #(
       scan_issued_reg <= {COUNT_W{1'b0}};
       scan_done_reg <= {COUNT_W{1'b0}};
       inverse_phase_reg <= 2'd0;
-      inverse_frame_reg <= 2'd0;
+      inverse_frame_reg <= {FRAME_W{1'b0}};
       inverse_issued_reg <= {COUNT_W{1'b0}};
       inverse_end_reg <= {COUNT_W{1'b0}};
       inverse_written_reg <= {COUNT_W{1'b0}};
@@ -272,8 +281,9 @@ module xt_seq_excise #(
       if (inverse_end) inverse_end_reg <= inverse_end_reg + 1'b1;
       if (inverse_fire) begin
         inverse_issued_reg <= inverse_issued_reg + 1'b1;
-        inverse_frame_reg  <= (inverse_frame_reg == 2'd2) ? 2'd0 : inverse_frame_reg + 2'd1;
-        if (inverse_frame_reg == 2'd2) inverse_phase_reg <= inverse_phase_reg + 2'd1;
+        inverse_frame_reg <= (inverse_frame_reg == last_frame) ? {FRAME_W{1'b0}} :
+            inverse_frame_reg + 1'b1;
+        if (inverse_frame_reg == last_frame) inverse_phase_reg <= inverse_phase_reg + 2'd1;
       end
     end
   end
@@ -291,8 +301,7 @@ module xt_seq_excise #(
 
   // Frame buffer owners: the writer from the go of a forward frame or the last input beat of an
   // inverse frame until the frame is written, the product port otherwise
-  wire [3:0] forward_go_index = {forward_phase, 2'b00} - {2'b00, forward_phase} +
-      {2'b00, forward_frame};
+  wire [3:0] forward_go_index = buffer_index(forward_phase, forward_frame, log2p);
   integer t;
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -311,7 +320,7 @@ module xt_seq_excise #(
   assign active = (state_reg != X_IDLE);
   assign idle = (state_reg == X_IDLE) && (fly_reg == 0) && (unwritten_reg == 0);
 
-  wire unused_done = s_done[0] ^ s_done[2] ^ ^s_done_desc[`XT_DESC_W-1:14] ^
-      ^s_done_desc[10:5] ^ s_done_desc[2] ^ ^forward_high[3:2] ^ ^scan_high[3:2];
+  wire unused_done = s_done[0] ^ s_done[2] ^ ^s_done_desc[`XT_DESC_W-1:16] ^
+      ^s_done_desc[10:5] ^ s_done_desc[2];
 
 endmodule

@@ -9,6 +9,7 @@ module seq_excise_formal (
     input logic                   cap_complete,
     input logic [`XT_LOG2N_W-1:0] log2n,
     input logic [`XT_LOG2K_W-1:0] log2k,
+    input logic [`XT_LOG2P_W-1:0] log2p,
     input logic                   s_prep_ready,
     input logic                   s_prep_done,
     input logic                   s_cmd_ready,
@@ -28,11 +29,9 @@ module seq_excise_formal (
   logic                   m_flush;
   logic                   m_cmd_valid;
   logic [            1:0] m_cmd_pass;
-  logic [            1:0] m_cmd_frame;
+  logic [            3:0] m_cmd_frame;
   logic [            1:0] m_cmd_phase;
   logic [`XT_LANE_AW-1:0] m_cmd_base0;
-  logic [`XT_LANE_AW-1:0] m_cmd_base1;
-  logic [`XT_LANE_AW-1:0] m_cmd_base2;
   logic [ `XT_DESC_W-1:0] m_cmd_desc;
   logic                   capture_ingress;
   logic [     FRAMES-1:0] engine_owner;
@@ -55,6 +54,7 @@ module seq_excise_formal (
       .cap_complete   (cap_complete),
       .log2n          (log2n),
       .log2k          (log2k),
+      .log2p          (log2p),
       .m_prep_valid   (m_prep_valid),
       .s_prep_ready   (s_prep_ready),
       .m_prep_desc    (m_prep_desc),
@@ -67,8 +67,6 @@ module seq_excise_formal (
       .m_cmd_frame    (m_cmd_frame),
       .m_cmd_phase    (m_cmd_phase),
       .m_cmd_base0    (m_cmd_base0),
-      .m_cmd_base1    (m_cmd_base1),
-      .m_cmd_base2    (m_cmd_base2),
       .m_cmd_desc     (m_cmd_desc),
       .s_done         (s_done),
       .s_fr_valid     (s_fr_valid),
@@ -84,10 +82,13 @@ module seq_excise_formal (
 
   // Keep the job size legal. N = 4 is admitted as well because it spaces the forward frames 4
   // cycles apart, so a whole activation fits the cover depth, and the stage uses N for nothing
-  // but that spacing and the two-bank buffers of N = 8,192.
+  // but that spacing and the two-bank buffers of N = 8,192. K*P is at most 4, and a folded job
+  // has N of 4,096 or less at P = 2 and 2,048 or less at P = 4 (rejection reasons 17 and 20).
   m_size_legal :
   assume property (@(posedge clk) (log2n == 4'd2 || (log2n >= 4'd10 && log2n <= 4'd13)) &&
-                   log2k <= 2'd2 && 5'(log2n) + 5'(log2k) <= 5'd14);
+                   log2k <= 2'd2 && 3'(log2k) + 3'(log2p) <= 3'd2 &&
+                   5'(log2n) + 5'(log2k) + 5'(log2p) <= 5'd14 &&
+                   (log2p == 2'd0 || 5'(log2n) + 5'(log2p) <= 5'd13));
 
   // Reach every pass, the end of the activation and a stop that settles
   logic stopped_reg;
@@ -118,6 +119,14 @@ module seq_excise_formal (
   cover property (@(posedge clk) rst_n && done);
   c_done_two_phases :
   cover property (@(posedge clk) rst_n && done && log2k == 2'd1);
+  c_done_fold2 :
+  cover property (@(posedge clk) rst_n && done && log2p == 2'd1);
+  c_inverse_fold4 :
+  cover property (@(posedge clk) rst_n && m_cmd_valid && s_cmd_ready && m_cmd_pass == 2'd2 &&
+                  log2p == 2'd2);
+  c_go_channel1_folded :
+  cover property (@(posedge clk) rst_n && m_go && !cap_complete && log2p != 2'd0 &&
+                  dut.forward_frame != 4'd0);
   c_stop_settled :
   cover property (@(posedge clk) rst_n && stopped_reg && idle && engine_owner == '0);
 
