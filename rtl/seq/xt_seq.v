@@ -55,11 +55,9 @@ module xt_seq (
     output wire                                m_exc_valid,
     input  wire                                s_exc_ready,
     output wire [                         1:0] m_exc_pass,
-    output wire [                         1:0] m_exc_frame,
+    output wire [         `XT_EXC_FRAME_W-1:0] m_exc_frame,
     output wire [                         1:0] m_exc_phase,
     output wire [             `XT_LANE_AW-1:0] m_exc_base0,
-    output wire [             `XT_LANE_AW-1:0] m_exc_base1,
-    output wire [             `XT_LANE_AW-1:0] m_exc_base2,
     output wire [              `XT_DESC_W-1:0] m_exc_desc,
     input  wire [                         3:0] s_exc_done,
     output wire                                m_exc_flush,
@@ -109,6 +107,7 @@ module xt_seq (
   wire [`XT_LINK_W-1:0] link = job_reg[`XT_JOB_LINK];
   wire [`XT_LOG2N_W-1:0] log2n = job_reg[`XT_JOB_LOG2N];
   wire [`XT_LOG2K_W-1:0] log2k = job_reg[`XT_JOB_LOG2K];
+  wire [`XT_LOG2P_W-1:0] log2p = job_reg[`XT_JOB_LOG2P];
   wire [CW-1:0] step = job_reg[`XT_JOB_STEP];
   wire [CW-1:0] span = job_reg[`XT_JOB_WIN_SPAN];
   wire [7:0] bin_count = job_reg[`XT_JOB_BINS];
@@ -343,6 +342,7 @@ module xt_seq (
       .cap_complete(cap_complete_reg),
       .log2n(log2n),
       .log2k(log2k),
+      .log2p(log2p),
       .m_prep_valid(excise_prep_valid),
       .s_prep_ready(s_prep_ready[0]),
       .m_prep_desc(excise_prep_desc),
@@ -355,8 +355,6 @@ module xt_seq (
       .m_cmd_frame(m_exc_frame),
       .m_cmd_phase(m_exc_phase),
       .m_cmd_base0(m_exc_base0),
-      .m_cmd_base1(m_exc_base1),
-      .m_cmd_base2(m_exc_base2),
       .m_cmd_desc(m_exc_desc),
       .s_done(s_exc_done),
       .s_fr_valid(s_fr_valid),

@@ -207,11 +207,9 @@ module xt_top (
   wire                       exc_valid;
   wire                       exc_ready;
   wire [                1:0] exc_pass;
-  wire [                1:0] exc_frame;
+  wire [`XT_EXC_FRAME_W-1:0] exc_frame;
   wire [                1:0] exc_phase;
   wire [    `XT_LANE_AW-1:0] exc_base0;
-  wire [    `XT_LANE_AW-1:0] exc_base1;
-  wire [    `XT_LANE_AW-1:0] exc_base2;
   wire [     `XT_DESC_W-1:0] exc_desc;
   wire [                3:0] exc_done;
   wire                       exc_flush;
@@ -459,8 +457,6 @@ module xt_top (
       .m_exc_frame(exc_frame),
       .m_exc_phase(exc_phase),
       .m_exc_base0(exc_base0),
-      .m_exc_base1(exc_base1),
-      .m_exc_base2(exc_base2),
       .m_exc_desc(exc_desc),
       .s_exc_done(exc_done),
       .m_exc_flush(exc_flush),
@@ -595,12 +591,11 @@ module xt_top (
       .s_cmd_pass(exc_pass),
       .s_cmd_log2n(job_active[`XT_JOB_LOG2N]),
       .s_cmd_log2k(job_active[`XT_JOB_LOG2K]),
+      .s_cmd_log2p(job_active[`XT_JOB_LOG2P]),
       .s_cmd_thr(job_active[`XT_JOB_EXC_THR]),
       .s_cmd_frame(exc_frame),
       .s_cmd_phase(exc_phase),
       .s_cmd_base0(exc_base0),
-      .s_cmd_base1(exc_base1),
-      .s_cmd_base2(exc_base2),
       .s_cmd_desc(exc_desc),
       .flush(exc_flush),
       .m_done(exc_done),

@@ -137,8 +137,6 @@ module seq_job_formal (
       .m_exc_frame      (),
       .m_exc_phase      (),
       .m_exc_base0      (),
-      .m_exc_base1      (),
-      .m_exc_base2      (),
       .m_exc_desc       (),
       .s_exc_done       (4'd0),
       .m_exc_flush      (),
