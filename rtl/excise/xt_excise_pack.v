@@ -236,10 +236,14 @@ module xt_excise_pack #(
   always @(posedge clk) begin
     select_solo0_reg <= pipe_group_reg[0] == {GROUP_W{1'b0}};
     select_solo1_reg <= pipe_group_reg[0] == last_group;
-    select_a0_reg <= frame_exp(select_even - 1'b1);
     select_b0_reg <= frame_exp(select_even);
     select_a1_reg <= frame_exp(select_even);
-    select_b1_reg <= frame_exp(select_even + 1'b1);
+    // Give a single frame its own exponent twice, so that it is never aligned to an
+    // exponent record that this activation has not written
+    if (pipe_group_reg[0] == {GROUP_W{1'b0}}) select_a0_reg <= frame_exp(select_even);
+    else select_a0_reg <= frame_exp(select_even - 1'b1);
+    if (pipe_group_reg[0] == last_group) select_b1_reg <= frame_exp(select_even);
+    else select_b1_reg <= frame_exp(select_even + 1'b1);
 
     top_solo0_reg <= select_solo0_reg;
     top_solo1_reg <= select_solo1_reg;
