@@ -8,7 +8,9 @@ cut into three overlapping windowed frames, the engine transforms them, the
 bins that stand out above the noise floor of their frame are set to zero,
 the engine transforms the frames back, and a pack pass adds the overlaps,
 requantizes the sum to the 4-bit capture format and writes it over the
-capture. Every later reader of the capture (the search, the verifier and its
+capture. A job with fold factor ``P`` above 1 (``JOB_CTRL[26:25]``) has a
+longer capture, and each of its phases is cut into ``2P + 1`` frames instead
+of three. Every later reader of the capture (the search, the verifier and its
 refinement, and the tracker's handoff pass) reads the cleaned samples.
 
 With ``JOB_EXCISE[0]`` clear nothing of this runs, and the capture and every
@@ -20,26 +22,65 @@ frames through xt_xmul's product port, has its inverse frames written by
 xt_specwr, and writes the cleaned capture through the ingress write port.
 The sequencer issues its frames and moves the bank ownership.
 
+Commands
+--------
+
+The sequencer starts an activation with a start command and then sends
+one command per scan, inverse frame and pack pass. ``s_cmd_ready`` is high
+when the pass can start, and a command is taken in a cycle with
+``s_cmd_valid`` and ``s_cmd_ready`` both high. ``m_done`` pulses for one
+cycle at the end of each power sum, scan, inverse read and pack pass (bits
+0 to 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Width
+     - Meaning
+   * - ``s_cmd_pass``
+     - 2
+     - 0 start, 1 scan, 2 inverse frame, 3 pack pass
+   * - ``s_cmd_log2n``, ``s_cmd_log2k``, ``s_cmd_log2p``
+     - 4, 2, 2
+     - Job size, taken with the start command
+   * - ``s_cmd_thr``
+     - 8
+     - ``JOB_EXCISE[15:8]``, taken with the start command
+   * - ``s_cmd_phase``, ``s_cmd_frame``
+     - 2, 4
+     - Frame ``(i, f)`` of a scan or an inverse frame, phase ``i`` of a
+       pack pass
+   * - ``s_cmd_base0``
+     - 16
+     - Buffer of the frame, or ``B(i, 0)`` of a pack pass
+   * - ``s_cmd_desc``
+     - 128
+     - Descriptor of an inverse frame
+
 Frames
 ------
 
-Phase ``i`` of a capture holds ``4N`` samples: the ``2N`` samples of
-channel 1 (block ``(0, i)`` of the capture layout) followed by the ``2N``
-samples of channel 2 (block ``(1, i)``). Position
-``u`` (0 to ``4N - 1``) of the phase is capture sample
-``s = (c*2N + m)*K + i`` with ``c = u >= 2N`` and ``m = u mod 2N``, where
-``c`` is 0 for channel 1 and 1 for channel 2 as in the capture layout.
+Phase ``i`` of a capture with fold factor ``P`` holds ``2(P+1)N`` samples:
+the ``(P+1)N`` samples of channel 1 followed by the ``(P+1)N`` samples of
+channel 2. Position ``u`` (0 to ``2(P+1)N - 1``) of the phase is capture
+sample ``s = u*K + i``, that is channel ``c = u >= (P+1)N`` and position
+``m = u - c*(P+1)N`` of the channel, where ``c`` is 0 for channel 1 and 1
+for channel 2 as in the capture layout. At ``P = 1`` a phase holds ``4N``
+samples.
 
-Excision cuts each phase into three frames of ``2N`` points at a hop of
-``N``. Frame ``f`` (0, 1 or 2) holds positions ``f*N`` to ``f*N + 2N - 1``,
-so frame 0 is channel 1, frame 2 is channel 2, and frame 1 straddles them.
-Point ``n`` of frame ``f`` is position ``u = f*N + n``. Every position lies in
-one frame (the first ``N`` of frame 0 and the last ``N`` of frame 2) or in
-two.
+Excision cuts each phase into ``2P + 1`` frames of ``2N`` points at a hop of
+``N``. Frame ``f`` (0 to ``2P``) holds positions ``f*N`` to
+``f*N + 2N - 1``. Point ``n`` of frame ``f`` is position ``u = f*N + n``.
+Frames 0 to ``P - 1`` lie in channel 1, frame ``P`` straddles the two
+channels, and frames ``P + 1`` to ``2P`` lie in channel 2. At ``P = 1`` these
+are frame 0 (channel 1), frame 1 (straddling) and frame 2 (channel 2). Every
+position lies in one frame (the first ``N`` of frame 0 and the last ``N`` of
+frame ``2P``) or in two.
 
 Each frame is weighted by a window that rises over its first half and falls
-over its second half. Frame 0 is flat over its first half and frame 2 flat
-over its second half. Where two frames overlap their weights add up to
+over its second half. Frame 0 is flat over its first half and frame ``2P``
+flat over its second half. Where two frames overlap their weights add up to
 exactly 1.0, so an untouched frame set adds back to the input.
 
 Window
@@ -60,8 +101,8 @@ frame ``f`` is:
 
    * - Point
      - Frame 0
-     - Frame 1
-     - Frame 2
+     - Frames 1 to ``2P - 1``
+     - Frame ``2P``
    * - ``n < N``
      - 32768
      - ``T[n >> h]``
@@ -153,7 +194,7 @@ Activation scale
 
 Every scan of the activation ends before its first inverse frame. One
 output exponent ``G`` is then set for the whole activation from the largest
-floor power of its ``3K`` frames. For frame ``t`` with forward exponent
+floor power of its ``(2P+1)K`` frames. For frame ``t`` with forward exponent
 ``ex_t`` and floor sum ``F_t``::
 
     g_t = ex_t + ceil((bitlength(F_t) - 4) / 2)
@@ -194,29 +235,46 @@ every nonzero ``z`` saturates, so the shift left can stop at 3. ``q`` of
 both components is written as capture sample ``s`` of position ``u``, four
 samples a word, in the capture layout of the interface specification.
 
+The pack pass of a phase takes the positions ``N`` at a time as blocks
+``g = 0`` to ``2P + 1`` (``u = g*N + o``), two blocks per beat. Group ``j``
+(0 to ``P``) takes offset ``o`` of blocks ``2j`` and ``2j + 1`` in beat
+``j*N + o``, so a pass has ``(P+1)N`` beats. Block ``2j`` adds point
+``N + o`` of frame ``2j - 1`` and point ``o`` of frame ``2j``, and block
+``2j + 1`` adds point ``N + o`` of frame ``2j`` and point ``o`` of frame
+``2j + 1``. The first group has no frame ``-1`` and the last no frame
+``2P + 1``, so those two groups read three words a beat, and the groups in
+between read four. Block ``g`` is block ``b`` of channel ``c`` (``c = 1``
+for ``g > P``, ``b = g - c*(P+1)``) and goes to lane ``b & 1`` of the
+capture. At even ``P`` the two blocks of the group that straddles the
+channels go to the same lane, at two addresses. At ``P = 1`` every word of a
+phase is written exactly as before, in the same cycles.
+
 Order of frames and passes
 --------------------------
 
 Frame ``(i, f)`` is frame ``f`` of phase ``i``. The sequencer issues the
-forward frames in the order ``(0..K-1, 0)``, then ``(0..K-1, 1)``, then
-``(0..K-1, 2)``. Frame 0 of every phase needs channel 1 only, so the forward
-frames 0 can start as soon as the capture's first half (channel 1) is
-complete and its banks have passed to the wipe port. Frames 1 and 2 start
-after ``cap_done``. At the 40 MS/s input rate the frames 0 therefore run
-while channel 2 is still arriving.
+forward frames in the order ``(0..K-1, 0)``, then ``(0..K-1, 1)``, and so on
+to ``(0..K-1, 2P)``. Frames 0 to ``P - 1`` of every phase need channel 1
+only, so they can start as soon as the capture's first half (channel 1) is
+complete and its banks have passed to the wipe port. The later frames start
+after ``cap_done``. At the 40 MS/s input rate the frames of channel 1
+therefore run while channel 2 is still arriving.
 
 The scan of a frame starts after its spectrum has been written (the done
 pulse of xt_specwr) and may run while later forward frames stream. When all
-``3K`` scans have ended, ``G`` is set, and the inverse frames follow in
-the order ``(i, 0), (i, 1), (i, 2)`` for ``i = 0 .. K-1``. The pack pass of
-phase ``i`` starts after its three time frames have been written and may
-run while the inverse frames of the next phase stream. The search's first
-frame is issued after the last pack write.
+``(2P+1)K`` scans have ended, ``G`` is set, and the inverse frames follow in
+the order ``(i, 0)`` to ``(i, 2P)`` for ``i = 0 .. K-1``. The pack pass of
+phase ``i`` starts after its ``2P + 1`` time frames have been written. At
+``P = 1`` it may run while the inverse frames of the next phase stream. At
+``P`` above 1 a middle group takes the scan and inverse reader's lane 0
+channel for its fourth read, so xt_excise holds an inverse frame until the
+pack pass has ended and a pack pass until the reader is idle. The search's
+first frame is issued after the last pack write.
 
 The results of this page do not depend on the timing. Only the order
 constraints above are required: a scan after its own forward frame, every
 scan before the first inverse frame, an inverse frame after its own scan,
-and a pack pass after its phase's three inverse frames.
+and a pack pass after its phase's ``2P + 1`` inverse frames.
 
 When the job keeps its replica, the H frames are not computed during the
 capture as without excision, because the excision frames use those banks.
@@ -249,8 +307,8 @@ left after ``cap_done`` follows one path, with ``L = log2(2N)``:
 
 Each of the ``5K + 2 + S`` frames and passes on the path is allowed 64
 cycles of command, prepare and write latency on top. The cycles that
-excision adds to a one-bin job after the capture end are therefore at
-most::
+excision adds to a one-bin job at ``P = 1`` after the capture end are
+therefore at most::
 
     (5K + 5 + S) * N + 12L + 64 * (5K + 2 + S)
 
@@ -300,14 +358,23 @@ the forward pass. The fast tests add the same cycles at ``S = 4`` and
 replica frames during the capture, and the replica frames left after the
 capture end count in both jobs.
 
+At ``P`` above 1 the ``PK`` frames of channel 1 hide behind channel 2, and
+the ``(P+1)K`` later forward frames, ``(2P+1)K`` inverse frames and ``K``
+pack passes of ``(P+1)N`` beats follow the capture end. No top-level test
+measures these cycles yet, so this page gives no bound for them.
+
 Frame descriptors
 ~~~~~~~~~~~~~~~~~
 
 Excision frames use kind ``XT_KIND_E`` (3). ``inverse`` tells a forward
-frame from an inverse one, ``phase`` is ``i``, the low two bits of ``step``
-are ``f`` (field ``XT_DESC_FRAME``), ``wbase`` is the lane word address of
-the frame buffer (below), and ``log2n`` and ``log2k`` are the job's.
-``chan`` and ``bin`` are zero.
+frame from an inverse one, ``phase`` is ``i``, the low four bits of
+``step`` are ``f`` (field ``XT_DESC_FRAME``, bits 15:12, 0 to ``2P``),
+``wbase`` is the lane word address of the frame buffer (below), and
+``log2n`` and ``log2k`` are the job's. ``chan`` and ``bin`` are zero. The
+descriptor does not carry ``P``: xt_wipe takes it from ``cfg_log2p`` and
+xt_excise from ``s_cmd_log2p``. xt_wipe returns point ``n`` of the frame
+(position ``f*N + n``) on ``data0`` and point ``N + n`` on ``data1`` of beat
+``n``, each read at its own address of the capture layout.
 
 Buffers
 -------
@@ -316,9 +383,10 @@ The capture uses lane banks 0 (channel 1) and 1 (channel 2). The other 24
 banks hold the frame buffers. Frame ``(i, f)`` has the buffer starting at
 lane word address::
 
-    B(i, f) = 0x2000 + (3*i + f) * max(N, 4096)
+    B(i, f) = 0x2000 + ((2P + 1)*i + f) * max(N, 4096)
 
-in both lanes. Its spectrum and later its time frame are written there like
+in both lanes, so the frames of a phase sit in consecutive buffers and the
+pack pass needs only ``B(i, 0)``. Its spectrum and later its time frame are written there like
 an X spectrum: point ``k`` in lane ``k >= N`` at offset ``k mod N``. The
 time frame overwrites the frame's own spectrum. That is safe because the
 inverse pass is the last read of the spectrum and the engine's first output
@@ -360,6 +428,37 @@ A buffer below 4,096 words leaves the rest of its bank unused, so at most
 ``3K * max(N, 4096)`` words per lane are taken, which is 49,152 (12 banks)
 at ``N*K = 16,384`` and with ``K = 4`` at every N. Every legal N and K fits
 the 12 banks per lane above the capture.
+
+At ``P`` above 1 every frame of the activation keeps its own buffer until
+its pack pass, because one scale is set from all scans before the first
+inverse frame. The sequencer therefore accepts excision with ``P`` above 1
+only when ``(2P + 1)*N`` is at most 24,576, and rejects the job with reason
+20 otherwise. That leaves ``P = 2`` with ``N`` up to 4,096 and ``P = 4``
+with ``N`` up to 2,048, so a buffer is always one bank. With ``K*P`` at most
+4 the activation then takes ``(2P+1)K`` banks per lane:
+
+.. list-table:: Banks per lane used by folded frame buffers
+   :header-rows: 1
+
+   * - P
+     - N
+     - K
+     - Frames
+     - Lane banks
+   * - 2
+     - 1,024 to 4,096
+     - 1, 2
+     - 5, 10
+     - 2 to ``1 + 5K``
+   * - 4
+     - 1,024, 2,048
+     - 1
+     - 9
+     - 2 to 10
+
+Every accepted folded job fits the 12 banks per lane above the capture.
+The bank map gives lane bank ``2 + t`` to buffer ``t = (2P+1)*i + f``
+(``2 + 2t`` and ``3 + 2t`` at ``N = 8,192``, which only ``P = 1`` reaches).
 
 Ownership
 ~~~~~~~~~
@@ -424,7 +523,7 @@ Results
    * - ``RES_EXCISE[12:8]``, ``XT_RES_EXC_SHIFT``, record beat 2 ``[44:40]``
      - ``shift`` of that activation (0 to 15)
    * - ``RES_EXCISE[30:16]``, ``XT_RES_EXC_ZEROED``, record beat 2 ``[62:48]``
-     - Largest ``Z`` over the ``3K`` frames of that activation
+     - Largest ``Z`` over the ``(2P+1)K`` frames of that activation
 
 All three fields are zero when the job did not ask for excision, when it
 ends while queued or armed, and when its last activation ended before the
@@ -486,3 +585,13 @@ for excision, so the top-level tests compare the search results, and the
 cleaned capture word for word, against it. The floating-point reference
 applies the same window, floor and zeroing rules in double precision, and
 the loss study compares the two with and without an interferer.
+
+The unit tests (``make test FILTER=^excise_``) drive xt_excise with the
+model's wipe output and engine frames, in random order and timing within
+the rules above, at ``P = 1`` for every N and K, at ``P = 2`` for N of
+1,024 to 4,096 with K of 1 and 2, and at ``P = 4`` for N of 1,024 and
+2,048, including a flush, a reset and moved time exponents. Each compares
+every engine input beat, power sum, floor, count and capture word with the
+model. The proof of the sequencer stage (``python3 dv/formal/run.py
+--filter seq_excise``) covers every legal N, K and P. The top-level tests
+of excision run at ``P = 1`` only.
