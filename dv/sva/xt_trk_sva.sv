@@ -90,6 +90,7 @@ module xt_trk_sva #(
   reg [`XT_LINK_W-1:0] pass_link_reg;
   reg [`XT_LOG2N_W-1:0] pass_log2n_reg;
   reg [`XT_LOG2K_W-1:0] pass_log2k_reg;
+  reg [`XT_LOG2P_W-1:0] pass_log2p_reg;
   reg [COUNT_W-1:0] read_count_reg;
   reg [COUNT_W-1:0] sample_count_reg;
   reg last_dump_reg;
@@ -97,7 +98,7 @@ module xt_trk_sva #(
   reg [GEN_W-1:0] pass_gen_reg;
   reg [1:0] ho_outstanding_reg;
 
-  wire [COUNT_W-1:0] pass_length = 1 << (pass_log2n_reg + pass_log2k_reg + 2);
+  wire [COUNT_W-1:0] pass_length = ((1 << pass_log2p_reg) + 1) << (pass_log2n_reg + pass_log2k_reg + 1);
   wire handoff_take = lane_valid[HANDOFF] && lane_ready[HANDOFF];
   wire [`XT_DUMP_W-1:0] handoff_dump = dump[HANDOFF*`XT_DUMP_W+:`XT_DUMP_W];
 
@@ -139,20 +140,26 @@ module xt_trk_sva #(
       pass_link_reg  <= s_ho_cmd[`XT_HO_LINK];
       pass_log2n_reg <= s_ho_cmd[`XT_HO_LOG2N];
       pass_log2k_reg <= s_ho_cmd[`XT_HO_LOG2K];
+      pass_log2p_reg <= s_ho_cmd[`XT_HO_LOG2P];
     end
   end
 
   // Address of capture sample s, straight from the capture layout
   function automatic [`XT_MEM_AW-1:0] capture_address(
-      input [COUNT_W-1:0] s, input [`XT_LOG2N_W-1:0] log2n, input [`XT_LOG2K_W-1:0] log2k);
-    integer n, k, c, i, m;
+      input [COUNT_W-1:0] s, input [`XT_LOG2N_W-1:0] log2n, input [`XT_LOG2K_W-1:0] log2k,
+      input [`XT_LOG2P_W-1:0] log2p);
+    integer n, k, p, c, i, m, b;
     begin
       n = 1 << log2n;
       k = 1 << log2k;
-      c = s / (2 * n * k);
+      p = 1 << log2p;
+      c = s / ((p + 1) * n * k);
       i = s % k;
-      m = (s % (2 * n * k)) / k;
-      capture_address = {m >= n, 16'(`XT_CAPTURE_BASE + c * 'h1000 + i * (n / 4) + (m % n) / 4)};
+      m = (s % ((p + 1) * n * k)) / k;
+      b = m / n;
+      capture_address = {
+        b[0], 16'(`XT_CAPTURE_BASE + c * 'h1000 + (b / 2) * (n * k / 4) + i * (n / 4) + (m % n) / 4)
+      };
     end
   endfunction
 
@@ -311,7 +318,7 @@ module xt_trk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_req |-> read_count_reg < pass_length &&
       mem_addr == capture_address(
-      read_count_reg, pass_log2n_reg, pass_log2k_reg
+      read_count_reg, pass_log2n_reg, pass_log2k_reg, pass_log2p_reg
   ));
 
   a_pass_last :

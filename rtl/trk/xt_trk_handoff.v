@@ -74,6 +74,7 @@ module xt_trk_handoff #(
   localparam BUF_DEPTH = 8;
   localparam PTR_W = 3;
   localparam OCC_W = 4;
+  localparam BLOCK_W = 3;
   localparam [RATE_W-1:0] RATE_ONE = 34'h1_0000_0000;
 
   // Pass steps
@@ -95,6 +96,7 @@ module xt_trk_handoff #(
   wire [LINK_W-1:0] link = link_field[LINK_W-1:0];
   wire [`XT_LOG2N_W-1:0] log2n = cmd_reg[`XT_HO_LOG2N];
   wire [`XT_LOG2K_W-1:0] log2k = cmd_reg[`XT_HO_LOG2K];
+  wire [`XT_LOG2P_W-1:0] log2p = cmd_reg[`XT_HO_LOG2P];
   wire [`XT_LINK_W-1:0] new_link_field = s_ho_cmd[`XT_HO_LINK];
   wire [LINK_W-1:0] new_link = new_link_field[LINK_W-1:0];
   wire [CFG_W-1:0] new_cfg = trk_cfg[new_link*CFG_W+:CFG_W];
@@ -110,7 +112,7 @@ module xt_trk_handoff #(
   wire [RATE_W-1:0] nominal_rate = RATE_ONE >> log2k;
   wire [RATE_W-1:0] new_nominal_rate = RATE_ONE >> s_ho_cmd[`XT_HO_LOG2K];
 
-  // Generation of the pass, and the pass period of NK/4 samples
+  // Generation of the pass, and the pass period of NK/4 samples at every P
   reg fresh_reg;
   reg [GEN_W-1:0] gen_reg;
   wire [3:0] pass_log2t = log2n + {2'd0, log2k} - 4'd2;
@@ -119,6 +121,7 @@ module xt_trk_handoff #(
   // Capture walk
   reg [1:0] phase_index_reg;
   reg [M_W-1:0] position_reg;
+  reg [BLOCK_W-1:0] block_reg;
   reg channel_reg;
   reg [LEFT_W-1:0] left_reg;
   reg req_reg;
@@ -198,7 +201,7 @@ module xt_trk_handoff #(
   // is still in this pass, so a stop in between is not undone.
   wire [`XT_HO_W-1:0] ctx_cmd = accept ? s_ho_cmd : cmd_reg;
   wire [RATE_W-1:0] ctx_rate = accept ? new_nominal_rate : rate_reg;
-  wire unused_ctx_cmd = ^{ctx_cmd[`XT_HO_LOG2N], ctx_cmd[`XT_HO_LINK]};
+  wire unused_ctx_cmd = ^{ctx_cmd[`XT_HO_LOG2P], ctx_cmd[`XT_HO_LOG2N], ctx_cmd[`XT_HO_LINK]};
   reg [`XT_CTX_W-1:0] pass_ctx;
 
   always @(*) begin
@@ -267,18 +270,22 @@ module xt_trk_handoff #(
   wire [OCC_W-1:0] occupancy_free = occupancy_reg - {{(OCC_W - 1) {1'b0}}, pop};
   wire issue = (state_reg == H_READ) && (left_reg != {LEFT_W{1'b0}}) &&
       (occupancy_free < BUF_DEPTH[OCC_W-1:0]);
-  wire [4:0] pass_log2 = {1'b0, log2n} + {3'd0, log2k} + 5'd2;
-  wire [LEFT_W-1:0] pass_length = {{(LEFT_W - 1) {1'b0}}, 1'b1} << pass_log2;
+  // The capture holds 2(P+1)NK samples
+  wire [4:0] pass_log2 = {1'b0, log2n} + {3'd0, log2k} + 5'd1;
+  wire [BLOCK_W-1:0] last_block = {{(BLOCK_W - 1) {1'b0}}, 1'b1} << log2p;
+  wire [LEFT_W-1:0] channel_blocks = {{(LEFT_W - BLOCK_W) {1'b0}}, last_block + 1'b1};
+  wire [LEFT_W-1:0] pass_length = channel_blocks << pass_log2;
 
-  // Step through the capture in sample order
-  wire [M_W-1:0] block_end = ({{(M_W - 1) {1'b0}}, 1'b1} << (log2n + 4'd1)) - {{(M_W - 1) {1'b0}}, 1'b1};
+  // Step through the capture in sample order: phase, position in the block, block, channel
+  wire [M_W-1:0] position_end = ({{(M_W - 1) {1'b0}}, 1'b1} << log2n) - {{(M_W - 1) {1'b0}}, 1'b1};
   wire [1:0] phase_end = (2'd1 << log2k) - 2'd1;
-  wire [M_W-1:0] position_mask = ({{(M_W - 1) {1'b0}}, 1'b1} << log2n) - {{(M_W - 1) {1'b0}}, 1'b1};
+  wire [3:0] pair_shift = log2n + {2'd0, log2k} - 4'd2;
+  wire [LANE_AW-1:0] pair_base = {{(LANE_AW - BLOCK_W + 1) {1'b0}}, block_reg[BLOCK_W-1:1]} <<
+      pair_shift;
   wire [LANE_AW-1:0] block_base = ({{(LANE_AW - 1) {1'b0}}, channel_reg} << `XT_BANK_AW) |
-      ({{(LANE_AW - 2) {1'b0}}, phase_index_reg} << (log2n - 4'd2));
-  wire [LANE_AW-1:0] word = block_base | {2'd0, (position_reg & position_mask) >> 2};
-  wire [M_W-1:0] upper_bit = {{(M_W - 1) {1'b0}}, 1'b1} << log2n;
-  wire upper_lane = |(position_reg & upper_bit);
+      pair_base | ({{(LANE_AW - 2) {1'b0}}, phase_index_reg} << (log2n - 4'd2));
+  wire [LANE_AW-1:0] word = block_base | {2'd0, position_reg >> 2};
+  wire upper_lane = block_reg[0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -297,6 +304,7 @@ module xt_trk_handoff #(
     if (state_reg == H_START) begin
       phase_index_reg <= 2'd0;
       position_reg <= {M_W{1'b0}};
+      block_reg <= {BLOCK_W{1'b0}};
       channel_reg <= 1'b0;
     end else if (issue) begin
       addr_reg <= {upper_lane, `XT_CAPTURE_BASE | word};
@@ -304,11 +312,15 @@ module xt_trk_handoff #(
         phase_index_reg <= phase_index_reg + 2'd1;
       end else begin
         phase_index_reg <= 2'd0;
-        if (position_reg != block_end) begin
+        if (position_reg != position_end) begin
           position_reg <= position_reg + {{(M_W - 1) {1'b0}}, 1'b1};
+        end else if (block_reg != last_block) begin
+          position_reg <= {M_W{1'b0}};
+          block_reg <= block_reg + {{(BLOCK_W - 1) {1'b0}}, 1'b1};
         end else begin
           position_reg <= {M_W{1'b0}};
-          channel_reg  <= 1'b1;
+          block_reg <= {BLOCK_W{1'b0}};
+          channel_reg <= 1'b1;
         end
       end
     end
