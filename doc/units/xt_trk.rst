@@ -288,8 +288,8 @@ taken when the period starts:
      - ``t``
      - Range
    * - 1 (handoff pass)
-     - ``t_pass = log2 N + log2 K - 2``, so a pass of ``4*N*K`` samples
-       holds 16 periods
+     - ``t_pass = log2 N + log2 K - 2`` at every fold factor ``P``, so a
+       pass of ``2(P+1)*N*K`` samples holds ``8(P+1)`` periods
      - 8 to 12
    * - 2 (pull-in)
      - ``t_pull``, ``TRK_PERIODS[11:8]``, values below 8 act as 8
@@ -968,8 +968,9 @@ Handoff
 
 The sequencer starts a pass after a detection whose job asks for handoff.
 It moves the capture banks to the tracker port and passes the link, ``N``,
-``K``, the code configuration, the detected code phase (chips and 1/256
-fraction), the bin's carrier word and the capture timestamp. The pass
+``K``, the fold factor ``P`` (``XT_HO_LOG2P``, log2 P), the code
+configuration, the detected code phase (chips and 1/256 fraction), the
+bin's carrier word and the capture timestamp. The pass
 context, with the committed ``AID`` of the link when the pass starts, is::
 
     chip = chips, frac = fraction << 24, pll_int = bin word, freq = 0,
@@ -980,26 +981,41 @@ context, with the committed ``AID`` of the link when the pass starts, is::
     carrier_lock = 0, code_lock = 1, counts = 0, coarse = 1
 
 The store writes the pass context with ``gen + 1`` and ``skipped`` cleared.
-The handoff lane reads the ``4*N*K`` samples of the capture in sample order
-(sample ``s`` at the address given by the capture layout of the interface
-specification) through the tracker memory channel, one sample per cycle,
-and runs them as one slot on the pass period ``t_pass = log2 N + log2 K -
-2``, 16 periods of ``N*K/4`` samples. After each dump the lane does not
+The handoff lane reads the ``2(P+1)*N*K`` samples of the capture in sample
+order through the tracker memory channel, one sample per cycle, and runs
+them as one slot on the pass period ``t_pass = log2 N + log2 K - 2``,
+``8(P+1)`` periods of ``N*K/4`` samples (16 at ``P = 1``). Sample ``s`` is
+read at the address that the capture layout of the interface specification
+gives it: channel ``c``, phase ``i``, position ``m`` in the channel, and
+block ``b = m / N`` (0 to ``P``) in lane ``b & 1`` at lane word::
+
+    c*0x1000 + (b >> 1)*(N*K/4) + i*(N/4) + (m mod N)/4
+
+so the pass walks the phases, then the positions of a block, then the
+blocks of a channel, then the channels. After each dump the lane does not
 start the samples of the next period until ``ho_written`` has marked that
 dump finished, so the processor never holds more than one dump of the pass
 and the pass loop has the same one dump of delay as the live lane. When
 its last dump has been written, the tracker tells the sequencer, which
-releases the capture banks. The pass takes ``4*N*K`` cycles plus the work
-of its 16 dumps, at most about 70,000 cycles at ``K*N = 16,384``.
+releases the capture banks. The pass takes ``2(P+1)*N*K`` cycles plus the
+work of its ``8(P+1)`` dumps, at most about 70,000 cycles at ``P = 1`` and
+``K*N = 16,384``. A folded capture is never longer than that, because
+``N*K*P`` is at most 16,384 (49,152 samples at ``P = 2`` and 40,960 at
+``P = 4``).
 
 The sequencer refuses a handoff job with rejection reason 15 when
 ``JOB_STEP_FCW > 2^(31 - log2 N - log2 K)``, a step above ``1/(2*N*K)``
 cycle per sample, whose half times the pass period would exceed 1/16
-cycle. The rule does not read ``TRK_PERIODS``.
+cycle. The rule does not read ``TRK_PERIODS``, and it does not change with
+``P``: the pass period stays ``N*K/4`` samples at every fold factor, so the
+same step gives the same residual per period. A folded job should use the
+smaller step of ``1/(2*P*N*K)`` for its own detection loss, and its
+residual per period is then ``P`` times smaller still. Only the number of
+periods in the pass grows with ``P``.
 
 A stop during the pass advances ``gen``, so none of the pass's writes is
 taken. The lane then either stops reading the capture or finishes the
-pass, within ``4*N*K`` cycles plus the dump work in either case, and always
+pass, within ``2(P+1)*N*K`` cycles plus the dump work in either case, and always
 raises ``ho_done`` so that the banks are released. The link stays in state
 0, and a new job for it is accepted.
 
