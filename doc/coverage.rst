@@ -221,7 +221,7 @@ catches a line number left behind by an edit of the file.
    * - ``xt_seq_control.v:522`` default
      - Default arm of the sequencer state case. Encodings 12 to 15 are
        never loaded.
-   * - ``xt_seq_excise.v:172`` default
+   * - ``xt_seq_excise.v:185`` default
      - Default arm of the excision stage's state case. Encodings 5 to 7
        are never loaded.
    * - ``xt_trk_strobe.v:137`` default
@@ -317,7 +317,7 @@ left uncovered (``build/coverage/uncovered.txt``).
    * - ``xt_seq_control.v:361``
      - Abort or memory error in ``S_EXCISE`` in the cycle in which the
        excision stage reports that it is done.
-   * - ``xt_seq_excise.v:151``
+   * - ``xt_seq_excise.v:164``
      - Stop of the excision stage before its start command is taken, in
        the cycle or two after ``cap_half``.
    * - ``xt_fold.v:207``
