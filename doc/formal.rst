@@ -145,15 +145,18 @@ time varies by a factor of a few from run to run.
      - unbounded
      - 44 s
    * - ``seq_excise``
-     - ``xt_seq_excise``, full size, every job size and ``N`` = 4
+     - ``xt_seq_excise``, full size, every job size and fold factor, and
+       ``N`` = 4
      - smtbmc yices
      - unbounded, k-induction at depth 6
-     - 4 s (alone, 2 cores)
+     - 11 s (2 cores, with ``seq_excise_cover`` beside it)
    * - ``seq_excise_cover``
-     - As ``seq_excise``, every pass, the end and a stop reached
+     - As ``seq_excise``, every pass, the end and a stop reached, the end
+       of a job at ``P = 2``, an inverse frame at ``P = 4`` and a frame of
+       channel 1 other than frame 0 before channel 2 is captured
      - smtbmc yices
      - cover, depth 64
-     - 73 s (alone)
+     - 373 s (alone, on a machine with a load average near 40)
    * - ``seq_states``
      - ``xt_seq`` with free walker, arithmetic and budget flag, jobs of
        one to three steps and bins on two links
