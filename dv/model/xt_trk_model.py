@@ -136,8 +136,13 @@ def steady_rate(pll_int, log2k, aid):
 
 
 def pass_log2(log2n, log2k):
-    """Period of a handoff pass: NK/4 samples, 16 dumps over the capture."""
+    """Period of a handoff pass: NK/4 samples, 8*(P+1) dumps over the capture (16 at P = 1)."""
     return log2n + log2k - 2
+
+
+def pass_length(log2n, log2k, log2p=0):
+    """Samples of a handoff pass: the whole capture, 2*(P+1)*N*K (4*N*K at P = 1)."""
+    return (2 * ((1 << log2p) + 1)) << (log2n + log2k)
 
 
 def handoff_context(code, log2k, chips, frac256, fcw, cap_time, settings):
@@ -715,9 +720,13 @@ class Tracker:
         dumps.append(dump)
         self.dumps.append(dump)
 
-    def handoff(self, link, code, log2n, log2k, chips, frac256, fcw, cap_time, qi, qq, stop_at=None, stop_in=None):
-        """Handoff pass over the 4*N*K capture samples (4-bit components)."""
-        count = 4 << (log2n + log2k)
+    def handoff(self, link, code, log2n, log2k, chips, frac256, fcw, cap_time, qi, qq, stop_at=None, stop_in=None,
+                log2p=0):
+        """Handoff pass over the 2*(P+1)*N*K capture samples (4-bit components) in time order from the capture
+        start, on the pass period N*K/4 whatever the fold factor P = 2^log2p."""
+        count = pass_length(log2n, log2k, log2p)
+        if len(qi) < count or len(qq) < count:
+            raise ValueError("handoff pass of %d samples from a capture of %d" % (count, min(len(qi), len(qq))))
         ctx = handoff_context(code, log2k, chips, frac256, fcw, cap_time, self.settings[link])
         ctx.gen = ((self.ctx[link].gen + 1) if self.ctx[link] is not None else 1) & GEN_MASK
         self.ctx[link] = ctx
