@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from xt_code import CodeConfig  # noqa: E402
-from xt_ingress import requantize  # noqa: E402
+from xt_ingress import capture_length, requantize  # noqa: E402
 from xt_model import Acquisition, check_job, correlate, coverage, wipe_stream  # noqa: E402
 from xt_trk_model import (HANDOFF, LOST, MASK32, OFF, PULL, RESET_FREQ_THR, RESET_LOCK_COUNT,  # noqa: E402
                           RESET_PLL_THR, TRACK, Context, Settings, Tracker, measurement, propagate)
@@ -303,7 +303,8 @@ class Scenario:
             link = payload["link"]
             before = len(tracker.versions[link])
             tracker.handoff(link, payload["code"], payload["log2n"], payload["log2k"], payload["chips"],
-                            payload["frac"], payload["fcw"], payload["cap_time"], payload["qi"], payload["qq"])
+                            payload["frac"], payload["fcw"], payload["cap_time"], payload["qi"], payload["qq"],
+                            log2p=payload.get("log2p", 0))
             # The pass runs after the search, so its writes lie between the capture end and the poll that
             # saw its end; a strobe after that poll reads them with no latency
             for version in tracker.versions[link][before:]:
@@ -535,15 +536,18 @@ class Scenario:
     # Acquisition and handoff
 
     def acquire(self, link, log2k=0, log2n=10, folds=4, nth=2, step_fcw=1 << 18, center=None, handoff=True,
-                wait_pass=True, result=0x101, extra=0, background=False, hold=0, excise=None):
-        """Queue a job for the link, stream an idle run and the slot it captures, and model the outcome."""
+                wait_pass=True, result=0x101, extra=0, background=False, hold=0, excise=None, log2p=0):
+        """Queue a job for the link, stream an idle run and the slot it captures, and model the outcome.
+
+        log2p is the job's fold factor (JOB_CTRL[26:25]); the capture holds 2*(P+1)*N*K samples.
+        """
         sig = self.signals[link]
         code = sig.code
-        n, k = 1 << log2n, 1 << log2k
-        capture = 4 * n * k
+        n, k, p = 1 << log2n, 1 << log2k, 1 << log2p
+        capture = capture_length(n, k, p)
         cap_time = self.time + IDLE
         truth = sig.phase_at(cap_time)
-        step = coverage(folds, nth, log2n)
+        step = coverage(folds, nth, log2n, log2p)
         if center is None:
             center = int(round(sig.fcw * 2 ** 32))
         center &= MASK32
@@ -551,6 +555,8 @@ class Scenario:
                "step": step, "win_start": (int(np.floor(truth)) - n // 2 - 100) % code.length, "span": step,
                "ref_time": cap_time, "center_fcw": center, "step_fcw": step_fcw & MASK32, "bins": 1,
                "excl": n // 64, "peak_thr": 0, "conf_thr": 0, "budget": 0}
+        if log2p:
+            job["log2p"] = log2p
         if excise is not None:
             # Excision with threshold factor excise; the handoff pass then reads the cleaned capture
             job["excise"] = 1
@@ -563,13 +569,15 @@ class Scenario:
         data = self.arrays()
         qi, _ = requantize(data["i8"][begin:begin + capture], REQUANT_SHIFT)
         qq, _ = requantize(data["q8"][begin:begin + capture], REQUANT_SHIFT)
-        di, dq = wipe_stream(qi, qq, center, n, k)
-        job["conf_thr"] = correlate(di, dq, code, int(np.floor(truth)), 0, n, k) // 2
+        di, dq = wipe_stream(qi, qq, center, n, k, p)
+        job["conf_thr"] = correlate(di, dq, code, int(np.floor(truth)), 0, n, k, p) // 2
+        if result == JOB_ACCEPTED and check_job(job, code) != 0:
+            raise SystemExit("model: job of link %d refused with reason %d" % (link, check_job(job, code)))
         acq = Acquisition(job, code, qi, qq, cap_time)
         if excise is not None:
             # The confirmation threshold applies to the cleaned samples
-            di, dq = wipe_stream(acq.qi, acq.qq, center, n, k)
-            job["conf_thr"] = correlate(di, dq, code, int(np.floor(truth)), 0, n, k) // 2
+            di, dq = wipe_stream(acq.qi, acq.qq, center, n, k, p)
+            job["conf_thr"] = correlate(di, dq, code, int(np.floor(truth)), 0, n, k, p) // 2
             qi, qq = acq.qi, acq.qq
         outcome = acq.run()
         if outcome.get("state") != 3:
@@ -593,7 +601,7 @@ class Scenario:
                   "(step %d)" % (link, cap_time, error * 256, outcome["bin"], residual, step_fcw))
         handoff_info = {"link": link, "code": code, "log2n": log2n, "log2k": log2k, "chips": outcome["chips"],
                         "frac": outcome["frac"], "fcw": outcome["fcw"], "cap_time": cap_time, "qi": qi, "qq": qq,
-                        "earliest": cap_time + capture}
+                        "earliest": cap_time + capture, "log2p": log2p}
         if handoff and wait_pass:
             self.finish_handoff(handoff_info)
         return handoff_info, outcome
@@ -625,7 +633,7 @@ class Scenario:
 
     def write_job(self, job):
         self.write(JOB_CTRL, job["link"] | (job["log2n"] << 4) | (job["folds"] << 8) | (job["log2k"] << 16)
-                   | (job["nth"] << 20) | (job["handoff"] << 24))
+                   | (job["nth"] << 20) | (job["handoff"] << 24) | (job.get("log2p", 0) << 25))
         for addr, key in ((0x204, "step"), (0x208, "win_start"), (0x20C, "span")):
             self.write(addr, job[key])
         self.write(0x210, job["ref_time"] & MASK32)
@@ -843,6 +851,66 @@ def test_exc_handoff(sc, args):
     final = sc.state(2)
     sc.read(trk_reg(2, TRK_STATUS), final, 7, "TRK_STATUS state of link 2")
     sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+
+
+def test_handoff_fold(sc, args):
+    log2p = int(args.get("log2p", "2"))
+    log2k = int(args.get("log2k", "0"))
+    log2n = int(args.get("log2n", "10"))
+    p, k, n = 1 << log2p, 1 << log2k, 1 << log2n
+    folds = int(args.get("folds", str(2 * p + 1)))
+    link = int(args.get("link", "3"))
+    max_slots = int(args.get("slots", "20"))
+    code = code_of(18, 5)
+    capture = capture_length(n, k, p)
+    sc.say("acquisition at P %d, K %d, N %d, F %d, Nth 2, handoff over the %d samples of the capture and live "
+           "tracking of link %d" % (p, k, n, folds, capture, link))
+    sc.write(IRQ_ENABLE, 0x1FF)
+
+    # Place the signal away from half a chip, where 8-bit samples cannot range to 1/256 chip
+    phase = float(sc.rng.integers(2000, code.length - 2000)) + float(sc.rng.uniform(0.05, 0.4))
+    sc.signals[link] = TrackSignal(code, k, code_phase=phase, fcw=0.00031, amplitude=96.0,
+                                   carrier_phase=float(sc.rng.uniform(0, 6.28)))
+    sc.commit(link)
+
+    # Detect with the Doppler step 1/(2*P*N*K) and hand off over the whole capture
+    sc.acquire(link, log2k=log2k, log2n=log2n, folds=folds, nth=2, log2p=log2p,
+               step_fcw=1 << (31 - log2n - log2k - log2p))
+    passes = [dump for dump in sc.tracker.dumps if dump["lane"] == "handoff" and dump["link"] == link]
+    samples = sum(dump["count"] for dump in passes)
+    print("model: handoff pass of %d samples in %d dumps of %d, ends in state %d" % (
+        samples, len(passes), 1 << passes[0]["log2t"], sc.tracker.state[link]))
+    if samples != capture or sc.tracker.state[link] != PULL:
+        raise SystemExit("model: the pass over the capture does not leave link %d in pull-in" % link)
+
+    # Coarse state before the first live slot
+    sc.idle(3000)
+    sc.strobe_at(sc.count - 2800, tag="coarse")
+    sc.strobe_at(sc.count - 1400, tag="coarse")
+    sc.stream()
+    sc.records(3, 20000)
+
+    # Live slots until the model has held track for six slots
+    sc.say("live slots with strobes")
+    tracked = 0
+    for r in range(max_slots):
+        settled = [link] if tracked >= 2 else []
+        sc.slot(link, 3000 + 37 * r)
+        sc.idle(GUARD + r)
+        sc.strobe_at(sc.count - 1500 - 13 * r, settle=settled, tag="mid slot")
+        sc.strobe_at(sc.count - 2, settle=settled, tag="slot end")
+        sc.model_to(sc.count)
+        tracked = tracked + 1 if sc.tracker.state[link] == TRACK else 0
+        if tracked >= 6:
+            break
+    print("model: link %d %s after %d live slots" % (link, "in track" if tracked else "not in track", r + 1))
+    if tracked < 6:
+        raise SystemExit("model: link %d not held in track within %d live slots" % (link, max_slots))
+    sc.stream()
+    sc.wait(3000)
+    sc.expect_status(link, "after the live slots", require=TRACK)
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+    sc.read(IRQ_STATUS, 1 << IRQ_DETECTED, 0x1FF, "IRQ_STATUS detected only")
 
 
 def test_ranging(sc, args):
@@ -2349,6 +2417,7 @@ def test_pullin_loss(sc, args):
 TESTS = {
     "handoff_track": test_handoff_track,
     "exc_handoff": test_exc_handoff,
+    "handoff_fold": test_handoff_fold,
     "ranging": test_ranging,
     "doppler": test_doppler,
     "handoff_live": test_handoff_live,
