@@ -70,6 +70,7 @@ module xt_top (
   wire [                     `XT_LINK_W-1:0] cap_link;
   wire [                    `XT_LOG2N_W-1:0] cap_log2n;
   wire [                    `XT_LOG2K_W-1:0] cap_log2k;
+  wire [                    `XT_LOG2P_W-1:0] cap_log2p;
   wire                                       cap_abort;
   wire                                       cap_start;
   wire [                     `XT_TIME_W-1:0] cap_time;
@@ -110,6 +111,7 @@ module xt_top (
   // Active job
   wire [                      `XT_JOB_W-1:0] job_active;
   wire [                 `XT_CODE_CFG_W-1:0] code_cfg_active;
+  wire [                    `XT_LOG2P_W-1:0] cfg_log2p;
 
   // Frame sources: wipe 0, fold 1, product 2
   wire [                                2:0] prep_valid;
@@ -195,6 +197,7 @@ module xt_top (
   wire [                               31:0] vcmd_fcw;
   wire [                    `XT_LOG2N_W-1:0] vcmd_log2n;
   wire [                    `XT_LOG2K_W-1:0] vcmd_log2k;
+  wire [                    `XT_LOG2P_W-1:0] vcmd_log2p;
   wire                                       vs_valid;
   wire                                       vs_first;
   wire                                       vs_last;
@@ -207,11 +210,9 @@ module xt_top (
   wire                       exc_valid;
   wire                       exc_ready;
   wire [                1:0] exc_pass;
-  wire [                1:0] exc_frame;
+  wire [`XT_EXC_FRAME_W-1:0] exc_frame;
   wire [                1:0] exc_phase;
   wire [    `XT_LANE_AW-1:0] exc_base0;
-  wire [    `XT_LANE_AW-1:0] exc_base1;
-  wire [    `XT_LANE_AW-1:0] exc_base2;
   wire [     `XT_DESC_W-1:0] exc_desc;
   wire [                3:0] exc_done;
   wire                       exc_flush;
@@ -271,6 +272,7 @@ module xt_top (
       .cap_link(cap_link),
       .cap_log2n(cap_log2n),
       .cap_log2k(cap_log2k),
+      .cap_log2p(cap_log2p),
       .cap_abort(cap_abort),
       .cap_start(cap_start),
       .cap_time(cap_time),
@@ -431,6 +433,7 @@ module xt_top (
       .cap_link(cap_link),
       .cap_log2n(cap_log2n),
       .cap_log2k(cap_log2k),
+      .cap_log2p(cap_log2p),
       .cap_abort(cap_abort),
       .cap_start(cap_start),
       .cap_time(cap_time),
@@ -447,6 +450,7 @@ module xt_top (
       .m_flush(flush),
       .job_active(job_active),
       .code_cfg_active(code_cfg_active),
+      .cfg_log2p(cfg_log2p),
       .s_fr_valid(eng_in_valid),
       .s_fr_last(eng_in_last),
       .s_eng_valid(eng_valid),
@@ -459,8 +463,6 @@ module xt_top (
       .m_exc_frame(exc_frame),
       .m_exc_phase(exc_phase),
       .m_exc_base0(exc_base0),
-      .m_exc_base1(exc_base1),
-      .m_exc_base2(exc_base2),
       .m_exc_desc(exc_desc),
       .s_exc_done(exc_done),
       .m_exc_flush(exc_flush),
@@ -490,6 +492,7 @@ module xt_top (
       .s_prep_valid(prep_valid[0]),
       .s_prep_ready(prep_ready[0]),
       .s_prep_desc(prep_desc[0+:`XT_DESC_W]),
+      .cfg_log2p(cfg_log2p),
       .prep_done(prep_done[0]),
       .go(go[0]),
       .flush(flush[0]),
@@ -508,6 +511,7 @@ module xt_top (
       .s_vcmd_fcw(vcmd_fcw),
       .s_vcmd_log2n(vcmd_log2n),
       .s_vcmd_log2k(vcmd_log2k),
+      .s_vcmd_log2p(vcmd_log2p),
       .m_vs_valid(vs_valid),
       .m_vs_first(vs_first),
       .m_vs_last(vs_last),
@@ -549,6 +553,7 @@ module xt_top (
       .s_prep_valid(prep_valid[2]),
       .s_prep_ready(prep_ready[2]),
       .s_prep_desc(prep_desc[2*`XT_DESC_W+:`XT_DESC_W]),
+      .cfg_log2p(cfg_log2p),
       .prep_done(prep_done[2]),
       .go(go[2]),
       .flush(flush[2]),
@@ -595,12 +600,11 @@ module xt_top (
       .s_cmd_pass(exc_pass),
       .s_cmd_log2n(job_active[`XT_JOB_LOG2N]),
       .s_cmd_log2k(job_active[`XT_JOB_LOG2K]),
+      .s_cmd_log2p(job_active[`XT_JOB_LOG2P]),
       .s_cmd_thr(job_active[`XT_JOB_EXC_THR]),
       .s_cmd_frame(exc_frame),
       .s_cmd_phase(exc_phase),
       .s_cmd_base0(exc_base0),
-      .s_cmd_base1(exc_base1),
-      .s_cmd_base2(exc_base2),
       .s_cmd_desc(exc_desc),
       .flush(exc_flush),
       .m_done(exc_done),
@@ -751,6 +755,7 @@ module xt_top (
       .m_vcmd_fcw(vcmd_fcw),
       .m_vcmd_log2n(vcmd_log2n),
       .m_vcmd_log2k(vcmd_log2k),
+      .m_vcmd_log2p(vcmd_log2p),
       .s_vs_valid(vs_valid),
       .s_vs_first(vs_first),
       .s_vs_last(vs_last),
