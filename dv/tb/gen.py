@@ -40,11 +40,21 @@ def parse_plusargs(words):
     return args
 
 
-def base_job(log2n=12, folds=8, log2k=0, nth=2):
+def fold_coverage(folds, nth, log2n, log2p=0):
+    """Coverage C(F, Nth, P) in chips: the release table at P = 1, (F - 2P)*N above it."""
+    if log2p == 0:
+        return coverage(folds, nth, log2n)
+    p = 1 << log2p
+    return (folds - 2 * p) << log2n if nth <= 2 and folds > 2 * p else 0
+
+
+def base_job(log2n=12, folds=8, log2k=0, nth=2, log2p=0):
     n = 1 << log2n
+    c = fold_coverage(folds, nth, log2n, log2p)
+    # The Doppler step of the coherent length P*N*K
     return {"link": 0, "log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "handoff": 0,
-            "step": coverage(folds, nth, log2n), "win_start": 0, "span": coverage(folds, nth, log2n),
-            "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * (1 << log2k)), "bins": 1, "excl": n // 64,
+            "log2p": log2p, "step": c, "win_start": 0, "span": c, "ref_time": 0, "center_fcw": 0,
+            "step_fcw": (1 << 32) // (2 * n * (1 << (log2k + log2p))), "bins": 1, "excl": n // 64,
             "peak_thr": 0, "conf_thr": 0, "budget": 0}
 
 
@@ -73,6 +83,13 @@ class Case:
         # Largest refined phase error against the injected phase, chips
         self.phase_tol = phase_tol
         self.conf_share = conf_share
+        # State that the specification states for the case, checked against the model (None: any)
+        self.stated_state = None
+        # Samples of the capture slot after the capture, and slots of other links after it
+        self.slot_tail = 64
+        self.later_slots = ()
+        # Abort the first activation this many cycles after its capture end, and resubmit for the next slot
+        self.abort_at = None
 
 
 def one_step_case(name, log2n, folds, nth, d, segment, seed, **kw):
@@ -282,6 +299,8 @@ def build_case(name, seed, args):
         return random_full_case(seed, args)
     if name.startswith("k2_") or name.startswith("k4_"):
         return build_poly_case(name, seed)
+    if name.startswith("fold_"):
+        return build_fold_case(name, seed, args)
     raise SystemExit("unknown case " + name)
 
 
@@ -319,6 +338,78 @@ def build_poly_case(name, seed):
     raise SystemExit("unknown case " + name)
 
 
+def fold_case(name, log2p, log2k, log2n, folds, nth, d, segment, sub, seed, **kw):
+    """Folded input at segment j, position d and sub samples past the chip edge, one step and one bin."""
+    code = kw.pop("code", CodeConfig())
+    job = base_job(log2n, folds, log2k, nth, log2p)
+    if nth == 1:
+        job["peak_thr"] = 2000
+    n, k = 1 << log2n, 1 << log2k
+    window = kw.pop("window", 20000 % code.length)
+    phase = (window + n + segment * n - d) % code.length + sub / float(k)
+    return Case(name, job, code, phase, window=window, seed=seed, **kw)
+
+
+def build_fold_case(name, seed, args):
+    """Input folding cases, named fold_ followed by the scenario."""
+    what = name[len("fold_"):]
+    log2p = int(args.get("log2p", "1"))
+    if what == "detect":
+        # N = 4,096, F = 16, Nth = 2 at the SNR of the plusargs; the same signal at every P
+        return fold_case(name, log2p, 0, 12, 16, 2, 1234, 3, 0, seed, snr_db=float(args.get("snr", "-13")),
+                         phase_tol=0.25)
+    if what == "k2":
+        return fold_case(name, log2p, 1, 10, 8, 2, 300, 1, 1, seed, snr_db=-6.0, phase_tol=0.25)
+    if what == "nkp16384":
+        # N*K*P = 16,384: N = 4,096 and K = 2 at P = 2, N = 4,096 and K = 1 at P = 4
+        log2k = 2 - log2p
+        folds = 6 if log2p == 1 else 10
+        return fold_case(name, log2p, log2k, 12, folds, 2, 1000, 1, (1 << log2k) // 2, seed, snr_db=-10.0,
+                         phase_tol=0.25)
+    if what == "k_one":
+        return fold_case(name, log2p, 0, 10, 8, 2, 1, 2, 0, seed, snr_db=-3.0)
+    if what == "k_n":
+        return fold_case(name, log2p, 0, 10, 8, 2, 0, 2, 0, seed, snr_db=-3.0)
+    if what == "relpos_zero":
+        # The smallest F with coverage at P: one step of N, true phase at segment 0 with d = 0
+        return fold_case(name, log2p, 0, 10, 2 * (1 << log2p) + 1, 2, 0, 0, 0, seed, snr_db=0.0)
+    if what == "wrap":
+        # Replica and capture both cross the end of the code
+        code = CodeConfig()
+        return fold_case(name, log2p, 0, 10, 8, 2, 77, 3, 0, seed, snr_db=-3.0, code=code,
+                         window=code.length - 3000)
+    if what == "slot_end":
+        # The slot ends while the capture is searched, and another link's slot follows during the search
+        case = fold_case(name, log2p, 0, 10, 8, 2, 300, 1, 0, seed, snr_db=-3.0)
+        case.slot_tail = 1500
+        case.later_slots = ((200, 5, 3000),)
+        return case
+    if what == "data_flip":
+        # Sign change at channel-1 sample N + d with d = N/2: no peak in channel 1 at P = 2, a detection at P = 1
+        n = 1 << 10
+        case = fold_case(name, log2p, 0, 10, 8, 2, n // 2, 1, 0, seed, snr_db=0.0, flips=(IDLE + n + n // 2,))
+        case.stated_state = 4 if log2p > 0 else 3
+        return case
+    if what == "abort_resume":
+        # Abort in the search of the first slot, then the same job again for the next slot, whose window
+        # the sequencer moves by the time elapsed since the reference time
+        case = fold_case(name, log2p, 0, 10, 8, 2, 300, 2, 0, seed, snr_db=-3.0)
+        case.job["span"] = 3 * case.job["step"]
+        case.job["bins"] = 2
+        case.phase = (case.phase + case.job["step"]) % case.code.length
+        case.abort_at = int(args.get("abort_at", "3000"))
+        case.ref_time = 150
+        return case
+    if what == "rate":
+        # Search rate at N = 4,096, F = 10, K = 1, Nth = 2, full code, noise only
+        job = base_job(12, 10, 0, 2, log2p)
+        job["span"] = 131071
+        job["bins"] = int(args.get("bins", "1"))
+        job["conf_thr"] = 0xFFFFFFFF
+        return Case(name, job, CodeConfig(), 0, signal=False, seed=seed)
+    raise SystemExit("unknown case " + name)
+
+
 def add_paths(case, beats, start, count):
     """Replace the slot samples by the sum of every path and new noise."""
     k = 1 << case.job["log2k"]
@@ -349,7 +440,8 @@ def expected_conf(case, qi, qq):
     n, k = 1 << job["log2n"], 1 << job["log2k"]
     di, dq = wipe_stream(qi, qq, 0, n, k)
     sigma = float(np.sqrt(np.mean(di.astype(float) ** 2 + dq.astype(float) ** 2) / 2.0))
-    noise = 5.0 * np.sqrt(n * k) * sigma
+    # The metric sums 2(P+1) sub-block magnitudes, four at P = 1
+    noise = 5.0 * np.sqrt(n * k) * sigma * ((1 << job.get("log2p", 0)) + 1) / 2.0
     if not case.signal:
         return int(job["conf_thr"] or 9 * noise)
     true_metric = correlate(*wipe_stream(qi, qq, int(round(case.fcw * 2 ** 32)) & 0xFFFFFFFF, n, k), case.code,
@@ -371,7 +463,10 @@ def main():
     case = build_case(args.get("case", "worked"), options.seed, args)
     job = case.job
     n, k = 1 << job["log2n"], 1 << job["log2k"]
-    capture_len = 4 * n * k
+    log2p = job.get("log2p", 0)
+    if log2p and check_job(dict(job, log2p=3), case.code) != 17:
+        raise SystemExit("the bit-exact model has no fold factor, so a case at P = %d cannot be checked" % (1 << log2p))
+    capture_len = 2 * ((1 << log2p) + 1) * n * k
     cap_time = IDLE
     # Move the window back from the capture time to the reference time
     job["ref_time"] = case.ref_time
@@ -380,22 +475,34 @@ def main():
     job["win_start"] = (case.window - (moved if e >= 0 else -moved)) % case.code.length
     sig = SignalConfig(case.code, k, case.snr_db, (case.phase - cap_time / k) % case.code.length, case.fcw,
                        case.carrier_phase, case.flips, SCALE, case.seed, case.noise)
-    segments = [Segment(IDLE, 0, False), Segment(capture_len + 64, job["link"], True, True), Segment(32, 0, False)]
+    segments = [Segment(IDLE, 0, False), Segment(capture_len + case.slot_tail, job["link"], True, True)]
+    for gap, link, length in case.later_slots:
+        segments += [Segment(gap, 0, False), Segment(length, link, True, True)]
+    starts = [IDLE]
+    if case.abort_at is not None:
+        # A second slot of the link for the resubmitted job, after the abort
+        segments.append(Segment(case.abort_at + 40 * n * k, 0, False))
+        starts.append(sum(seg.length for seg in segments))
+        segments.append(Segment(capture_len + case.slot_tail, job["link"], True, True))
+    segments.append(Segment(32, 0, False))
     beats = stream(segments, {job["link"]: sig} if case.signal else {}, 0)
     if case.paths:
-        add_paths(case, beats, IDLE, capture_len + 64)
+        add_paths(case, beats, IDLE, capture_len + case.slot_tail)
     if not case.signal:
         rng = np.random.default_rng(case.seed)
         beats["i8"][:] = np.clip(np.round(rng.standard_normal(len(beats["i8"])) * SCALE), -128, 127)
         beats["q8"][:] = np.clip(np.round(rng.standard_normal(len(beats["q8"])) * SCALE), -128, 127)
+    # The model searches the capture whose result the test checks, the last one, where the code has moved on
+    cap_time = starts[-1]
+    case.phase = (case.phase + (cap_time - IDLE) / k) % case.code.length
     qi, _ = requantize(beats["i8"][cap_time:cap_time + capture_len], REQUANT)
     qq, _ = requantize(beats["q8"][cap_time:cap_time + capture_len], REQUANT)
     if job["conf_thr"] == 0:
         job["conf_thr"] = expected_conf(case, qi, qq)
     reason = check_job(job, case.code)
-    print("case %s seed %d: N %d F %d K %d Nth %d L %d step %d span %d bins %d phase %d reason %d" % (
-        case.name, options.seed, n, job["folds"], k, job["nth"], case.code.length, job["step"], job["span"],
-        job["bins"], case.phase, reason))
+    print("case %s seed %d: N %d F %d K %d P %d Nth %d L %d step %d span %d bins %d phase %d reason %d" % (
+        case.name, options.seed, n, job["folds"], k, 1 << log2p, job["nth"], case.code.length, job["step"],
+        job["span"], job["bins"], case.phase, reason))
     print("job: ref_time %d win_start %d, taps 0x%x degree %d excl %d peak_thr %d center_fcw 0x%08x step_fcw 0x%08x conf_thr %d; "
           "signal: %.1f dB, %.6f cycles per sample, flips %s" % (
               job["ref_time"], job["win_start"], case.code.taps, case.code.degree, job["excl"], job["peak_thr"], job["center_fcw"], job["step_fcw"],
@@ -408,6 +515,9 @@ def main():
             print("model: candidate cell bin %d step %d, peaks %s" % (
                 cell["bin"], cell["step"], [(p[0], p[1], int(p[3])) for p in cell["peaks"]]))
     false_alarms = sum(1 for c in acq.cells if "verify" in c and not c["verify"]["confirmed"])
+    if case.stated_state is not None and reason == 0 and result["state"] != case.stated_state:
+        raise SystemExit("model: state %s, but the specification states %d for this case" % (
+            result["state"], case.stated_state))
     print("model: state %s after %d cells, %d false alarms, %s" % (result["state"], result["visited"], false_alarms,
                                                                    {k2: v for k2, v in result.items()}))
     length = case.code.length
@@ -424,7 +534,7 @@ def main():
               (0x100 + 16 * link + 8, case.code.init), (0x100 + 16 * link + 12, case.code.length),
               (0x010, REQUANT),
               (0x200, link | (job["log2n"] << 4) | (job["folds"] << 8) | (job["log2k"] << 16) | (job["nth"] << 20)
-               | (job["handoff"] << 24)),
+               | (job["handoff"] << 24) | (log2p << 25)),
               (0x204, job["step"]), (0x208, job["win_start"]), (0x20C, job["span"]),
               (0x210, job["ref_time"] & 0xFFFFFFFF), (0x214, job["ref_time"] >> 32),
               (0x218, job["center_fcw"]), (0x21C, job["step_fcw"]), (0x220, job["bins"]), (0x224, job["excl"]),
@@ -442,6 +552,25 @@ def main():
               "offset": result.get("offset", 0)}
     if case.phase_tol is not None:
         fields["phase_tol256"] = int(case.phase_tol * 256)
+    if case.abort_at is not None:
+        fields["abort_at"] = case.abort_at
+        fields["first_capture_end"] = starts[0] + capture_len
+    if case.name == "fold_rate":
+        # Cycles per bin of the specification. Above P = 1 the replica is kept when its S spectra of N lane
+        # words fit above the 2KP packed spectra of B lane words (14 banks of 4,096 lane words a lane).
+        # The release map keeps the four replicas of this job at P = 1.
+        kp = k << log2p
+        steps = len(acq.bases)
+        slots = (14 * 4096 - 0x2000 - 2 * kp * max(n, 4096)) // n if log2p else steps
+        kept = steps <= slots
+        fields["kept"] = int(kept)
+        fields["steps"] = steps
+        fields["bin_cycles"] = (2 * kp + (2 if kept else 3) * steps) * n
+        fields["bin_chips"] = steps * job["step"]
+        fields["capture_len"] = capture_len
+        print("specification: S %d of %d chips, %d chips covered per bin, %d replica slots, replica %s, "
+              "%d cycles per bin" % (steps, job["step"], steps * job["step"], slots,
+                                     "kept" if kept else "recomputed", fields["bin_cycles"]))
     if case.name.startswith("rate_") and (job["bins"] > 1 or job["nth"] <= 3):
         # The activation counter includes the capture of 4*N*K samples at one per cycle
         fields["cycle_limit"] = 64000 * job["bins"] + capture_len
