@@ -49,6 +49,9 @@ module xt_top_cover (
   wire [  `XT_DEG_W-1:0] degree = code_cfg_active[`XT_CODE_DEGREE];
   wire [ `XT_LINK_W-1:0] job_link = job_active[`XT_JOB_LINK];
   wire [ `XT_CODE_W-1:0] code_length = code_cfg_active[`XT_CODE_LENGTH];
+  wire [`XT_LOG2P_W-1:0] log2p = job_active[`XT_JOB_LOG2P];
+  wire                   folded = log2p != 2'd0;
+  wire [            4:0] log2nkp = {1'b0, log2n} + {3'b000, log2k} + {3'b000, log2p};
 
   c_n_1024 :
   cover property (@(posedge clk) disable iff (!rst_n) activated && log2n == 4'd10);
@@ -83,6 +86,47 @@ module xt_top_cover (
   c_degree_25 :
   cover property (@(posedge clk) disable iff (!rst_n) activated && degree == 5'd25);
 
+  // Fold factor of the input
+  c_p_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) activated && log2p == 2'd0);
+  c_p_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) activated && log2p == 2'd1);
+  c_p_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) activated && log2p == 2'd2);
+  c_p_2_k_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) activated && log2p == 2'd1 && log2k == 2'd1);
+  c_p_2_nkp_16384 :
+  cover property (@(posedge clk) disable iff (!rst_n) activated && log2p == 2'd1 && log2nkp == 5'd14);
+  c_p_4_nkp_16384 :
+  cover property (@(posedge clk) disable iff (!rst_n) activated && log2p == 2'd2 && log2nkp == 5'd14);
+  c_p_2_excise :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  activated && log2p == 2'd1 && job_active[`XT_JOB_EXCISE]);
+  c_p_4_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  activated && log2p == 2'd2 && job_active[`XT_JOB_HANDOFF]);
+
+  // X frame of the last window at P = 4
+  wire [`XT_DESC_W-1:0] wipe_desc = prep_desc[0+:`XT_DESC_W];
+
+  c_x_window_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  prep_valid[0] && prep_ready[0] && wipe_desc[`XT_DESC_KIND] == `XT_KIND_X &&
+                  wipe_desc[`XT_DESC_WINDOW] == 2'd3);
+
+  // Detection and search end of a folded job
+  wire res_of_job = res_valid && res[`XT_RES_LINK] == job_link;
+
+  c_p_2_detected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  res_of_job && log2p == 2'd1 && res[`XT_RES_STATE] == `XT_JSTATE_DETECTED);
+  c_p_4_detected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  res_of_job && log2p == 2'd2 && res[`XT_RES_STATE] == `XT_JSTATE_DETECTED);
+  c_p_2_not_found :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  res_of_job && log2p == 2'd1 && res[`XT_RES_STATE] == `XT_JSTATE_NOT_FOUND);
+
   // Replica whose segments run past the code end
   wire [`XT_DESC_W-1:0] fold_desc = prep_desc[`XT_DESC_W+:`XT_DESC_W];
   wire [`XT_LOG2N_W-1:0] fold_log2n = fold_desc[`XT_DESC_LOG2N];
@@ -92,6 +136,9 @@ module xt_top_cover (
   c_fold_code_end :
   cover property (@(posedge clk) disable iff (!rst_n)
                   prep_valid[1] && prep_ready[1] && fold_end > {2'b00, code_length});
+  c_p_2_fold_code_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  prep_valid[1] && prep_ready[1] && fold_end > {2'b00, code_length} && folded);
 
   // Verified group at relative position 0
   wire [3:0] d_zero;
@@ -102,6 +149,9 @@ module xt_top_cover (
 
   c_relpos_zero :
   cover property (@(posedge clk) disable iff (!rst_n) cand_valid && |(group_valid & d_zero));
+  c_p_2_relpos_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cand_valid && |(group_valid & d_zero) && folded);
 
   // Slot of the job's link ending while its capture is searched
   logic slot_open_reg;
@@ -125,6 +175,9 @@ module xt_top_cover (
   c_slot_end_mid_search :
   cover property (@(posedge clk) disable iff (!rst_n)
                   slot_end && ended_link == job_link && searching);
+  c_p_2_slot_end_mid_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  slot_end && ended_link == job_link && searching && folded);
 
   // Abort at each job stage
   wire busy_link = seq_state != S_IDLE && job_abort_link == job_link;
@@ -141,6 +194,9 @@ module xt_top_cover (
   c_abort_search :
   cover property (@(posedge clk) disable iff (!rst_n)
                   abort_active && seq_state >= S_PREP && seq_state <= S_DRAIN);
+  c_p_2_abort_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  abort_active && seq_state >= S_PREP && seq_state <= S_DRAIN && folded);
   c_abort_verify :
   cover property (@(posedge clk) disable iff (!rst_n) abort_active && seq_state == S_VERIFY);
 
@@ -185,6 +241,14 @@ module xt_top_cover (
   cover property (@(posedge clk) disable iff (!rst_n) refused && reason == 4'd15);
   c_reason_16 :
   cover property (@(posedge clk) disable iff (!rst_n) refused && reason == 5'd16);
+  c_reason_17 :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && reason == `XT_REASON_FOLD);
+  c_reason_18 :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && reason == `XT_REASON_FOLD_NTH);
+  c_reason_19 :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && reason == `XT_REASON_FOLD_COVER);
+  c_reason_20 :
+  cover property (@(posedge clk) disable iff (!rst_n) refused && reason == `XT_REASON_FOLD_EXCISE);
 
 endmodule
 

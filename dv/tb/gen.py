@@ -458,7 +458,7 @@ def main():
     if args.get("case", "").startswith("exc_"):
         import gen_excise
         return gen_excise.main(args["case"], options.seed, args, options.out)
-    if args.get("test", "acq") not in ("acq", "acq_reset"):
+    if args.get("test", "acq") not in ("acq", "acq_reset", "acq_rate_fold", "acq_abort_resume"):
         return 0
     case = build_case(args.get("case", "worked"), options.seed, args)
     job = case.job
@@ -548,7 +548,7 @@ def main():
               "fcw": result.get("fcw", 0), "segment": result.get("segment", 0) & 0xFF, "ns": result.get("ns", 0),
               "metric": result.get("metric", 0), "cells": result["visited"], "false_alarms": false_alarms,
               "true_chips": int(np.floor(case.phase)) % case.code.length, "signal": int(case.signal),
-              "n": n, "capture_end": cap_time + capture_len, "true_phase256": true256, "length": length,
+              "n": n, "log2p": log2p, "capture_end": cap_time + capture_len, "true_phase256": true256, "length": length,
               "offset": result.get("offset", 0)}
     if case.phase_tol is not None:
         fields["phase_tol256"] = int(case.phase_tol * 256)

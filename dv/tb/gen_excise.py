@@ -123,6 +123,20 @@ def build(name, seed, args):
         return size_case(name, 10, 0, 6, half, seed)
     if name.startswith("exc_slow_"):
         return slow_case(name, seed, args)
+    if name == "exc_fold_carrier_p2":
+        # Folded input at P = 2, N = 1,024: five frames of 2N a phase, a carrier halfway between bins
+        case = gen.fold_case(name, 1, 0, 10, 8, 2, 300, 1, 0, seed, snr_db=-3.0, phase_tol=0.25)
+        return ExcCase(case, half)
+    if name == "exc_fold_resume_p2":
+        # P = 2 without excision, one bin and three steps, a budget of one cell an activation: the job parks
+        # and resumes on later slots, whose windows move with the time since the reference time
+        case = gen.fold_case(name, 1, 0, 10, 8, 2, 300, 1, 0, seed, snr_db=-3.0)
+        job = case.job
+        job["span"] = 3 * job["step"]
+        case.phase = (case.phase + 2 * job["step"]) % case.code.length
+        case.ref_time = 100
+        n = 1 << job["log2n"]
+        return ExcCase(case, (), on=0, budget=6 * n + 600, slots=4)
     if name.startswith("exc_handoff"):
         case = size_case(name, 10, 0, 6, half, seed)
         case.case.job["handoff"] = 1
@@ -227,7 +241,10 @@ def main(name, seed, args, out):
     job["budget"] = exc.budget
     log2n = max(job["log2n"], 10)
     n, k = 1 << log2n, 1 << job["log2k"]
-    capture_len = 4 * n * k
+    log2p = job.get("log2p", 0)
+    if log2p and check_job(dict(job, log2p=3), case.code) != 17:
+        raise SystemExit("the bit-exact model has no fold factor, so a case at P = %d cannot be checked" % (1 << log2p))
+    capture_len = 2 * ((1 << log2p) + 1) * n * k
 
     # Slots: the first may be cut short, later ones follow after a gap that covers an activation
     segments = [Segment(gen.IDLE, 0, False)]
@@ -324,7 +341,7 @@ def main(name, seed, args, out):
               (0x100 + 16 * link + 8, case.code.init), (0x100 + 16 * link + 12, case.code.length),
               (0x010, gen.REQUANT),
               (0x200, link | (job["log2n"] << 4) | (job["folds"] << 8) | (job["log2k"] << 16) | (job["nth"] << 20)
-               | (job["handoff"] << 24)),
+               | (job["handoff"] << 24) | (log2p << 25)),
               (0x204, job["step"]), (0x208, job["win_start"]), (0x20C, job["span"]),
               (0x210, job["ref_time"] & 0xFFFFFFFF), (0x214, job["ref_time"] >> 32),
               (0x218, job["center_fcw"]), (0x21C, job["step_fcw"]), (0x220, job["bins"]), (0x224, job["excl"]),
@@ -357,9 +374,11 @@ def main(name, seed, args, out):
         words = cleaned["words"]
         with open(os.path.join(out, "capture.hex"), "w") as handle:
             count = 0
+            # Lane l holds the blocks b = l, l + 2, ... of 0 to P of each channel, N*K/4 words each
             for c in range(2):
                 for lane in range(2):
-                    for address in range(c * 0x1000, c * 0x1000 + n * k // 4):
+                    count_blocks = len(range(lane, (1 << log2p) + 1, 2))
+                    for address in range(c * 0x1000, c * 0x1000 + count_blocks * n * k // 4):
                         handle.write("%x %04x %08x\n" % (lane, address, int(words[lane, address]) & 0xFFFFFFFF))
                         count += 1
         fields["exc_words"] = count

@@ -332,6 +332,7 @@ xt_env env;
     int log2k;
     int nth;
     bit handoff;
+    int log2p;
     int step;
     int win_start;
     int win_span;
@@ -353,6 +354,7 @@ xt_env env;
     j.log2k = 0;
     j.nth = 2;
     j.handoff = 0;
+    j.log2p = 0;
     j.step = 32768;
     j.win_start = 0;
     j.win_span = 131071;
@@ -370,7 +372,8 @@ xt_env env;
   task automatic write_job(job_t j);
     env.write(REG_JOB_CTRL,
               (j.link & 7) | ((j.log2n & 15) << 4) | ((j.f & 63) << 8) |
-              ((j.log2k & 3) << 16) | ((j.nth & 7) << 20) | (j.handoff << 24));
+              ((j.log2k & 3) << 16) | ((j.nth & 7) << 20) | (j.handoff << 24) |
+              ((j.log2p & 3) << 25));
     env.write(REG_JOB_STEP, j.step);
     env.write(REG_JOB_WIN_START, j.win_start);
     env.write(REG_JOB_WIN_SPAN, j.win_span);
@@ -508,6 +511,124 @@ xt_env env;
       env.read(REG_IRQ_STATUS, irq_status);
       env.sb.check(irq_status[3], "reason 16 sets interrupt 3");
       $display("reason 16 variant %0d: JOB_RESULT 0x%0h", variant, result);
+    end
+
+    // Reasons 17 to 20 and 7 with the input folded, each next to a job at its limit that is accepted
+    for (int reason = 17; reason <= 21; reason++) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        int code = reason == 21 ? 7 : reason;
+        bit [31:0] excise = 32'h0;
+        j = legal_job(variant + 1);
+        j.step = 1024;
+        j.log2n = 10;
+        j.f = 20;
+        case (reason)
+          // log2 P of 3, K*P of 8, N*K*P of 32,768
+          17:
+          case (variant)
+            0: j.log2p = 3;
+            1: begin
+              j.log2k = 1;
+              j.log2p = 2;
+            end
+            default: begin
+              j.log2n = 13;
+              j.log2p = 2;
+              j.step  = 8192;
+            end
+          endcase
+          // Nth of 3 and 4 with P of 2 and 4, and Nth of 3 at P = 4 with K = 1
+          18: begin
+            j.nth = variant == 1 ? 4 : 3;
+            j.log2p = variant == 0 ? 1 : 2;
+          end
+          // F of 2P and less
+          19: begin
+            j.f = variant == 0 ? 4 : (variant == 1 ? 8 : 5);
+            j.log2p = variant == 0 ? 1 : 2;
+          end
+          // Excision where 2P+1 frames of one phase miss the 24 banks outside the capture
+          20: begin
+            excise = 32'h1 | (32'h60 << 8);
+            j.f = 10;
+            case (variant)
+              0: begin
+                j.log2n = 13;
+                j.log2p = 1;
+                j.step  = 8192;
+              end
+              1: begin
+                j.log2n = 12;
+                j.log2p = 2;
+                j.step  = 4096;
+              end
+              default: begin
+                j.log2n = 13;
+                j.log2p = 1;
+                j.f = 6;
+                j.step = 16384;
+              end
+            endcase
+          end
+          // Step one chip past C(F, Nth, P) = (F - 2P)*N, inside the coverage at P = 1
+          default: begin
+            j.f = 10;
+            j.log2n = variant == 2 ? 11 : 12;
+            j.log2k = variant == 2 ? 1 : 0;
+            j.log2p = variant == 1 ? 2 : 1;
+            j.step = ((10 - 2 * (1 << j.log2p)) << j.log2n) + 1;
+          end
+        endcase
+        write_job(j);
+        env.write(REG_JOB_EXCISE, excise);
+        env.write(REG_IRQ_STATUS, 32'hFF);
+        submit(result);
+        env.sb.check_eq(result, 32'h102 | ((code & 15) << 4) | ((code >> 4) << 9), $sformatf(
+                        "JOB_RESULT for reason %0d at P %0d variant %0d", code, 1 << j.log2p, variant));
+        env.read(REG_IRQ_STATUS, irq_status);
+        env.sb.check(irq_status[3], "rejection of a folded job sets interrupt 3");
+        $display("reason %0d at P %0d variant %0d: JOB_RESULT 0x%0h", code, 1 << j.log2p, variant,
+                 result);
+      end
+
+      // The nearest legal job at the same P is accepted
+      j = legal_job(6);
+      j.log2n = 10;
+      j.f = 20;
+      j.step = 1024;
+      case (reason)
+        17: begin
+          j.log2n = 12;
+          j.log2k = 0;
+          j.log2p = 2;
+        end
+        18: begin
+          j.nth = 2;
+          j.log2p = 2;
+        end
+        19: begin
+          j.f = 9;
+          j.log2p = 2;
+        end
+        20: begin
+          j.log2n = 12;
+          j.log2p = 1;
+          j.f = 10;
+        end
+        default: begin
+          j.f = 10;
+          j.log2n = 12;
+          j.log2p = 2;
+          j.step = 2 << 12;
+        end
+      endcase
+      write_job(j);
+      env.write(REG_JOB_EXCISE, reason == 20 ? (32'h1 | (32'h60 << 8)) : 32'h0);
+      submit(result);
+      env.sb.check_eq(result, 32'h101, $sformatf(
+                      "JOB_RESULT of the legal folded job next to reason %0d, P %0d",
+                      reason == 21 ? 7 : reason, 1 << j.log2p));
+      abort_link(j.link);
     end
     env.write(REG_JOB_EXCISE, 32'h0);
     env.write(REG_IRQ_STATUS, 32'hFF);
@@ -803,6 +924,140 @@ xt_env env;
     test_acq();
   endtask
 
+
+  // Wait for the next record and return RES_CYCLES of the link
+  task automatic wait_record(int count, int link, output bit [31:0] cycles);
+    longint waited = 0;
+    while (env.records.records.size() < count && waited < max_cycles) begin
+      @(posedge clk);
+      waited++;
+      if (waited % 100000 == 0) $display("waiting for record %0d, cycle %0d", count, waited);
+    end
+    env.read(REG_RES_BASE + 12'(link * 32) + 28, cycles);
+  endtask
+
+  // Queue the stimulus of the case again, behind what is still queued
+  task automatic queue_stream();
+    int fd;
+    bit [15:0] tdata;
+    bit [3:0] tuser;
+    bit tlast;
+    fd = $fopen({cases, "/stream.hex"}, "r");
+    if (fd == 0) begin
+      env.sb.check(0, {"cannot open ", cases, "/stream.hex"});
+      return;
+    end
+    while ($fscanf(fd, "%h %h %h", tdata, tuser, tlast) == 3) begin
+      beat_t beat;
+      beat.tdata = tdata;
+      beat.tuser = tuser;
+      beat.tlast = tlast;
+      env.samples.beats.push_back(beat);
+    end
+    $fclose(fd);
+  endtask
+
+  // Search rate of a folded job: a job of one bin and one of more bins on the same stimulus, whose
+  // difference is the steady cycles per bin, against the specification's (2KP + 2S)*N or (2KP + 3S)*N
+  task automatic test_acq_rate_fold();
+    longint expected[string];
+    bit [31:0] result, first, more;
+    int more_bins;
+    longint steady, limit;
+    if (!$value$plusargs("more_bins=%d", more_bins)) more_bins = 2;
+    read_expected({cases, "/expected.txt"}, expected);
+    if (!expected.exists("bin_cycles")) begin
+      env.sb.check(0, "case files give the cycles per bin of the specification");
+      return;
+    end
+    env.sb.check_eq(expected["reason"], 0, "rate job legal in the model");
+    load_case(expected);
+    env.write(REG_IRQ_ENABLE, 32'h47);
+    submit(result);
+    env.sb.check_eq(result, 32'h101, "JOB_RESULT of the one-bin job");
+    env.samples.gap_percent = 0;
+    start_stream();
+    wait_record(1, expected["link"], first);
+    env.sb.check(env.records.records.size() == 1, "record of the one-bin job");
+    if (env.records.records.size() != 1) return;
+    env.sb.check_eq(env.records.records[0][0][50:48], expected["state"], "one-bin job state");
+    wait_stream_idle();
+
+    // Same job with more bins on the same stimulus
+    env.write(REG_JOB_BINS, more_bins);
+    submit(result);
+    env.sb.check_eq(result, 32'h101, "JOB_RESULT of the longer job");
+    queue_stream();
+    start_stream();
+    wait_record(2, expected["link"], more);
+    env.sb.check(env.records.records.size() == 2, "record of the longer job");
+    if (env.records.records.size() != 2) return;
+    env.sb.check_eq(env.records.records[1][0][50:48], expected["state"], "longer job state");
+
+    steady = (longint'(more) - longint'(first)) / (more_bins - 1);
+    limit = expected["bin_cycles"] + expected["bin_cycles"] / 50;
+    $display("search rate at P %0d: one-bin job %0d cycles (%0d after the capture of %0d samples)",
+             1 << expected["log2p"], first, longint'(first) - expected["capture_len"],
+             expected["capture_len"]);
+    $display("search rate at P %0d: %0d-bin job %0d cycles, steady %0d cycles per bin", 1 << expected["log2p"],
+             more_bins, more, steady);
+    $display("search rate at P %0d: specification %0d cycles per bin (S %0d, replica %s), %0d chips covered per bin, %0.3f chips per cycle",
+             1 << expected["log2p"], expected["bin_cycles"], expected["steps"],
+             expected["kept"] ? "kept" : "recomputed", expected["bin_chips"],
+             real'(expected["bin_chips"]) / real'(steady));
+    env.sb.check(steady >= expected["bin_cycles"] && steady <= limit, $sformatf(
+                 "steady bin of %0d cycles within 2 %% above the specification's %0d", steady,
+                 expected["bin_cycles"]));
+    if (expected["log2p"] == 0) begin
+      env.sb.check(steady <= 64000, "steady bin within the 64,000-cycle target at P = 1");
+      env.sb.check(longint'(first) - expected["capture_len"] <= 64000,
+                   "one-bin job within the 64,000-cycle target at P = 1 after the capture");
+    end
+    env.read(REG_BANK_ERROR, result);
+    env.sb.check_eq(result, 0, "BANK_ERROR zero after the rate jobs");
+  endtask
+
+  // Abort in the search of the first slot, then the same job again for the next slot, against the model
+  task automatic test_acq_abort_resume();
+    longint expected[string];
+    bit [31:0] result, data;
+    read_expected({cases, "/expected.txt"}, expected);
+    if (!expected.exists("abort_at")) begin
+      env.sb.check(0, "case files give the abort time");
+      return;
+    end
+    load_case(expected);
+    env.write(REG_IRQ_ENABLE, 32'h47);
+    submit(result);
+    env.sb.check_eq(result, 32'h101, "JOB_RESULT of the job to be aborted");
+    env.samples.gap_percent = 0;
+    start_stream();
+    while (env.sample_mon.accepted < expected["first_capture_end"]) @(posedge clk);
+    env.wait_cycles(int'(expected["abort_at"]));
+    env.read(REG_RES_BASE + 12'(expected["link"] * 32), data);
+    env.sb.check_eq(data[2:0], 2, "link active in the search before the abort");
+    env.sb.check(env.records.records.size() == 0, "no record before the abort");
+    $display("abort %0d cycles after the first capture end", expected["abort_at"]);
+    env.write(REG_JOB_CMD, 32'h2 | ((expected["link"] & 7) << 4));
+    wait_record(1, expected["link"], data);
+    env.sb.check(env.records.records.size() == 1, "record of the aborted job");
+    if (env.records.records.size() != 1) return;
+    env.sb.check_eq(env.records.records[0][0][50:48], 5, "record state aborted");
+    env.read(REG_BANK_ERROR, data);
+    env.sb.check_eq(data, 0, "BANK_ERROR zero after the abort");
+    env.sb.check(env.sample_mon.accepted < expected["cap_time"], $sformatf(
+                 "abort ended at sample %0d, before the next slot at %0d", env.sample_mon.accepted,
+                 expected["cap_time"]));
+    env.records.records.delete();
+    env.write(REG_IRQ_STATUS, 32'hFF);
+
+    // The same registers again; the window moves by the time since the reference time
+    load_job();
+    submit(result);
+    env.sb.check_eq(result, 32'h101, "JOB_RESULT of the resubmitted job");
+    check_acq(expected);
+  endtask
+
   `include "xt_tb_excise.svh"
 
   initial begin
@@ -832,6 +1087,8 @@ xt_env env;
       "meas_backpressure": test_meas_backpressure(30);
       "acq": test_acq();
       "acq_reset": test_acq_reset();
+      "acq_rate_fold": test_acq_rate_fold();
+      "acq_abort_resume": test_acq_abort_resume();
       "exc": test_exc();
       "exc_interrupt": test_exc_interrupt();
       "exc_capture_interrupt": test_exc_capture_interrupt();

@@ -535,22 +535,26 @@ class Scenario:
     # Acquisition and handoff
 
     def acquire(self, link, log2k=0, log2n=10, folds=4, nth=2, step_fcw=1 << 18, center=None, handoff=True,
-                wait_pass=True, result=0x101, extra=0, background=False, hold=0, excise=None):
+                wait_pass=True, result=0x101, extra=0, background=False, hold=0, excise=None, log2p=0):
         """Queue a job for the link, stream an idle run and the slot it captures, and model the outcome."""
         sig = self.signals[link]
         code = sig.code
         n, k = 1 << log2n, 1 << log2k
-        capture = 4 * n * k
+        capture = 2 * ((1 << log2p) + 1) * n * k
         cap_time = self.time + IDLE
         truth = sig.phase_at(cap_time)
-        step = coverage(folds, nth, log2n)
+        # Coverage C(F, Nth, P): the release table at P = 1, (F - 2P)*N above it
+        step = coverage(folds, nth, log2n) if log2p == 0 else (folds - (2 << log2p)) << log2n
         if center is None:
             center = int(round(sig.fcw * 2 ** 32))
         center &= MASK32
         job = {"link": link, "log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "handoff": int(handoff),
                "step": step, "win_start": (int(np.floor(truth)) - n // 2 - 100) % code.length, "span": step,
                "ref_time": cap_time, "center_fcw": center, "step_fcw": step_fcw & MASK32, "bins": 1,
-               "excl": n // 64, "peak_thr": 0, "conf_thr": 0, "budget": 0}
+               "excl": n // 64, "peak_thr": 0, "conf_thr": 0, "budget": 0, "log2p": log2p}
+        if log2p and check_job(dict(job, log2p=3), code) != 17:
+            raise SystemExit("the bit-exact model has no fold factor, so a job at P = %d cannot be checked" % (
+                1 << log2p))
         if excise is not None:
             # Excision with threshold factor excise; the handoff pass then reads the cleaned capture
             job["excise"] = 1
@@ -625,7 +629,7 @@ class Scenario:
 
     def write_job(self, job):
         self.write(JOB_CTRL, job["link"] | (job["log2n"] << 4) | (job["folds"] << 8) | (job["log2k"] << 16)
-                   | (job["nth"] << 20) | (job["handoff"] << 24))
+                   | (job["nth"] << 20) | (job["handoff"] << 24) | (job.get("log2p", 0) << 25))
         for addr, key in ((0x204, "step"), (0x208, "win_start"), (0x20C, "span")):
             self.write(addr, job[key])
         self.write(0x210, job["ref_time"] & MASK32)
@@ -842,6 +846,33 @@ def test_exc_handoff(sc, args):
     sc.wait(3000)
     final = sc.state(2)
     sc.read(trk_reg(2, TRK_STATUS), final, 7, "TRK_STATUS state of link 2")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+
+
+def test_fold_handoff_track(sc, args):
+    log2p = int(args.get("log2p", "2"))
+    sc.say("acquisition at P = %d, handoff from the folded capture and live tracking of link 2" % (1 << log2p))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[2] = TrackSignal(code_of(17), 1, code_phase=41234.4, fcw=0.00021, amplitude=64.0, carrier_phase=0.4)
+    sc.commit(2)
+    sc.acquire(2, folds=10, log2p=log2p)
+    sc.idle(3000)
+    sc.strobe_at(sc.count - 2800, tag="coarse")
+    sc.strobe_at(sc.count - 1400, tag="coarse")
+    sc.stream()
+    sc.records(3, 20000)
+    sc.say("live slots with strobes")
+    for r in range(24):
+        sc.slot(2, 3000 + 37 * r)
+        sc.idle(GUARD + r)
+        sc.strobe_at(sc.count - 1500 - 13 * r, tag="mid slot")
+    sc.stream()
+    sc.wait(3000)
+    final = sc.state(2)
+    if final != 3:
+        raise SystemExit("model: link 2 ends in state %d, not in track, after a handoff at P = %d" % (
+            final, 1 << log2p))
+    sc.read(trk_reg(2, TRK_STATUS), 3, 7, "TRK_STATUS of link 2 in track")
     sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
 
 
@@ -2349,6 +2380,7 @@ def test_pullin_loss(sc, args):
 TESTS = {
     "handoff_track": test_handoff_track,
     "exc_handoff": test_exc_handoff,
+    "fold_handoff_track": test_fold_handoff_track,
     "ranging": test_ranging,
     "doppler": test_doppler,
     "handoff_live": test_handoff_live,
