@@ -267,22 +267,41 @@ def sweep_case(seed):
     taps = sum(1 << (t - 1) for t in CODES[degree])
     length = int(rng.integers(1 << (degree - 1), 1 << degree))
     code = CodeConfig(taps, degree, int(rng.integers(1, 1 << degree)), length)
-    step = xm.coverage(folds, nth, log2n)
-    job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "step": step,
+    # Fold factor from its own generator, so the draws above stay those of P = 1: any legal P with K*P up
+    # to 4 and N*K*P up to 16,384, Nth of 3 and 4 becoming 1 and 2 and F raised above 2P where P is above 1
+    fold_rng = np.random.default_rng(seed + 1000000)
+    log2p = int(fold_rng.choice([p for p in range(3) if log2k + p <= 2 and log2n + log2k + p <= 14]))
+    p = 1 << log2p
+    if log2p:
+        nth = nth - 2 if nth > 2 else nth
+        folds = max(folds, 2 * p + 1 + int(fold_rng.integers(0, 4)))
+        if (1 << (degree - 1)) <= 2 * folds * n:
+            degree = int(fold_rng.choice([d for d in CODES if (1 << (d - 1)) > 2 * folds * n]))
+            taps = sum(1 << (t - 1) for t in CODES[degree])
+            length = int(fold_rng.integers(1 << (degree - 1), 1 << degree))
+            code = CodeConfig(taps, degree, int(fold_rng.integers(1, 1 << degree)), length)
+        step = (folds - 2 * p) * n
+    else:
+        step = xm.coverage(folds, nth, log2n)
+    # The Doppler step of the coherent length P*N*K
+    job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "step": step, "log2p": log2p,
            "span": min(length, step * int(rng.integers(1, 3))), "win_start": int(rng.integers(0, length)),
-           "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * k), "bins": int(rng.integers(1, 4)),
+           "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * k * p), "bins": int(rng.integers(1, 4)),
            "excl": n // 64, "peak_thr": 2000 if nth == 1 else 0, "conf_thr": 0}
+    if log2p and xm.check_job(dict(job, log2p=3, handoff=0), code) != 17:
+        raise SystemExit("the bit-exact model has no fold factor, so the sweep cannot draw P = %d" % p)
     bins = xm.bin_order(job["bins"])
     signal_bin = int(rng.choice(bins))
     fcw = signal_bin * job["step_fcw"] / 2.0 ** 32
     offset = int(rng.integers(0, job["span"]))
     true_phase = (job["win_start"] + offset) % length + float(rng.uniform(0, 1))
     sig = SignalConfig(code, k, -5.0, true_phase, fcw, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed)
-    x, i8, q8 = generate(sig, 4 * n * k)
+    x, i8, q8 = generate(sig, 2 * (p + 1) * n * k)
     qi, _ = requantize(i8, REQUANT)
     qq, _ = requantize(q8, REQUANT)
     di, dq = xm.wipe_stream(qi, qq, 0, n, k)
-    job["conf_thr"] = int(5 * noise_metric(di, dq, n, k))
+    # The metric sums 2(P+1) sub-block magnitudes, four at P = 1
+    job["conf_thr"] = int(5 * noise_metric(di, dq, n, k) * (p + 1) / 2)
     result = xm.Acquisition(job, code, qi, qq).run()
     measured = None
     ok = False
@@ -290,11 +309,11 @@ def sweep_case(seed):
         measured = result["chips"] + result["frac"] / 256.0
         error = ((measured - true_phase + length / 2) % length) - length / 2
         ok = abs(error) <= 1.0 and ((result["bin"] ^ 0x80) - 0x80) == signal_bin
-    summary = "seed %d N %d K %d F %d Nth %d L %d bins %d signal bin %d phase %.2f -> state %s phase %s bin %s" % (
-        seed, n, k, folds, nth, length, job["bins"], signal_bin, true_phase, result["state"],
+    summary = "seed %d N %d K %d P %d F %d Nth %d L %d bins %d signal bin %d phase %.2f -> state %s phase %s bin %s" % (
+        seed, n, k, p, folds, nth, length, job["bins"], signal_bin, true_phase, result["state"],
         "%.2f" % measured if measured is not None else "-",
         ((result["bin"] ^ 0x80) - 0x80) if "bin" in result else "-")
-    return ok, summary, k, n
+    return ok, summary, k, n, p
 
 
 def run_sweep(options):
@@ -305,10 +324,11 @@ def run_sweep(options):
     misses = []
     by_k = {}
     by_kn = {}
+    by_p = {}
     with multiprocessing.Pool(options.processes) as pool:
-        for count, (ok, summary, k, n) in enumerate(pool.imap_unordered(sweep_case, seeds), 1):
+        for count, (ok, summary, k, n, p) in enumerate(pool.imap_unordered(sweep_case, seeds), 1):
             good += ok
-            for table, key in ((by_k, k), (by_kn, (k, n))):
+            for table, key in ((by_k, k), (by_kn, (k, n)), (by_p, p)):
                 table.setdefault(key, [0, 0])
                 table[key][0] += ok
                 table[key][1] += 1
@@ -323,6 +343,9 @@ def run_sweep(options):
         sizes = ", ".join("N %d: %d of %d" % (n, by_kn[(k, n)][0], by_kn[(k, n)][1])
                           for kk, n in sorted(by_kn) if kk == k)
         print("K %d: %d of %d correct (%.1f %%); %s" % (k, hits, total, 100.0 * hits / total, sizes))
+    for p in sorted(by_p):
+        hits, total = by_p[p]
+        print("P %d: %d of %d correct (%.1f %%)" % (p, hits, total, 100.0 * hits / total))
     share = good / len(seeds)
     print("correct phase and bin in %d of %d cases (%.1f %%), target 95 %%: %s" % (
         good, len(seeds), 100 * share, "met" if share >= 0.95 else "MISSED"))
