@@ -322,6 +322,84 @@ of ``gen.py``.
        the first bin.
      - passes
 
+Input folding tests
+~~~~~~~~~~~~~~~~~~~
+
+The tests of a folded job (``JOB_CTRL[26:25]``, fold factor P) run in
+``dv/tb`` and compare the record and the result registers with the
+bit-exact model as the acquisition tests above do. The generator refuses a
+case at P above 1 when the model has no fold factor, so such a test fails
+instead of passing on P = 1 results. Unless the table says otherwise, the
+jobs are one step and one bin at N = 1,024, K = 1, F = 8 and Nth = 2, and
+the Doppler step is ``2^32/(2*P*N*K)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top_fold_detect_p2_m13db_{1,2}``, ``top_fold_detect_p4_m16db_{3,4}``
+     - N = 4,096, K = 1, F = 16, Nth = 2, true phase at segment 3 and
+       position 1,234, at -13 dB per sample with P = 2 and -16 dB with
+       P = 4. Code phase, bin, segment, metric and state against the model
+   * - ``top_fold_detect_p1_m13db_{1,2}``, ``top_fold_detect_p1_m16db_{3,4}``
+     - The same seeds and signal at P = 1, for comparison (the model
+       detects at -13 dB and misses both seeds at -16 dB)
+   * - ``top_fold_k2_p2``
+     - K = 2 with P = 2, half a chip past the chip edge
+   * - ``top_fold_nkp16384_p2``, ``top_fold_nkp16384_p4``
+     - ``N*K*P`` of 16,384: N = 4,096 with K = 2 and P = 2 (F = 6), and
+       N = 4,096 with K = 1 and P = 4 (F = 10), at -10 dB
+   * - ``top_fold_k_one_p2``, ``top_fold_k_n_p2``, ``top_fold_k_one_p4``
+     - Peak position k = 1 and k = N at P = 2, and k = 1 at P = 4
+   * - ``top_fold_relpos_zero_p2``, ``top_fold_relpos_zero_p4``
+     - The smallest F with coverage (``2P + 1``), true phase at segment 0
+       with d = 0
+   * - ``top_fold_wrap_p2``
+     - Replica and capture across the end of the code
+   * - ``top_fold_slot_end_p2``
+     - The slot of the job's link ends 1,500 samples after the capture,
+       while the capture is searched, and a slot of another link follows
+   * - ``top_fold_data_flip_p2``, ``top_fold_data_flip_p1``
+     - A data sign change at channel-1 sample ``N + d`` with d = N/2 at
+       0 dB. At P = 2 the stated outcome is a miss (channel 1 has no peak
+       and the two peaks of channel 2 count once), at P = 1 a detection.
+       The generator fails if the model disagrees with the stated outcome
+   * - ``top_fold_abort_resume_p2``
+     - An abort 3,000 cycles into the search of the first slot (record
+       state 5, no bank error), then the same registers submitted again.
+       The next slot is captured with the window moved by the time since
+       ``JOB_REF_TIME``, and the detection in step 2 must equal the model's
+   * - ``top_fold_resume_p2``
+     - A budget of one cell an activation at P = 2 (three steps), so the
+       job parks and resumes on later slots with the window moved by the
+       elapsed time, and detects in the third activation
+   * - ``top_exc_fold_carrier_p2``
+     - Excision at P = 2 (five frames a phase) with a carrier halfway
+       between bins 20 dB above the noise. The cleaned capture is compared
+       word for word
+   * - ``trk_fold_handoff_track_p4``
+     - In ``dv/trk``: acquisition at P = 4 (N = 1,024, F = 10), the
+       handoff pass over the whole capture of ``10*N*K`` samples, then 24
+       live slots. The link must be in track (state 3) at the end, as in
+       the tracker model, with every record against the model
+   * - ``top_job_reject``
+     - Also reasons 17 to 20 at P above 1, three jobs each, and reason 7
+       with a step one chip past ``C(F, Nth, P)`` that P = 1 would accept.
+       Next to each reason a job at its limit is accepted (P = 4 with
+       ``N*K*P`` of 16,384, Nth = 2 at P = 4, F = 9 at P = 4, excision at
+       P = 2 with N = 4,096, a step of exactly ``C(F, Nth, P)``)
+   * - ``top_fold_rate_p1``, ``top_fold_rate_p2``, ``top_fold_rate_p4``
+     - Search rate at N = 4,096, F = 10, K = 1, Nth = 2, full code, noise
+       only. A one-bin job and a two-bin job run on the same stimulus, and
+       their difference is the steady bin. It must lie between the
+       specification's ``(2KP + 2S)*N`` (replica kept) or ``(2KP + 3S)*N``
+       (not kept) and 2 % above it: 40,960 cycles at P = 1 (S = 4),
+       65,536 at P = 2 (S = 6, kept) and 229,376 at P = 4 (S = 16, not
+       kept). The test prints the chips covered per bin (S times
+       ``C(F, Nth, P)``). At P = 1 the steady bin and the one-bin job after
+       its capture must also stay within 64,000 cycles
+
 Measured figures
 ----------------
 
@@ -454,6 +532,12 @@ capture's and not the excision's, which misses the target (README known
 issues). On noise alone, excision at 0x60 costs 0.04 dB in the bit-exact
 model.
 
+The parameter sweep draws a fold factor P for each job from a generator
+of its own, among those that K and N allow, so the other draws of a job
+are those of P = 1. Above P = 1 it takes Nth of 3 and 4 as 1 and 2 and
+raises F above ``2P``. It prints every miss and the share correct by P.
+The figures below were measured before P was drawn.
+
 The parameter sweep of 200 random jobs at -5 dB draws every N that K
 allows and gives the correct phase and bin in 194 cases (97.0 %, target
 95 %): 51 of 56 at K = 1 (91.1 %), 70 of 71 at K = 2 (98.6 %) and 73 of 73
@@ -516,7 +600,12 @@ Register accesses are covered by region, direction, strobe and response.
 The acquisition cases cover Nth 1 to 4, F from 3 to 12, N of 1,024 and
 4,096, peak positions 0, 1 and near ``N``, a fold across the code end,
 data transitions, window ends, false alarm, noise only, a reset during a
-search and rejection of every reason. Code coverage comes from the runner's ``--coverage`` option.
+search and rejection of every reason. For input folding they cover each
+fold factor at activation, P = 2 with K = 2, ``N*K*P`` of 16,384 at P = 2
+and 4, excision at P = 2, a handoff at P = 4, the X frame of window 3, a
+detection at P = 2 and 4, a search at P = 2 that ends not found, and at
+P above 1 a fold across the code end, a group at relative position 0, a
+slot end during the search, an abort in the search and reasons 17 to 20. Code coverage comes from the runner's ``--coverage`` option.
 
 Job queue tests
 ---------------
