@@ -406,6 +406,9 @@ def build_fold_case(name, seed, args):
         job["span"] = 131071
         job["bins"] = int(args.get("bins", "1"))
         job["conf_thr"] = 0xFFFFFFFF
+        # No peak passes the largest threshold, so no noise cell costs a verification in the count. Noise
+        # alone makes candidates often at P above 1, and each adds a verification to its bin.
+        job["peak_thr"] = 0xFFFF
         return Case(name, job, CodeConfig(), 0, signal=False, seed=seed)
     raise SystemExit("unknown case " + name)
 

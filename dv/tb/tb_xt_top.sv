@@ -587,6 +587,8 @@ xt_env env;
                         "JOB_RESULT for reason %0d at P %0d variant %0d", code, 1 << j.log2p, variant));
         env.read(REG_IRQ_STATUS, irq_status);
         env.sb.check(irq_status[3], "rejection of a folded job sets interrupt 3");
+        // Free the link of a job taken by mistake, so the next variant is judged alone
+        if (result == 32'h101) abort_link(j.link);
         $display("reason %0d at P %0d variant %0d: JOB_RESULT 0x%0h", code, 1 << j.log2p, variant,
                  result);
       end
@@ -964,6 +966,7 @@ xt_env env;
     bit [31:0] result, first, more;
     int more_bins;
     longint steady, limit;
+    string replica;
     if (!$value$plusargs("more_bins=%d", more_bins)) more_bins = 2;
     read_expected({cases, "/expected.txt"}, expected);
     if (!expected.exists("bin_cycles")) begin
@@ -1001,9 +1004,11 @@ xt_env env;
              expected["capture_len"]);
     $display("search rate at P %0d: %0d-bin job %0d cycles, steady %0d cycles per bin", 1 << expected["log2p"],
              more_bins, more, steady);
-    $display("search rate at P %0d: specification %0d cycles per bin (S %0d, replica %s), %0d chips covered per bin, %0.3f chips per cycle",
-             1 << expected["log2p"], expected["bin_cycles"], expected["steps"],
-             expected["kept"] ? "kept" : "recomputed", expected["bin_chips"],
+    replica = expected["kept"] != 0 ? "kept" : "recomputed";
+    $display("search rate at P %0d: specification %0d cycles per bin (S %0d, replica %s)",
+             1 << expected["log2p"], expected["bin_cycles"], expected["steps"], replica);
+    $display("search rate at P %0d: %0d chips covered per bin, %0.3f chips per cycle",
+             1 << expected["log2p"], expected["bin_chips"],
              real'(expected["bin_chips"]) / real'(steady));
     env.sb.check(steady >= expected["bin_cycles"] && steady <= limit, $sformatf(
                  "steady bin of %0d cycles within 2 %% above the specification's %0d", steady,
