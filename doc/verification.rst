@@ -371,7 +371,7 @@ the Doppler step is ``2^32/(2*P*N*K)``.
    * - ``top_fold_relpos_zero_p2``, ``top_fold_relpos_zero_p4``
      - The smallest F with coverage (``2P + 1``), true phase at segment 0
        with d = 0
-   * - ``top_fold_wrap_p2``
+   * - ``top_fold_code_end_p2``
      - Replica and capture across the end of the code
    * - ``top_fold_slot_end_p2``
      - The slot of the job's link ends 1,500 samples after the capture,

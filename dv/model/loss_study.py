@@ -280,16 +280,12 @@ def sweep_case(seed):
             taps = sum(1 << (t - 1) for t in CODES[degree])
             length = int(fold_rng.integers(1 << (degree - 1), 1 << degree))
             code = CodeConfig(taps, degree, int(fold_rng.integers(1, 1 << degree)), length)
-        step = (folds - 2 * p) * n
-    else:
-        step = xm.coverage(folds, nth, log2n)
+    step = xm.coverage(folds, nth, log2n, log2p)
     # The Doppler step of the coherent length P*N*K
     job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "step": step, "log2p": log2p,
            "span": min(length, step * int(rng.integers(1, 3))), "win_start": int(rng.integers(0, length)),
            "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * k * p), "bins": int(rng.integers(1, 4)),
            "excl": n // 64, "peak_thr": 2000 if nth == 1 else 0, "conf_thr": 0}
-    if log2p and xm.check_job(dict(job, log2p=3, handoff=0), code) != 17:
-        raise SystemExit("the bit-exact model has no fold factor, so the sweep cannot draw P = %d" % p)
     bins = xm.bin_order(job["bins"])
     signal_bin = int(rng.choice(bins))
     fcw = signal_bin * job["step_fcw"] / 2.0 ** 32

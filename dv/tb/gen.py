@@ -41,17 +41,9 @@ def parse_plusargs(words):
     return args
 
 
-def fold_coverage(folds, nth, log2n, log2p=0):
-    """Coverage C(F, Nth, P) in chips: the release table at P = 1, (F - 2P)*N above it."""
-    if log2p == 0:
-        return coverage(folds, nth, log2n)
-    p = 1 << log2p
-    return (folds - 2 * p) << log2n if nth <= 2 and folds > 2 * p else 0
-
-
 def base_job(log2n=12, folds=8, log2k=0, nth=2, log2p=0):
     n = 1 << log2n
-    c = fold_coverage(folds, nth, log2n, log2p)
+    c = coverage(folds, nth, log2n, log2p)
     # The Doppler step of the coherent length P*N*K
     return {"link": 0, "log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "handoff": 0,
             "log2p": log2p, "step": c, "win_start": 0, "span": c, "ref_time": 0, "center_fcw": 0,
@@ -373,13 +365,13 @@ def build_fold_case(name, seed, args):
         return fold_case(name, log2p, log2k, 12, folds, 2, 1000, 1, (1 << log2k) // 2, seed, snr_db=-10.0,
                          phase_tol=0.25)
     if what == "k_one":
-        return fold_case(name, log2p, 0, 10, 8, 2, 1, 2, 0, seed, snr_db=-3.0)
+        return fold_case(name, log2p, 0, 10, 4 + 2 * (1 << log2p), 2, 1, 2, 0, seed, snr_db=-3.0)
     if what == "k_n":
-        return fold_case(name, log2p, 0, 10, 8, 2, 0, 2, 0, seed, snr_db=-3.0)
+        return fold_case(name, log2p, 0, 10, 4 + 2 * (1 << log2p), 2, 0, 2, 0, seed, snr_db=-3.0)
     if what == "relpos_zero":
         # The smallest F with coverage at P: one step of N, true phase at segment 0 with d = 0
         return fold_case(name, log2p, 0, 10, 2 * (1 << log2p) + 1, 2, 0, 0, 0, seed, snr_db=0.0)
-    if what == "wrap":
+    if what == "code_end":
         # Replica and capture both cross the end of the code
         code = CodeConfig()
         return fold_case(name, log2p, 0, 10, 8, 2, 77, 3, 0, seed, snr_db=-3.0, code=code,
@@ -393,7 +385,8 @@ def build_fold_case(name, seed, args):
     if what == "data_flip":
         # Sign change at channel-1 sample N + d with d = N/2: no peak in channel 1 at P = 2, a detection at P = 1
         n = 1 << 10
-        case = fold_case(name, log2p, 0, 10, 8, 2, n // 2, 1, 0, seed, snr_db=0.0, flips=(IDLE + n + n // 2,))
+        case = fold_case(name, log2p, 0, 10, 8, 2, n // 2, 1, 0, seed, snr_db=0.0,
+                         flips=(fold_flip(10, 0, log2p, 0, n + n // 2),))
         case.stated_state = 4 if log2p > 0 else 3
         return case
     if what == "abort_resume":
@@ -473,8 +466,6 @@ def main():
     job = case.job
     n, k = 1 << job["log2n"], 1 << job["log2k"]
     log2p = job.get("log2p", 0)
-    if log2p and check_job(dict(job, log2p=3), case.code) != 17:
-        raise SystemExit("the bit-exact model has no fold factor, so a case at P = %d cannot be checked" % (1 << log2p))
     capture_len = 2 * ((1 << log2p) + 1) * n * k
     cap_time = IDLE
     # Move the window back from the capture time to the reference time
@@ -573,21 +564,13 @@ def main():
         fields["abort_at"] = case.abort_at
         fields["first_capture_end"] = starts[0] + capture_len
     if case.name == "fold_rate":
-        # Cycles per bin of the specification. Above P = 1 the replica is kept when its S spectra of N lane
-        # words fit above the 2KP packed spectra of B lane words (14 banks of 4,096 lane words a lane).
-        # The release map keeps the four replicas of this job at P = 1.
-        kp = k << log2p
-        steps = len(acq.bases)
-        slots = (14 * 4096 - 0x2000 - 2 * kp * max(n, 4096)) // n if log2p else steps
-        kept = steps <= slots
-        fields["kept"] = int(kept)
-        fields["steps"] = steps
-        fields["bin_cycles"] = (2 * kp + (2 if kept else 3) * steps) * n
-        fields["bin_chips"] = steps * job["step"]
+        # Steps, replica slots and cycles per bin of the model's schedule, (2KP + 2S)*N kept, (2KP + 3S)*N not
+        rate = search_rate(job, case.code)
+        fields["kept"] = int(rate["kept"])
+        fields["steps"] = rate["steps"]
+        fields["bin_cycles"] = rate["cycles"]
+        fields["bin_chips"] = rate["chips"]
         fields["capture_len"] = capture_len
-        print("specification: S %d of %d chips, %d chips covered per bin, %d replica slots, replica %s, "
-              "%d cycles per bin" % (steps, job["step"], steps * job["step"], slots,
-                                     "kept" if kept else "recomputed", fields["bin_cycles"]))
     if case.name.startswith("rate_") and (job["bins"] > 1 or job["nth"] <= 3):
         # The activation counter includes the capture of 4*N*K samples at one per cycle
         fields["cycle_limit"] = 64000 * job["bins"] + capture_len

@@ -242,8 +242,6 @@ def main(name, seed, args, out):
     log2n = max(job["log2n"], 10)
     n, k = 1 << log2n, 1 << job["log2k"]
     log2p = job.get("log2p", 0)
-    if log2p and check_job(dict(job, log2p=3), case.code) != 17:
-        raise SystemExit("the bit-exact model has no fold factor, so a case at P = %d cannot be checked" % (1 << log2p))
     capture_len = 2 * ((1 << log2p) + 1) * n * k
 
     # Slots: the first may be cut short, later ones follow after a gap that covers an activation

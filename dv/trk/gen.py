@@ -543,8 +543,7 @@ class Scenario:
         capture = 2 * ((1 << log2p) + 1) * n * k
         cap_time = self.time + IDLE
         truth = sig.phase_at(cap_time)
-        # Coverage C(F, Nth, P): the release table at P = 1, (F - 2P)*N above it
-        step = coverage(folds, nth, log2n) if log2p == 0 else (folds - (2 << log2p)) << log2n
+        step = coverage(folds, nth, log2n, log2p)
         if center is None:
             center = int(round(sig.fcw * 2 ** 32))
         center &= MASK32
@@ -552,9 +551,6 @@ class Scenario:
                "step": step, "win_start": (int(np.floor(truth)) - n // 2 - 100) % code.length, "span": step,
                "ref_time": cap_time, "center_fcw": center, "step_fcw": step_fcw & MASK32, "bins": 1,
                "excl": n // 64, "peak_thr": 0, "conf_thr": 0, "budget": 0, "log2p": log2p}
-        if log2p and check_job(dict(job, log2p=3), code) != 17:
-            raise SystemExit("the bit-exact model has no fold factor, so a job at P = %d cannot be checked" % (
-                1 << log2p))
         if excise is not None:
             # Excision with threshold factor excise; the handoff pass then reads the cleaned capture
             job["excise"] = 1
