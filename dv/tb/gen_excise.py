@@ -222,7 +222,7 @@ def scale_to_boundary(exc, beats, start, capture_len, n, k):
         sq = np.clip(np.round(q8 * factor), -128, 127)
         qi, _ = requantize(si[:capture_len], gen.REQUANT)
         qq, _ = requantize(sq[:capture_len], gen.REQUANT)
-        frames = excise(qi, qq, n, k, exc.thr)["frames"]
+        frames = excise(qi, qq, n, k, exc.thr, p=1 << exc.case.job.get("log2p", 0))["frames"]
         scales = sorted({frame["g"] for frame in frames.values()})
         if len(scales) > 1:
             print("level scaled by %.2f: frame scales %s" % (factor, [frames[t]["g"] for t in sorted(frames)]))
@@ -287,7 +287,7 @@ def main(name, seed, args, out):
     qq, _ = requantize(beats["q8"][first:first + capture_len], gen.REQUANT)
     if job["conf_thr"] == 0:
         if exc.on and job["exc_thr"] >= 0x40:
-            cleaned = excise(qi, qq, n, k, job["exc_thr"])
+            cleaned = excise(qi, qq, n, k, job["exc_thr"], p=1 << log2p)
             job["conf_thr"] = gen.expected_conf(case, cleaned["qi"], cleaned["qq"])
         else:
             job["conf_thr"] = gen.expected_conf(case, qi, qq)
