@@ -393,12 +393,13 @@ the Doppler step is ``2^32/(2*P*N*K)``.
    * - ``top_exc_fold_carrier_p2``
      - Excision at P = 2 (five frames a phase) with a carrier halfway
        between bins 20 dB above the noise. The cleaned capture is compared
-       word for word
+       word for word (a listed known failure)
    * - ``trk_fold_handoff_track_p4``
      - In ``dv/trk``: acquisition at P = 4 (N = 1,024, F = 10), the
        handoff pass over the whole capture of ``10*N*K`` samples, then 24
        live slots. The link must be in track (state 3) at the end, as in
-       the tracker model, with every record against the model
+       the tracker model, with every record against the model (a listed
+       known failure)
    * - ``top_job_reject``
      - Also reasons 17 to 20 at P above 1, three jobs each, and reason 7
        with a step one chip past ``C(F, Nth, P)`` that P = 1 would accept.
@@ -552,7 +553,11 @@ The parameter sweep draws a fold factor P for each job from a generator
 of its own, among those that K and N allow, so the other draws of a job
 are those of P = 1. Above P = 1 it takes Nth of 3 and 4 as 1 and 2 and
 raises F above ``2P``. It prints every miss and the share correct by P.
-The figures below were measured before P was drawn.
+The figures below were measured before P was drawn. With P drawn, 196 of
+the 200 cases are correct (98.0 %): 136 of 139 at P = 1, 46 of 46 at
+P = 2 and 14 of 15 at P = 4. The miss at P = 4 (seed 200, N = 4,096,
+F = 12, Nth = 1) gives the right phase in the neighbouring bin, whose
+Doppler step at P = 4 is a quarter of that at P = 1.
 
 The parameter sweep of 200 random jobs at -5 dB draws every N that K
 allows and gives the correct phase and bin in 194 cases (97.0 %, target
