@@ -484,6 +484,41 @@ the xt_excise page (58,204 at Nth = 2 and 66,524 at Nth = 4).
      - 57,442
      - 63,821
 
+With the input folded, the same job (F = 10, Nth = 2, the largest peak
+threshold so that no noise cell is verified) gives the figures below in
+both simulators (``top_fold_rate_p1``, ``top_fold_rate_p2``,
+``top_fold_rate_p4``). The one-bin job is counted after its capture of
+``2(P+1)*N`` samples, and the steady bin is the difference between a
+two-bin and a one-bin job. The P = 1 figures are those of the release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - S
+     - Replica
+     - One-bin job
+     - Steady bin
+     - Specification
+   * - 1
+     - 4
+     - kept
+     - 45,641
+     - 41,045
+     - 40,960
+   * - 2
+     - 6
+     - kept
+     - 70,217
+     - 65,622
+     - 65,536
+   * - 4
+     - 16
+     - recomputed
+     - 233,827
+     - 229,474
+     - 229,376
+
 The implementation loss study (1,000 trials per point, -19 to -13 dB in
 0.5 dB steps, whole-chip delays) gives Pd = 0.9 at -15.55 dB for the
 bit-exact model and -15.66 dB for the floating-point model, a loss of
