@@ -393,13 +393,14 @@ the Doppler step is ``2^32/(2*P*N*K)``.
    * - ``top_exc_fold_carrier_p2``
      - Excision at P = 2 (five frames a phase) with a carrier halfway
        between bins 20 dB above the noise. The cleaned capture is compared
-       word for word (a listed known failure)
+       word for word
    * - ``trk_fold_handoff_track_p4``
      - In ``dv/trk``: acquisition at P = 4 (N = 1,024, F = 10), the
        handoff pass over the whole capture of ``10*N*K`` samples, then 24
        live slots. The link must be in track (state 3) at the end, as in
        the tracker model, with every record against the model (a listed
-       known failure)
+       known failure, because the tracker model's pass reads ``4*N*K``
+       samples at every P)
    * - ``top_job_reject``
      - Also reasons 17 to 20 at P above 1, three jobs each, and reason 7
        with a step one chip past ``C(F, Nth, P)`` that P = 1 would accept.
