@@ -913,6 +913,33 @@ def test_handoff_fold(sc, args):
     sc.read(IRQ_STATUS, 1 << IRQ_DETECTED, 0x1FF, "IRQ_STATUS detected only")
 
 
+def test_fold_handoff_track(sc, args):
+    log2p = int(args.get("log2p", "2"))
+    sc.say("acquisition at P = %d, handoff from the folded capture and live tracking of link 2" % (1 << log2p))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[2] = TrackSignal(code_of(17), 1, code_phase=41234.4, fcw=0.00021, amplitude=64.0, carrier_phase=0.4)
+    sc.commit(2)
+    sc.acquire(2, folds=10, log2p=log2p)
+    sc.idle(3000)
+    sc.strobe_at(sc.count - 2800, tag="coarse")
+    sc.strobe_at(sc.count - 1400, tag="coarse")
+    sc.stream()
+    sc.records(3, 20000)
+    sc.say("live slots with strobes")
+    for r in range(24):
+        sc.slot(2, 3000 + 37 * r)
+        sc.idle(GUARD + r)
+        sc.strobe_at(sc.count - 1500 - 13 * r, tag="mid slot")
+    sc.stream()
+    sc.wait(3000)
+    final = sc.state(2)
+    if final != 3:
+        raise SystemExit("model: link 2 ends in state %d, not in track, after a handoff at P = %d" % (
+            final, 1 << log2p))
+    sc.read(trk_reg(2, TRK_STATUS), 3, 7, "TRK_STATUS of link 2 in track")
+    sc.read(TRK_DROPS, 0, MASK32, "TRK_DROPS")
+
+
 def test_ranging(sc, args):
     log2k = int(args.get("log2k", "0"))
     amplitude = float(args.get("amplitude", "64"))
@@ -2418,6 +2445,7 @@ TESTS = {
     "handoff_track": test_handoff_track,
     "exc_handoff": test_exc_handoff,
     "handoff_fold": test_handoff_fold,
+    "fold_handoff_track": test_fold_handoff_track,
     "ranging": test_ranging,
     "doppler": test_doppler,
     "handoff_live": test_handoff_live,
