@@ -9,7 +9,8 @@ tracking plan, after the first tracker build, added T6 to T12. Reviews of
 the carrier loop for the slot schedule and of interference excision added
 T13 to T16 and E1 to E5, and the review of the slot-rate carrier loop
 T17 to T21. A code review of that loop added T22 (a false lock seen in a
-top-level tracking test), T23 and T24. Each row gives the failing case,
+top-level tracking test), T23 and T24. The review of input folding added
+F1 to F4. Each row gives the failing case,
 its severity, the fix now in the design, and the test or run that covers
 it. A row whose test does not exist yet says so.
 
@@ -543,3 +544,58 @@ performance only.
      - ``top_exc_boundary_k2`` and ``top_exc_boundary_k4`` (frames on both
        sides of a scale step, refinement within 1/4 chip, shift checked),
        ``top_exc_scale_low`` and ``top_exc_scale_high`` (shift 0 and 15).
+   * - F1
+     - A folded job with the Doppler step of P = 1 (N = 4,096, K = 1,
+       P = 2): the fused peak adds 8,192 consecutive samples, the worst
+       residual of 1/16,384 cycle per sample turns half a cycle over them,
+       and the bin edge costs 3.9 dB instead of 0.9 dB, so folding gains
+       nothing at the edge.
+     - medium
+     - The coherent length is ``P*N*K``, so the specification asks for a
+       Doppler step of at most ``1/(2*P*N*K)`` (P times as many bins) and
+       gives the loss against the step and the Doppler rate.
+     - ``make loss`` (``fold_study.py loss``) at P = 1, 2 and 4 with the
+       residual at the bin edge and the bin centre, bit-exact against
+       floating point, and ``fold_study.py doppler`` (step of P = 1 at
+       P = 2: no better than P = 1), both in ``doc/folding.rst``.
+   * - F2
+     - Overlapping windows correlate a channel's two peaks N apart. With
+       noise only (N = 4,096) a channel's peaks fall exactly N apart in a
+       few percent of frames at P = 2 and 4, and at Nth = 2, P = 4, F = 10
+       several noise cells per bin become candidates.
+     - medium
+     - At P above 1 a channel's two peaks N apart count as one member, so
+       agreement at offset N counts only across channels. Only Nth of 1
+       and 2 is accepted (reason 18). The false-alarm rate per cell for each
+       Nth and P is given in ``doc/folding.rst``.
+     - ``fold_study.py falsealarm`` (bit-exact, noise only, checks the
+       page's table), ``verify_p2_decide_groups`` and ``verify_p4_decide_groups``,
+       ``top_job_reject`` (reasons 17 to 20 and 7 at P above 1).
+   * - F3
+     - The cost per step changes with P. N = 4,096, F = 10, K = 1, P = 4:
+       coverage 2N gives S = 16 and the replica cannot be kept, so a bin
+       takes 229,376 cycles. At P = 2 with the phase-strided spectra map
+       only 4 replica slots are left for S = 6, 90,112 cycles instead of
+       65,536.
+     - low
+     - At P above 1 the spectra are packed from bank 2 at a stride of
+       ``max(N, 4096)`` words, so the replica is kept wherever S fits
+       (8 slots at P = 2, N = 4,096). P = 1 keeps its map. A bin takes
+       ``(2*K*P + 2*S)*N`` cycles with the replica kept and
+       ``(2*K*P + 3*S)*N`` without.
+     - ``top_fold_rate_p1``, ``top_fold_rate_p2`` and ``top_fold_rate_p4``
+       (cycles and chips per bin printed and checked against the formula),
+       ``seq_rate_p2`` and ``seq_rate_p4``, the ``seq_banks`` proof over the
+       packed map.
+   * - F4
+     - A data transition cancels a channel's fold. P = 2, N = 4,096,
+       d = N/2, sign change at channel-1 sample N + d: the fused peak at d
+       is N - N = 0 and the one at d + N is 2(2d - N) = 0, so channel 1
+       shows nothing and the cell is missed.
+     - medium
+     - Folding at P above 1 is specified for spans of ``2*(P+1)*N*K``
+       samples without a data transition (a pilot, or data removed before
+       the block), and the documents state it as a limit.
+     - ``top_fold_data_flip_p2`` (the stated outcome, not found) and
+       ``top_fold_data_flip_p1`` (still detected), ``fold_study.py
+       transition``.
