@@ -49,6 +49,17 @@ def candidates(unit, pattern="*.v"):
     return rows
 
 
+def changed_lines(revision, path):
+    """Line numbers of path that differ from revision, from the hunks of git diff."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
+    lines = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
+        first = int(start)
+        lines.update(range(first, first + (1 if length == "" else int(length))))
+    return lines
+
+
 def shuf(lines, count, seed):
     source = ROOT / "dv" / "mutants" / "seed.txt"
     result = subprocess.run(["shuf", "-n", str(count), "--random-source=" + str(source)],
@@ -63,9 +74,13 @@ def main():
     parser.add_argument("--files", default="*.v", help="file pattern within the unit's folder")
     parser.add_argument("--control", type=int, required=True)
     parser.add_argument("--data", type=int, required=True)
+    parser.add_argument("--changed-since", help="draw only from lines changed since this revision")
     args = parser.parse_args()
 
     rows = candidates(args.unit, args.files)
+    if args.changed_since:
+        changed = {path: changed_lines(args.changed_since, path) for path in {r[0] for r in rows}}
+        rows = [r for r in rows if r[1] in changed[r[0]]]
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
     next_id = max([int(line.split("\t")[0][1:]) + 1 for line in existing[1:]] or [0])
