@@ -402,9 +402,13 @@ the Doppler step is ``2^32/(2*P*N*K)``.
      - In ``dv/trk``: acquisition at P = 4 (N = 1,024, F = 10), the
        handoff pass over the whole capture of ``10*N*K`` samples, then 24
        live slots. The link must be in track (state 3) at the end, as in
-       the tracker model, with every record against the model (a listed
-       known failure, because the tracker model's pass reads ``4*N*K``
-       samples at every P)
+       the tracker model, with every record against the model
+   * - ``trk_handoff_fold_p4``, ``trk_handoff_fold_p2_k2``
+     - In ``dv/trk``: acquisition of a clean signal at P = 4 (K = 1,
+       F = 9) and at P = 2 with K = 2 (F = 6), the handoff pass over the
+       whole capture with its ``8*(P+1)`` dumps, and live slots until the
+       model has held track for six. Every record against the model, and
+       the last eight settled records within 1/256 chip of the signal
    * - ``top_job_reject``
      - Also reasons 17 to 20 at P above 1, three jobs each, and reason 7
        with a step one chip past ``C(F, Nth, P)`` that P = 1 would accept.
