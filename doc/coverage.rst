@@ -234,12 +234,9 @@ Results
 -------
 
 The figures below are from the coverage stage of one ``.ci/run`` of this
-version from a clean clone, over the Verilator data of its 394 test runs,
+version from a clean clone, over the Verilator data of its 478 test runs,
 one of them the listed known failure ``trk_ranging_k1``, whose data is
-merged too. The stage
-first failed on an exclusion left at the old line of the sequencer's
-default arm. The figures are those of the report run again on the same
-data with the exclusion moved to that arm's line.
+merged too.
 
 .. list-table::
    :header-rows: 1
@@ -257,8 +254,8 @@ data with the exclusion moved to that arm's line.
      - 96/96 (100.0 %)
      - 92/92 (100.0 %)
    * - excise
-     - 594/594 (100.0 %)
-     - 164/164 (100.0 %)
+     - 608/608 (100.0 %)
+     - 180/180 (100.0 %)
    * - fft
      - 57/57 (100.0 %)
      - 106/106 (100.0 %)
@@ -270,7 +267,7 @@ data with the exclusion moved to that arm's line.
      - 0/0
    * - ingress
      - 37/37 (100.0 %)
-     - 60/60 (100.0 %)
+     - 68/68 (100.0 %)
    * - mem
      - 27/27 (100.0 %)
      - 8/8 (100.0 %)
@@ -278,23 +275,23 @@ data with the exclusion moved to that arm's line.
      - 22/22 (100.0 %)
      - 90/90 (100.0 %)
    * - seq
-     - 169/172 (98.3 %)
-     - 336/339 (99.1 %)
+     - 184/187 (98.4 %)
+     - 348/351 (99.1 %)
    * - trk
-     - 405/406 (99.8 %)
-     - 631/632 (99.8 %)
+     - 408/409 (99.8 %)
+     - 629/630 (99.8 %)
    * - verify
-     - 149/150 (99.3 %)
-     - 229/230 (99.6 %)
+     - 151/152 (99.3 %)
+     - 231/232 (99.6 %)
    * - wipe
-     - 47/47 (100.0 %)
-     - 98/98 (100.0 %)
+     - 58/58 (100.0 %)
+     - 102/102 (100.0 %)
    * - xmul
      - 50/50 (100.0 %)
-     - 82/82 (100.0 %)
+     - 86/86 (100.0 %)
    * - total
-     - 1,705/1,710 (99.7 %)
-     - 2,017/2,023 (99.7 %)
+     - 1,750/1,755 (99.7 %)
+     - 2,061/2,067 (99.7 %)
 
 No file is below 90 % on its own.
 
@@ -323,15 +320,15 @@ left uncovered (``build/coverage/uncovered.txt``).
    * - ``xt_fold.v:207``
      - Flush in the same cycle as a segment start request is accepted.
    * - ``xt_trk_loop.v:439`` cond_else
-     - A pass dump left out. The pass runs ``4NK`` samples on periods of
-       ``NK/4``, so every one of its 16 dumps is full.
+     - A pass dump left out. The pass runs ``2(P+1)NK`` samples on periods
+       of ``NK/4``, so every one of its ``8(P+1)`` dumps is full.
    * - ``xt_trk_prop.v:131``
      - Default arm of a phase state case whose unused encodings are never
        loaded. It is a candidate for an exclusion.
    * - ``xt_verify_corr.v:235`` cond_then
      - Saturation of the sub-block magnitude sum, which needs a sum past the
        accumulator width.
-   * - ``xt_verify_decide.v:204``
+   * - ``xt_verify_decide.v:207``
      - Comparison of a group key with a zero mantissa. A cell where a
        candidate position has zero power reaches it.
 
