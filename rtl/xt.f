@@ -1,6 +1,8 @@
 +incdir+rtl/include
 rtl/common/xt_ram_sp.v
 rtl/common/xt_beat_count.v
+rtl/trk/xt_trk_multiply.v
+rtl/common/xt_cdc_rate.v
 rtl/ingress/xt_ingress_quant.v
 rtl/ingress/xt_ingress_capture.v
 rtl/ingress/xt_ingress.v
@@ -55,7 +57,6 @@ rtl/trk/xt_trk_lane.v
 rtl/trk/xt_trk_cordic.v
 rtl/trk/xt_trk_divide.v
 rtl/trk/xt_trk_code_error.v
-rtl/trk/xt_trk_multiply.v
 rtl/trk/xt_trk_log2.v
 rtl/trk/xt_trk_lock.v
 rtl/trk/xt_trk_loop_queue.v

@@ -19,7 +19,7 @@
 #define XT_TRK_CMD                 0x034u
 #define XT_TRK_TRACKED             0x038u
 
-#define XT_ID_VALUE                0x58540104u
+#define XT_ID_VALUE                0x58540105u
 #define XT_ID_BLOCK_SHIFT          16
 #define XT_ID_BLOCK_MASK           0xFFFF0000u
 #define XT_ID_MAJOR_SHIFT          8
@@ -104,6 +104,8 @@
 #define XT_JOB_CTRL_HANDOFF_MASK   0x01000000u
 #define XT_JOB_CTRL_LOG2P_SHIFT    25
 #define XT_JOB_CTRL_LOG2P_MASK     0x06000000u
+#define XT_JOB_CTRL_CDC_SHIFT      27
+#define XT_JOB_CTRL_CDC_MASK       0x08000000u
 
 #define XT_JOB_STEP_MASK           0x01FFFFFFu
 #define XT_JOB_WIN_START_MASK      0x01FFFFFFu
@@ -163,6 +165,7 @@
 #define XT_REASON_FOLD_NTH         18u
 #define XT_REASON_FOLD_COVER       19u
 #define XT_REASON_FOLD_EXCISE      20u
+#define XT_REASON_CDC_LIMIT        21u
 
 /* Largest JOB_STEP_FCW of a handoff job, 2^(31 - log2 N - log2 K) */
 #define XT_HANDOFF_STEP_MAX(log2n, log2k) (0x80000000u >> ((unsigned)(log2n) + (unsigned)(log2k)))
@@ -186,6 +189,10 @@
 #define XT_RES_STATE_SEGMENT_MASK  0x00FF0000u
 #define XT_RES_STATE_REASON_SHIFT  28
 #define XT_RES_STATE_REASON_MASK   0xF0000000u
+#define XT_RES_STATE_REASON4_SHIFT 27
+#define XT_RES_STATE_REASON4_MASK  0x08000000u
+#define XT_RES_STATE_REASON(v) ((((v) & XT_RES_STATE_REASON_MASK) >> XT_RES_STATE_REASON_SHIFT) | \
+                                (((v) & XT_RES_STATE_REASON4_MASK) >> (XT_RES_STATE_REASON4_SHIFT - 4)))
 #define XT_RES_CHIPS_MASK          0x01FFFFFFu
 #define XT_RES_FRAC_MASK           0x000000FFu
 #define XT_RES_BIN_MASK            0x000000FFu

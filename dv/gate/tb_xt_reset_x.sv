@@ -162,7 +162,7 @@ module tb_xt_reset_x;
     // Write, read back and read a constant
     reg_write(REG_IRQ_ENABLE, 32'h0000_01FF);
     reg_read_check(REG_IRQ_ENABLE, 32'h0000_01FF);
-    reg_read_check(REG_ID, 32'h5854_0104);
+    reg_read_check(REG_ID, 32'h5854_0105);
     reg_read_check(REG_IRQ_STATUS, 32'h0000_0000);
 
     // Count idle beats and strobe with no tracked link

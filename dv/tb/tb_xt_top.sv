@@ -309,7 +309,7 @@ xt_env env;
           vif.sample_tvalid <= 1'b0;
         end
       join
-      env.sb.check_eq(data, 32'h5854_0104, "ID read in the first cycle after reset");
+      env.sb.check_eq(data, 32'h5854_0105, "ID read in the first cycle after reset");
       env.sb.check(resp == RESP_OKAY, "ID read response");
       vif.rst_n <= 1'b0;
       env.wait_cycles(3);

@@ -107,7 +107,7 @@ package xt_tb_pkg;
     endfunction
 
     function new();
-      add(REG_ID, "ID", ACC_RO, 32'hFFFF_FFFF, 32'h5854_0104);
+      add(REG_ID, "ID", ACC_RO, 32'hFFFF_FFFF, 32'h5854_0105);
       add(REG_STATUS, "STATUS", ACC_RO, 32'h0000_01FF, 0, 1);
       add(REG_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 32'h0000_01FF, 0, 1);
       add(REG_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 32'h0000_01FF, 0);
@@ -140,7 +140,7 @@ package xt_tb_pkg;
         add(base + 8, $sformatf("CODE_INIT%0d", link), ACC_RW, 32'h01FF_FFFF, 32'h0001_FFFF);
         add(base + 12, $sformatf("CODE_LENGTH%0d", link), ACC_RW, 32'h01FF_FFFF, 131071);
       end
-      add(REG_JOB_CTRL, "JOB_CTRL", ACC_RW, 32'h0773_3FF7, 0);
+      add(REG_JOB_CTRL, "JOB_CTRL", ACC_RW, 32'h0F73_3FF7, 0);
       add(REG_JOB_STEP, "JOB_STEP", ACC_RW, 32'h01FF_FFFF, 0);
       add(REG_JOB_WIN_START, "JOB_WIN_START", ACC_RW, 32'h01FF_FFFF, 0);
       add(REG_JOB_WIN_SPAN, "JOB_WIN_SPAN", ACC_RW, 32'h01FF_FFFF, 0);

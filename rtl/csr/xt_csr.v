@@ -70,7 +70,7 @@ module xt_csr (
   localparam PORTS = 6;
   localparam SHADOWS = 13;
   localparam RESULT_W = 10;
-  localparam RES_REASON_W = 4;
+  localparam RES_REASON_W = 5;
   localparam EXCISE_W = 1 + `XT_EXC_SHIFT_W + `XT_EXC_COUNT_W;
   localparam SHADOW_SLOTS = 16;
   localparam REC_RECORDS = 8;
@@ -112,7 +112,7 @@ module xt_csr (
   localparam JOB_EXCISE = 15;
 
   // Register values
-  localparam [DATA_W-1:0] ID_VALUE = 32'h5854_0104;
+  localparam [DATA_W-1:0] ID_VALUE = 32'h5854_0105;
   localparam [CODE_W-1:0] TAPS_RESET = 25'h001_0004;
   localparam [DEG_W-1:0] DEGREE_RESET = 5'd17;
   localparam [CODE_W-1:0] INIT_RESET = 25'h001_FFFF;
@@ -475,7 +475,10 @@ module xt_csr (
   assign job[`XT_JOB_EXCISE] = shadow_reg[JOB_EXCISE][0];
   assign job[`XT_JOB_EXC_THR] = shadow_reg[JOB_EXCISE][15:8];
   assign job[`XT_JOB_LOG2P] = shadow_reg[JOB_CTRL][26:25];
-  assign job[`XT_JOB_RSVD] = {(`XT_JOB_W - 319) {1'b0}};
+  assign job[`XT_JOB_CDC] = shadow_reg[JOB_CTRL][27];
+
+  // Leave the aiding ratio to the sequencer, which takes it at activation
+  assign job[`XT_JOB_AID] = {`XT_AID_W{1'b0}};
 
   // Results of finished jobs
   always @(posedge clk) begin
@@ -494,7 +497,7 @@ module xt_csr (
         res_excise_reg[n] <= {EXCISE_W{1'b0}};
       end
     end else if (res_valid) begin
-      res_reason_reg[res_link] <= res[`XT_RES_REASON];
+      res_reason_reg[res_link] <= {res[`XT_RES_REASON_HI], res[`XT_RES_REASON]};
       res_excise_reg[res_link] <= {
         res[`XT_RES_EXC_ZEROED], res[`XT_RES_EXC_SHIFT], res[`XT_RES_EXC_ON]
       };
@@ -582,7 +585,8 @@ module xt_csr (
           reg_rd_data[2:0]   = rd_res_state;
           reg_rd_data[10:8]  = res_ns_reg[rd_res_link];
           reg_rd_data[23:16] = res_segment_reg[rd_res_link];
-          reg_rd_data[31:28] = res_reason_reg[rd_res_link];
+          reg_rd_data[31:28] = res_reason_reg[rd_res_link][3:0];
+          reg_rd_data[27] = res_reason_reg[rd_res_link][4];
         end
         3'd1: reg_rd_data[CODE_W-1:0] = res_chips_reg[rd_res_link];
         3'd2: reg_rd_data[7:0] = res_frac_reg[rd_res_link];
@@ -645,7 +649,7 @@ module xt_csr (
     input [3:0] idx;
     begin
       case (idx)
-        JOB_CTRL: shadow_mask = 32'h0773_3FF7;
+        JOB_CTRL: shadow_mask = 32'h0F73_3FF7;
         JOB_STEP, JOB_WIN_START, JOB_WIN_SPAN: shadow_mask = 32'h01FF_FFFF;
         JOB_REF_TIME_HI, JOB_PEAK_THR: shadow_mask = 32'h0000_FFFF;
         JOB_BINS: shadow_mask = 32'h0000_00FF;

@@ -92,6 +92,14 @@
 // Window of an X frame, in the replica base field that X frames leave at 0
 `define XT_DESC_WINDOW    53:52
 
+// Code-Doppler drift rate of an X frame, in the code base field that X frames leave at 0
+`define XT_DESC_EPS       90:68
+`define XT_EPS_W          23
+`define XT_EPS_LIMIT      21'd1048576
+`define XT_CDC_OFFSET_W   40
+`define XT_CDC_ROUND      40'd33554432
+`define XT_CDC_MU_W       6
+
 // Shared memory
 `define XT_BANKS          28
 `define XT_LANE_BANKS     14
@@ -152,7 +160,9 @@
 `define XT_JOB_EXCISE     308
 `define XT_JOB_EXC_THR    316:309
 `define XT_JOB_LOG2P      318:317
-`define XT_JOB_RSVD       351:319
+`define XT_JOB_CDC        319
+`define XT_JOB_AID        351:320
+`define XT_AID_W          32
 
 // Job rejection reasons
 `define XT_REASON_W           5
@@ -177,6 +187,7 @@
 `define XT_REASON_FOLD_NTH    5'd18
 `define XT_REASON_FOLD_COVER  5'd19
 `define XT_REASON_FOLD_EXCISE 5'd20
+`define XT_REASON_CDC_LIMIT   5'd21
 
 // Job states
 `define XT_JSTATE_W           3
@@ -206,7 +217,8 @@
 `define XT_RES_EXC_ON     206
 `define XT_RES_EXC_SHIFT  211:207
 `define XT_RES_EXC_ZEROED 226:212
-`define XT_RES_RSVD       255:227
+`define XT_RES_REASON_HI  227
+`define XT_RES_RSVD       255:228
 
 // Interrupt sources
 `define XT_IRQ_W              9

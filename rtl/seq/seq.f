@@ -1,4 +1,6 @@
 +incdir+rtl/include
+rtl/trk/xt_trk_multiply.v
+rtl/common/xt_cdc_rate.v
 rtl/seq/xt_seq_coverage.v
 rtl/seq/xt_seq_queue.v
 rtl/seq/xt_seq_setup.v

@@ -424,7 +424,7 @@ module xt_seq (
   );
 
   wire unused_cursor = ^{cursor_bin_index, cursor_fcw, cursor_base, mem_err_pulse[5],
-                         mem_err_pulse[0], job_reg[`XT_JOB_RSVD], walk_done, s_cell_step, s_cell_bin, cursor_bin, cursor_step};
+                         mem_err_pulse[0], job_reg[`XT_JOB_CDC], job_reg[`XT_JOB_AID], walk_done, s_cell_step, s_cell_bin, cursor_bin, cursor_step};
 
   // Job state machine
   xt_seq_control #(

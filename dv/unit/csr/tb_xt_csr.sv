@@ -285,7 +285,7 @@ module tb_xt_csr;
       rstv[w] = '0;
     end
     kind[W_ID] = K_CONST;
-    rstv[W_ID] = 32'h5854_0104;
+    rstv[W_ID] = 32'h5854_0105;
     for (int w = W_STATUS; w <= W_CAPTURE_DROPS; w++) kind[w] = K_DYN;
     kind[W_IRQ_ENABLE] = K_RW;
     mask[W_IRQ_ENABLE] = 32'h1FF;
@@ -325,7 +325,7 @@ module tb_xt_csr;
       kind[w] = K_RW;
       mask[w] = 32'hFFFF_FFFF;
     end
-    mask[W_JOB_CTRL] = (7 << 0) | (15 << 4) | (63 << 8) | (3 << 16) | (7 << 20) | (1 << 24) | (3 << 25);
+    mask[W_JOB_CTRL] = (7 << 0) | (15 << 4) | (63 << 8) | (3 << 16) | (7 << 20) | (1 << 24) | (3 << 25) | (1 << 27);
     for (int w = W_JOB_CTRL + 1; w <= W_JOB_CTRL + 3; w++) mask[w] = (1 << 25) - 1;
     mask[W_JOB_CTRL+5] = 16'hFFFF;
     mask[W_JOB_CTRL+8] = 8'hFF;
@@ -1062,7 +1062,7 @@ module tb_xt_csr;
       bit [2:0] live = link_state[3*l+:3];
       bit [2:0] st = (live == 1 || live == 2) ? live : r[`XT_RES_STATE];
       read_expect(W_RES + 8 * l + 0, {
-                  r[`XT_RES_REASON], 4'd0, r[`XT_RES_SEGMENT], 5'd0, r[`XT_RES_NS], 5'd0, st},
+                  r[`XT_RES_REASON], r[`XT_RES_REASON_HI], 3'd0, r[`XT_RES_SEGMENT], 5'd0, r[`XT_RES_NS], 5'd0, st},
                   $sformatf("RES_STATE link %0d", l));
       read_expect(W_RES + 8 * l + 1, r[`XT_RES_CHIPS], $sformatf("RES_CHIPS link %0d", l));
       read_expect(W_RES + 8 * l + 2, r[`XT_RES_FRAC], $sformatf("RES_FRAC link %0d", l));
