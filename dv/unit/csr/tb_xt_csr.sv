@@ -372,6 +372,7 @@ module tb_xt_csr;
     j[`XT_JOB_NTH] = ctrl[22:20];
     j[`XT_JOB_HANDOFF] = ctrl[24];
     j[`XT_JOB_LOG2P] = ctrl[26:25];
+    j[`XT_JOB_CDC] = ctrl[27];
     j[`XT_JOB_STEP] = mval[W_JOB_CTRL+1][24:0];
     j[`XT_JOB_WIN_START] = mval[W_JOB_CTRL+2][24:0];
     j[`XT_JOB_WIN_SPAN] = mval[W_JOB_CTRL+3][24:0];
