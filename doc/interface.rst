@@ -436,7 +436,7 @@ counter whose event arrives becomes 1.
      - RO
      - 0x58540105
      - ``[31:16]`` block identifier 0x5854, ``[15:8]`` major and ``[7:0]``
-       minor version (1.4)
+       minor version (1.5)
    * - 0x004
      - ``STATUS``
      - RO
@@ -555,7 +555,8 @@ later write affects only later jobs.
      - ``[2:0]`` link, ``[7:4]`` ``log2 N``, ``[13:8]`` F, ``[17:16]``
        ``log2 K``, ``[22:20]`` Nth, ``[24]`` hand off to tracking, ``[26:25]``
        ``log2 P``, the fold factor of the input (0 to 2), ``[27]``
-       code-Doppler compensation
+       reserved for code-Doppler compensation, stored but without effect in
+       this version (write 0)
    * - 0x204
      - ``JOB_STEP``
      - ``[24:0]`` code step, chips
@@ -663,9 +664,7 @@ result whose job did not ask for excision.
 Job states are 0 idle, 1 queued, 2 active, 3 detected, 4 not found,
 5 aborted, 6 error and 7 rejected at activation. A queued job whose link has become tracked by the time it would activate
 ends with state 7 and reason 14 in ``RES_STATE[31:28]``, an acquisition
-record and interrupt 3. A queued job with code-Doppler compensation whose
-drift rate at its widened bins exceeds the limit with the link's ``TRK_AID``
-as it stands at activation ends the same way with reason 21. ``RES_STATE[2:0]`` shows the link's current state
+record and interrupt 3. ``RES_STATE[2:0]`` shows the link's current state
 while its job is queued or active, and otherwise the state of its last
 result. The other fields show the last result of the link, and every
 result, including an error, updates them.
@@ -815,9 +814,8 @@ Rejection reasons
      - excision with P above 1 where the excision frames of one phase do
        not fit the banks outside the capture
    * - 21
-     - at activation, code-Doppler compensation with a drift rate above
-       ``2^-12`` samples per sample at the job's outermost bins widened by
-       one Doppler step, with the link's ``TRK_AID`` at that moment
+     - reserved for code-Doppler compensation, never reported in this
+       version
 
 When several checks fail, the lowest code is reported, except that a job
 failing 17, 18 or 19 reports that code and never 7, because it has no

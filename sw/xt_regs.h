@@ -104,6 +104,7 @@
 #define XT_JOB_CTRL_HANDOFF_MASK   0x01000000u
 #define XT_JOB_CTRL_LOG2P_SHIFT    25
 #define XT_JOB_CTRL_LOG2P_MASK     0x06000000u
+/* Reserved for code-Doppler compensation, without effect in this version */
 #define XT_JOB_CTRL_CDC_SHIFT      27
 #define XT_JOB_CTRL_CDC_MASK       0x08000000u
 
@@ -165,6 +166,7 @@
 #define XT_REASON_FOLD_NTH         18u
 #define XT_REASON_FOLD_COVER       19u
 #define XT_REASON_FOLD_EXCISE      20u
+/* Reserved, never reported in this version */
 #define XT_REASON_CDC_LIMIT        21u
 
 /* Largest JOB_STEP_FCW of a handoff job, 2^(31 - log2 N - log2 K) */
