@@ -538,8 +538,7 @@ Registers
 ``JOB_EXCISE`` (0x23C) is a shadow register like the other job registers:
 RW, reset value 0, copied into the job when ``JOB_CMD[0]`` is written, so a
 later write affects only later jobs. A job with ``JOB_EXCISE[0]`` set and
-``JOB_EXCISE[15:8]`` below 0x40 is rejected with reason 16. Reason 16 has
-the highest code, so it is reported only when no other check fails.
+``JOB_EXCISE[15:8]`` below 0x40 is rejected with reason 16.
 ``JOB_EXCISE[15:8]`` is ignored when ``[0]`` is clear. ``RES_EXCISE`` resets
 to 0 and changes only with the result of its link.
 
