@@ -817,10 +817,9 @@ Rejection reasons
      - reserved for code-Doppler compensation, never reported in this
        version
 
-When several checks fail, the lowest code is reported, except that a job
-failing 17, 18 or 19 reports that code and never 7, because it has no
-``C(F, Nth, P)`` (``doc/units/xt_seq.rst``, "Job
-submission").
+The lowest failing code is reported. Check 7 is not made when 17, 18 or
+19 fails, because the job then has no ``C(F, Nth, P)``
+(``doc/units/xt_seq.rst``, "Job submission").
 
 Interrupts
 ~~~~~~~~~~

@@ -245,9 +245,9 @@ state becomes queued.
        (P = 2 with N = 8,192, P = 4 with N of 4,096 or more)
 
 The fold checks come after every earlier check, so a job that fails both
-reports the earlier reason, with one exception. Reason 7 compares the step
-with ``C(F, Nth, P)``, which exists only for a fold factor that passes 17,
-18 and 19, so a job that fails one of those reports it and never 7.
+reports the earlier reason. Reason 7 compares the step with
+``C(F, Nth, P)``, which exists only for a fold factor that passes 17, 18
+and 19, so check 7 is not made when one of those fails.
 Reason 5 still judges the pair ``(F, Nth)`` alone, as at P = 1. At P = 1
 ``C(F, Nth, 1)`` is ``C(F, Nth)``, and every answer is as in release 1.3.
 Reason 20 keeps the ``2P + 1`` excision frames of a phase, each a spectrum
