@@ -383,11 +383,12 @@ Register map
 ------------
 
 The register port is AXI4-Lite with 32-bit data and a 12-bit byte address.
-Registers are 32 bits wide and word aligned. ``wstrb`` must be ``4'hF``; a
-write with another strobe is answered OKAY and ignored. A read or write of
-an address that is not in the table below answers SLVERR, and the write
-changes nothing. Reserved bits read as zero. ``awprot`` and ``arprot`` are
-ignored, and so are address bits ``[1:0]``.
+Registers are 32 bits wide and word aligned. ``wstrb`` must be ``4'hF``. A
+write to a listed register with another strobe is answered OKAY and
+ignored. A read or write of an address that no table below lists answers
+SLVERR, whatever the write strobe, and the write changes nothing. Reserved
+bits read as zero. ``awprot`` and ``arprot`` are ignored, and so are address
+bits ``[1:0]``.
 
 .. list-table:: Access types
    :header-rows: 1
