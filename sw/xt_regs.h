@@ -27,7 +27,7 @@
 #define XT_ID_MINOR_SHIFT          0
 #define XT_ID_MINOR_MASK           0x000000FFu
 #define XT_VERSION_MAJOR           1u
-#define XT_VERSION_MINOR           2u
+#define XT_VERSION_MINOR           5u
 
 #define XT_STATUS_LINK_BUSY_SHIFT  0
 #define XT_STATUS_LINK_BUSY_MASK   0x000000FFu
