@@ -499,8 +499,9 @@ counter whose event arrives becomes 1.
      - ``TRK_OVERLAPS``
      - RC
      - 0
-     - Strobes not measured because the previous strobe's records were
-       still being formed
+     - Strobes not measured because the previous strobe's pass over the
+       eight links was still running (``doc/units/xt_trk.rst``,
+       "Measurements")
    * - 0x034
      - ``TRK_CMD``
      - WO

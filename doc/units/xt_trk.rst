@@ -1063,9 +1063,12 @@ which is the sample time of the next beat (of the beat accepted in that
 cycle, if there is one). For every link in state 2 or 3,
 in link order, the propagator moves the context, as it stands when the link
 is taken, to the strobe time with its steady rates, and a measurement record is formed and sent
-to the record FIFO. A strobe that arrives while the records of the previous
-strobe are still being formed is not measured. ``TRK_OVERLAPS`` counts it
-and the next measurement record formed has the overlap flag set.
+to the record FIFO. A strobe that arrives while the pass of the previous
+strobe over the eight links runs is not measured, whether or not a link is
+tracked. The pass takes 8 cycles plus the time to form and send each
+record. ``TRK_OVERLAPS`` counts such a strobe, and the next measurement
+record formed has the overlap flag set. That record belongs to the previous
+strobe when its pass still had a record to form.
 
 Ranging accuracy
 ----------------
