@@ -941,7 +941,8 @@ share the FIFO in the order in which they are formed.
      - tracking state
    * - 0
      - ``[49]``
-     - overlap: a strobe before this one was not measured
+     - overlap: a strobe that arrived after the previous record was formed
+       was not measured
    * - 0
      - ``[48]``
      - coarse: the state comes from the handoff pass alone
