@@ -210,7 +210,10 @@ bits read 0.
 
 Bit 1 of the same write pulses ``job_abort`` with ``job_abort_link`` =
 ``wdata[6:4]``, in the cycle after the write takes effect. When bits 0 and 1
-are both set, ``job_abort`` and ``job_submit`` pulse in the same cycle.
+are both set, ``job_abort`` and ``job_submit`` pulse in the same cycle. If
+``wdata[6:4]`` is then the link of the new job and that link has a queued
+job, the queued job is aborted and the new one is rejected with reason 9.
+To replace a queued job, submit the new one after the abort result.
 
 Results and records
 -------------------
