@@ -865,6 +865,13 @@ does both, because H frames may be in flight. A ``mem_err_pulse`` bit of the ing
 output or product port while a job is armed or active ends that job the same
 way with the error state.
 
+xt_top flushes both the verifier and the wipe with ``verify_abort``. The
+wipe then stops the verify stream and its reads of the capture from the
+cycle after the pulse, so none is left when the 64 cycles end and the
+capture banks are released. The grant comes only after the search has been
+flushed and has drained, so the wipe holds no search frame that this flush
+could drop.
+
 A job can end between a candidate and its grant: an abort or an error while
 the search stops or drains with a candidate, or a candidate that arrives
 from frames still in flight after the search stopped for the budget or for

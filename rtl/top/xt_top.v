@@ -204,6 +204,7 @@ module xt_top (
   wire [                  `XT_FR_DATA_W-1:0] vs_data0;
   wire [                  `XT_FR_DATA_W-1:0] vs_data1;
   wire [                               15:0] vs_index;
+  wire                                       wipe_flush;
 
   // Excision unit
   localparam EXC_CH = 5;
@@ -486,6 +487,9 @@ module xt_top (
       .s_vdone_metric(vdone_metric)
   );
 
+  // Stop the verify stream with the verifier, before the sequencer releases the capture
+  assign wipe_flush = flush[0] || verify_abort;
+
   xt_wipe u_wipe (
       .clk(clk),
       .rst_n(rst_n),
@@ -495,7 +499,7 @@ module xt_top (
       .cfg_log2p(cfg_log2p),
       .prep_done(prep_done[0]),
       .go(go[0]),
-      .flush(flush[0]),
+      .flush(wipe_flush),
       .m_fr_valid(wipe_fr_valid),
       .m_fr_first(wipe_fr_first),
       .m_fr_last(wipe_fr_last),

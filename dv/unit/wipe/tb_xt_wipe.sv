@@ -7,6 +7,7 @@ module tb_xt_wipe;
   localparam MAX_BEATS = 8192;
   localparam MAX_VBEATS = 32768;
   localparam WATCHDOG = 400000;
+  localparam QUIESCE = 64;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -77,6 +78,7 @@ module tb_xt_wipe;
   reg [127:0] plan_desc[0:MAX_FRAMES-1];
   integer plan_gap[0:MAX_FRAMES-1];
   integer nframes, log2n, log2k, log2p, flush_frame;
+  integer vflush_after;
   reg [31:0] vfcw;
   integer n_points;
   integer v_beats;
@@ -125,6 +127,8 @@ module tb_xt_wipe;
   integer frames_done = 0;
   integer vs_beats = 0;
   integer vs_accept_cycle = 0;
+  reg vs_flushed = 1'b0;
+  integer vflush_cycle = -1;
   reg [63:0] got;
 
   always @(negedge clk) begin
@@ -187,8 +191,19 @@ module tb_xt_wipe;
       if (m_vs_last !== (vs_beats == v_beats - 1)) fail("verify last flag");
       checks   = checks + 1;
       vs_beats = vs_beats + 1;
-    end else if (rst_n && vs_beats != 0 && vs_beats != v_beats) begin
+    end else if (rst_n && vs_beats != 0 && vs_beats != v_beats && !vs_flushed) begin
       fail("gap in the verify stream");
+    end
+  end
+
+  // Nothing may leave or be read in the quiesce window after a verify stream is flushed
+  always @(negedge clk) begin
+    if (rst_n && vflush_cycle >= 0 && cycle > vflush_cycle && cycle <= vflush_cycle + QUIESCE) begin
+      if (m_mem_req != 0)
+        fail($sformatf("memory request %0d cycles after the flush", cycle - vflush_cycle));
+      if (m_vs_valid)
+        fail($sformatf("verify beat %0d cycles after the flush", cycle - vflush_cycle));
+      checks = checks + 1;
     end
   end
 
@@ -196,6 +211,7 @@ module tb_xt_wipe;
   integer fd, f, code, next_go;
   initial begin
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
+    if (!$value$plusargs("VFLUSH=%d", vflush_after)) vflush_after = -1;
     $readmemh({cases, "/capture.hex"}, capture);
     $readmemh({cases, "/expect_fr.hex"}, expect_fr);
     $readmemh({cases, "/expect_vs.hex"}, expect_vs);
@@ -247,6 +263,35 @@ module tb_xt_wipe;
         next_go = cycle + 3;
       end
     end
+    // Cut a verify stream with a flush, as an abort in verification does. The sequencer verifies
+    // only once every frame has left, so wait for the last beat, which the flush would also cut.
+    if (vflush_after >= 0) begin
+      while (frames_done != nframes - (flush_frame >= 0 ? 1 : 0) || !s_vcmd_ready) @(negedge clk);
+      s_vcmd_valid = 1'b1;
+      s_vcmd_fcw = vfcw;
+      s_vcmd_log2n = log2n[3:0];
+      s_vcmd_log2k = log2k[1:0];
+      s_vcmd_log2p = log2p[1:0];
+      vs_accept_cycle = cycle;
+      repeat (vflush_after) begin
+        @(negedge clk);
+        s_vcmd_valid = 1'b0;
+      end
+      flush = 1'b1;
+      vs_flushed = 1'b1;
+      vflush_cycle = cycle;
+      @(negedge clk);
+      flush = 1'b0;
+      s_vcmd_valid = 1'b0;
+      $display("verify stream flushed %0d cycles after its command, after %0d beats", vflush_after,
+               vs_beats);
+      repeat (QUIESCE) @(negedge clk);
+      if (!s_vcmd_ready) fail("verify port not ready after the flush");
+      if (!s_prep_ready) fail("holding register not empty after the flush");
+      vs_beats   = 0;
+      vs_flushed = 1'b0;
+    end
+
     // Drain, then stream the capture for verification
     while (!s_vcmd_ready) @(negedge clk);
     s_vcmd_valid = 1'b1;
