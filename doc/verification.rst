@@ -1033,6 +1033,11 @@ the gate closures and the state changes.
        ``tlast`` by the other link or by idle (every dump and end mark
        against the model), strobe overlap, backward propagation, FIFO drops
        against its rule, stop, reset and lock loss
+   * - ``trk_reset_one_edge`` (unit)
+     - Resets of a single clock edge two cycles after a handoff write, two
+       cycles after a stop and after the live writes of a tracked link,
+       then a handoff that tracks, with every bound checker live from the
+       first cycle after each reset
    * - ``trk_stop_generation``, ``trk_pass_during_live``,
        ``trk_pull_short``, ``trk_short_left_out``, ``trk_strobe_races``,
        ``trk_handoff_noise``, ``trk_slots_without_pair``,

@@ -87,7 +87,8 @@ module xt_trk_ctx_sva #(
       wire wr_here = wr_valid && wr_link == link && !stop_here && !ho_new && !ho_again;
       wire wr_match = !closed && wr_data[`XT_CTX_GEN] == gen;
 
-      // Remember the last cycle's access and context
+      // Remember the last cycle's access and context. A reset cycle compares nothing in the
+      // next, because the store clears its context then, whatever the inputs.
       reg stop_reg;
       reg ho_new_reg;
       reg ho_again_reg;
@@ -98,11 +99,19 @@ module xt_trk_ctx_sva #(
       reg [`XT_CTX_W-1:0] wr_data_reg;
 
       always @(posedge clk) begin
-        stop_reg <= stop_here;
-        ho_new_reg <= ho_new;
-        ho_again_reg <= ho_again;
-        land_reg <= wr_here && wr_match;
-        untouched_reg <= !stop_here && !ho_new && !ho_again && !(wr_here && wr_match);
+        if (!rst_n) begin
+          stop_reg <= 1'b0;
+          ho_new_reg <= 1'b0;
+          ho_again_reg <= 1'b0;
+          land_reg <= 1'b0;
+          untouched_reg <= 1'b0;
+        end else begin
+          stop_reg <= stop_here;
+          ho_new_reg <= ho_new;
+          ho_again_reg <= ho_again;
+          land_reg <= wr_here && wr_match;
+          untouched_reg <= !stop_here && !ho_new && !ho_again && !(wr_here && wr_match);
+        end
         ctx_past_reg <= ctx;
         ho_ctx_reg <= ho_ctx;
         wr_data_reg <= wr_data;
@@ -161,11 +170,12 @@ module xt_trk_ctx_sva #(
       a_gen_out :
       assert property (@(posedge clk) disable iff (!rst_n) link_gen[link*GEN_W+:GEN_W] === gen);
 
-      // Leave reset with every link off, generation and skipped count cleared
+      // Leave reset with every link off, its status and generation cleared
       a_reset_off :
       assert property (@(posedge clk)
           !rst_n |=> state == `XT_TSTATE_OFF && gen == {GEN_W{1'b0}} &&
-          ctx[`XT_CTX_SKIPPED] == {SKIP_W{1'b0}});
+          ctx[`XT_CTX_SKIPPED] == {SKIP_W{1'b0}} && ctx[`XT_CTX_CN0] == 16'd0 &&
+          !ctx[`XT_CTX_COARSE] && !ctx[`XT_CTX_KLOCK] && !ctx[`XT_CTX_CLOCK]);
     end
   endgenerate
 

@@ -691,6 +691,37 @@ def test_reset_mid_track(case, args):
     case.idle(3000, strobe_at=2500)
 
 
+def test_reset_one_edge(case, args):
+    case.say("reset of one edge two cycles after the handoff write")
+    case.signals[4] = TrackSignal(code_of(17), 1, code_phase=6543.2, fcw=0.00018, amplitude=64.0, carrier_phase=0.9)
+    case.commit(4, cn0_thr=CN0_THR_HANDOFF)
+    case.idle(100)
+    # One cycle between the write and the reset lets the testbench see state 1
+    case.handoff(4, wait=False, run=False)
+    case.wait(1)
+    case.reset(1)
+    case.passes -= 1
+    case.say("reset of one edge two cycles after a stop that follows the pass's second write")
+    case.handoff(4, wait=False, run=False)
+    case.wait(40)
+    case.stop(4)
+    case.wait(1)
+    case.reset(1)
+    case.passes -= 1
+    case.say("reset of one edge after the live writes of a tracked link")
+    case.handoff(4)
+    case.idle(3000)
+    case.slot(4, 3000, strobes={1500: (1,)})
+    case.idle(3000, strobe_at=2000)
+    case.reset(1)
+    case.say("the link handed off again and tracked")
+    case.idle(100)
+    case.handoff(4)
+    case.idle(3000)
+    case.slot(4, 3000, strobes={1500: (1,)})
+    case.idle(3000, strobe_at=2500)
+
+
 def test_lock_loss(case, args):
     case.say("signal replaced by noise: track, then pull-in, then lost")
     case.signals[6] = TrackSignal(code_of(17), 1, code_phase=64000.3, fcw=0.0001, amplitude=64.0)
@@ -982,6 +1013,7 @@ TESTS = {
     "fifo_overflow": test_fifo_overflow,
     "stop": test_stop,
     "reset_mid_track": test_reset_mid_track,
+    "reset_one_edge": test_reset_one_edge,
     "lock_loss": test_lock_loss,
     "stop_generation": test_stop_generation,
     "pass_during_live": test_pass_during_live,
