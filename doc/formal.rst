@@ -528,6 +528,9 @@ of the unit page (forward frame ``j`` is ``(j mod K, j / K)``, inverse frame
 - ``capture_ingress`` is set only after every forward frame has passed the
   engine input, stays set until the stage is idle, and is never set with a
   forward frame or a preparation outstanding.
+- A preparation that waits stays offered and unchanged until the wipe takes
+  it, unless the stage has stopped (the descriptor handover of the xt_seq
+  page).
 - After ``stop`` no ``m_go``, no command and no new preparation request is
   issued, and the stage is idle, with every owner clear and
   ``capture_ingress`` low, within 5 cycles of the done pulse of its last
@@ -625,6 +628,8 @@ fails its induction step at the named assertion:
        ``a_stop_settles``
    * - Preparation requested in the cycle of ``stop``
      - ``a_stop_no_prep``
+   * - Waiting preparation withdrawn while the stage runs (proof)
+     - ``a_prep_held``, ``a_state_prep``
    * - ``stop`` ignored in the start state
      - ``a_state_stopped``, ``a_stop_no_command``, ``a_stop_no_go``,
        ``a_stop_no_prep``, ``a_stop_settles``

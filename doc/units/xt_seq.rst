@@ -620,8 +620,9 @@ boundaries above and never while a scan, inverse read or pack pass reads it,
 that the passes come in the order above, that the capture goes to the ingress
 port only after every forward frame has passed the engine input and stays
 there until the stage is idle, that the frames 1 and 2 wait for
-``cap_complete``, and that after a stop no frame or command is issued and the
-stage becomes idle with every owner clear. It assumes only what the
+``cap_complete``, that a waiting preparation is withdrawn only after a stop,
+and that after a stop no frame or command is issued and the stage becomes
+idle with every owner clear. It assumes only what the
 neighbours guarantee: a start with the stage idle and a job size held
 during the activation, ``cap_complete`` held once it is high, the wipe's
 prepare protocol, written frames reported in order after their last input
@@ -755,6 +756,25 @@ and, for a Y frame, every spectrum and the replica it reads have been written
 completely (``s_done_valid`` for each of them since they were last issued).
 That wait is the only stall. With prepared sources and written inputs, ``go``
 pulses are exactly ``N`` cycles apart.
+
+Descriptor handover
+~~~~~~~~~~~~~~~~~~~
+
+A source takes a descriptor in a cycle in which its ``m_prep_valid`` and
+``s_prep_ready`` are both high. Until then the descriptor stays offered and
+unchanged, with one exception. A stop of the search (see Decision) drops the
+walker's queued descriptors, and a stop of the excision stage withdraws its
+waiting preparation, so a descriptor that waits can fall without a
+handshake, one cycle after the walker's stop or two cycles after the
+stage's. From the cycle in which ``m_prep_valid`` falls that way up to and
+including the cycle of the next ``m_flush`` pulse of that source, xt_seq
+offers the source no descriptor and pulses no ``go`` to it. The flush then
+empties the source's holding register.
+
+The sequencer checker asserts this rule at the ports of xt_seq, from the
+stop pulses of the walker and the stage, and the checkers of xt_wipe and
+xt_xmul assert it at their own ports, where the window runs from the
+withdrawal to the flush.
 
 Buffers and ownership
 ---------------------

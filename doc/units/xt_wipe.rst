@@ -295,8 +295,9 @@ Assertions
 ----------
 
 The bound checker (``dv/sva/xt_wipe_sva.sv``) checks that ``go`` comes only
-while ``prep_done``, that frames and verify streams are contiguous and of the
-stated length, that a verify read of lane 0 uses channel 1 and one of lane 1
-channel 2, that the two reads of a frame beat are in different banks, that
-every request lies in the capture region, and that outputs are zero when not
-valid.
+while ``prep_done``, that descriptors are handed over as the xt_seq page
+states (section "Descriptor handover"), that frames and verify streams are
+contiguous and of the stated length, that a verify read of lane 0 uses
+channel 1 and one of lane 1 channel 2, that the two reads of a frame beat are
+in different banks, that every request lies in the capture region, and that
+outputs are zero when not valid.

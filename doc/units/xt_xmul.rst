@@ -277,8 +277,9 @@ Assertions
 ----------
 
 The bound checkers check that ``go`` comes only while ``prep_done``, that
-frames are contiguous and ``N`` beats long, that xt_xmul reads only the
-channels of terms below ``K*P`` and of H, each in its own lane and in the
+descriptors are handed over as the xt_seq page states (section "Descriptor
+handover"), that frames are contiguous and ``N`` beats long, that xt_xmul
+reads only the channels of terms below ``K*P`` and of H, each in its own lane and in the
 spectra or replica region, every term of a frame in a bank of its own, that the product never leaves -32767 to 32767,
 and that xt_specwr writes only in its own lanes, in the spectra or replica
 region.

@@ -231,6 +231,8 @@ module xt_seq_excise_sva #(
   logic ingress_d1_reg;
   logic complete_d1_reg;
   logic prep_valid_d1_reg;
+  logic prep_wait_d1_reg;
+  logic [`XT_DESC_W-1:0] prep_desc_d1_reg;
   logic cmd_wait_d1_reg;
   logic [1:0] cmd_pass_d1_reg;
   logic [3:0] fly_d1_reg;
@@ -249,6 +251,8 @@ module xt_seq_excise_sva #(
     ingress_d1_reg <= capture_ingress;
     complete_d1_reg <= cap_complete;
     prep_valid_d1_reg <= m_prep_valid;
+    prep_wait_d1_reg <= m_prep_valid && !s_prep_ready;
+    prep_desc_d1_reg <= m_prep_desc;
     cmd_wait_d1_reg <= m_cmd_valid && !s_cmd_ready && !stop;
     cmd_pass_d1_reg <= m_cmd_pass;
     fly_d1_reg <= fly_reg;
@@ -538,6 +542,13 @@ module xt_seq_excise_sva #(
   a_stop_no_prep :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !stopped_reg || !m_prep_valid || prep_valid_d1_reg);
+
+  // A preparation that waits stays offered and unchanged until the wipe takes it, unless the
+  // stage has stopped
+  a_prep_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !live_reg || !prep_wait_d1_reg || stopped_reg ||
+                   (m_prep_valid && m_prep_desc == prep_desc_d1_reg));
   a_stop_settles :
   assert property (@(posedge clk) disable iff (!rst_n) settle_reg < 3'(SETTLE_CYCLES));
   a_idle_clear :

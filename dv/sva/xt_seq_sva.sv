@@ -29,7 +29,10 @@ module xt_seq_sva (
     input logic [                     7:0] cursor_bin,
     input logic [           `XT_JOB_W-1:0] job_reg,
     input logic [                     2:0] m_prep_valid,
+    input logic [                     2:0] s_prep_ready,
     input logic [        3*`XT_DESC_W-1:0] m_prep_desc,
+    input logic                            sched_stop,
+    input logic                            excise_stop,
     input logic [         `XT_LOG2P_W-1:0] cfg_log2p
 );
 
@@ -67,6 +70,30 @@ module xt_seq_sva (
                    m_prep_valid[0] && wipe_desc[`XT_DESC_KIND] == `XT_KIND_X |->
                    3'(wipe_desc[`XT_DESC_PHASE]) < (3'd1 << job_reg[`XT_JOB_LOG2K]) &&
                    3'(wipe_desc[`XT_DESC_WINDOW]) < (3'd1 << job_reg[`XT_JOB_LOG2P]));
+
+  // Withdraw an offered descriptor only between a stop and the flush of its source, and then
+  // offer and start nothing there until the flush. The excision stage stops source 0 as well.
+  logic [2:0] stopping_reg;
+  logic [2:0] offer_wait_reg;
+  logic [2:0] withdrawn_reg;
+  logic [2:0] withdrawal;
+  assign withdrawal = offer_wait_reg & ~m_prep_valid;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stopping_reg   <= 3'b000;
+      offer_wait_reg <= 3'b000;
+      withdrawn_reg  <= 3'b000;
+    end else begin
+      stopping_reg   <= (stopping_reg & ~m_flush) | {3{sched_stop}} | {2'b00, excise_stop};
+      offer_wait_reg <= m_prep_valid & ~s_prep_ready & ~m_flush;
+      withdrawn_reg  <= (withdrawn_reg | withdrawal) & ~m_flush;
+    end
+  end
+  a_prep_withdrawn_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) (withdrawal & ~stopping_reg) == 3'b000);
+  a_prep_withdrawn_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((withdrawn_reg | withdrawal) & (m_prep_valid | m_go)) == 3'b000);
 
   // Frames at least N cycles apart
   int since_go;

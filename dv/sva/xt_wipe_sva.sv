@@ -60,12 +60,27 @@ module xt_wipe_sva (
   a_go_empties :
   assert property (@(posedge clk) disable iff (!rst_n) go && !flush |=> s_prep_ready);
 
-  // Hold a descriptor until it is taken
+  // Hold a descriptor until it is taken. A stop of the search may withdraw it, and then the
+  // source is offered nothing and started by nothing until the flush.
+  reg offer_wait_reg;
+  reg withdrawn_reg;
+  wire withdrawal = offer_wait_reg && !s_prep_valid;
+
+  always @(posedge clk) begin
+    offer_wait_reg <= rst_n && !flush && s_prep_valid && !s_prep_ready;
+    if (!rst_n || flush) withdrawn_reg <= 1'b0;
+    else if (withdrawal) withdrawn_reg <= 1'b1;
+  end
+
   a_prep_hold :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      s_prep_valid && !s_prep_ready |=> s_prep_valid && $stable(
+      s_prep_valid && !s_prep_ready |=> !s_prep_valid || $stable(
       s_prep_desc
   ));
+
+  a_prep_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      withdrawal || withdrawn_reg |-> !s_prep_valid && !go);
 
   a_vcmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

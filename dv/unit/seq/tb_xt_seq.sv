@@ -1794,6 +1794,39 @@ module tb_xt_seq;
         checks++;
         if (bank_owner != '0 || capturing) fail("capture or banks kept after abort in capture");
       end
+      "abort_at_go": begin
+        // Abort in the cycle of a product go with the next product descriptor queued, so that the
+        // stop withdraws that descriptor while the product unit still holds the frame it starts
+        fork
+          run_search(2, 10, 6, 0, 2, 4096, 16000, 4, 0, `XT_JSTATE_ABORTED);
+          begin
+            bit at_go;
+            bit queued;
+            @(posedge cap_done);
+            do begin
+              @(negedge clk);
+              at_go = dut.u_sched.go_fire && dut.u_sched.head_src == 2'd2;
+              queued = dut.u_sched.q_count_reg >= 3'd2 &&
+                  dut.u_sched.q_src_reg[dut.u_sched.q_head_reg+2'd1] == 2'd2;
+            end while (!(at_go && queued));
+            job_abort = 1;
+            job_abort_link = 3'd2;
+            @(negedge clk);
+            job_abort = 0;
+            checks++;
+            if (!(dut.sched_stop && m_go[2] && m_prep_valid[2] && !s_prep_ready[2]))
+              fail("no product descriptor waiting in the cycle of the stop");
+            @(negedge clk);
+            checks++;
+            if (m_prep_valid[2]) fail("product descriptor not withdrawn by the stop");
+            $display("product descriptor withdrawn by the stop at cycle %0d", now);
+          end
+        join
+        repeat (20) @(negedge clk);
+        checks++;
+        if (bank_owner != '0) fail("banks kept after abort");
+        if (engine_busy) fail("engine busy after abort");
+      end
       "slot_drop": begin
         // The first slot is too short for the capture
         slot_len = 2000;

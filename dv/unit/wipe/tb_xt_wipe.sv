@@ -79,6 +79,7 @@ module tb_xt_wipe;
   integer plan_gap[0:MAX_FRAMES-1];
   integer nframes, log2n, log2k, log2p, flush_frame;
   integer vflush_after;
+  integer withdraw_frame;
   reg [31:0] vfcw;
   integer n_points;
   integer v_beats;
@@ -212,6 +213,7 @@ module tb_xt_wipe;
   initial begin
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
     if (!$value$plusargs("VFLUSH=%d", vflush_after)) vflush_after = -1;
+    if (!$value$plusargs("WITHDRAW=%d", withdraw_frame)) withdraw_frame = -1;
     $readmemh({cases, "/capture.hex"}, capture);
     $readmemh({cases, "/expect_fr.hex"}, expect_fr);
     $readmemh({cases, "/expect_vs.hex"}, expect_vs);
@@ -242,10 +244,34 @@ module tb_xt_wipe;
       @(negedge clk);
       s_prep_valid = 1'b0;
       s_prep_desc  = '0;
+      // Stop as the search does: offer the next descriptor while this one is held, withdraw it,
+      // wait until the frame before has left, flush, and hand this frame over again
+      if (f == withdraw_frame) begin
+        s_prep_valid = 1'b1;
+        s_prep_desc  = ~plan_desc[f];
+        repeat (3) @(negedge clk);
+        if (s_prep_ready) fail("holding register empty while a frame is held");
+        s_prep_valid = 1'b0;
+        s_prep_desc  = '0;
+        while (mon_frame != f || !mon_need_first) @(negedge clk);
+        repeat (2) @(negedge clk);
+        flush = 1'b1;
+        @(negedge clk);
+        flush = 1'b0;
+        $display("descriptor withdrawn, frame %0d flushed before its go at cycle %0d", f, cycle);
+        while (!s_prep_ready) @(negedge clk);
+        s_prep_valid = 1'b1;
+        s_prep_desc  = plan_desc[f];
+        @(negedge clk);
+        s_prep_valid = 1'b0;
+        s_prep_desc = '0;
+        next_go = cycle;
+      end
       // Start it at its slot
       while (!prep_done || cycle < next_go) @(negedge clk);
       // A flush empties the holding register, so the frame after it cannot follow back to back
-      if (cycle != next_go && plan_gap[f] == 0 && f != 0 && f != flush_frame + 1)
+      if (cycle != next_go && plan_gap[f] == 0 && f != 0 && f != flush_frame + 1 &&
+          f != withdraw_frame)
         fail("frame could not start back to back");
       go = 1'b1;
       go_cycle[f] = cycle;

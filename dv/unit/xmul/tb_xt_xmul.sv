@@ -188,8 +188,26 @@ module tb_xt_xmul;
     s_prep_desc  = '0;
   endtask
 
+  // Stop as the search does: offer another descriptor while frame f is held, withdraw it, wait
+  // until the frame before has left, flush, and hand frame f over again
+  task automatic withdraw(input integer f);
+    s_prep_valid = 1'b1;
+    s_prep_desc  = ~frame_desc[f];
+    repeat (3) @(negedge clk);
+    if (s_prep_ready) fail("holding register empty while a frame is held");
+    s_prep_valid = 1'b0;
+    s_prep_desc  = '0;
+    while (mon_frame != f || mon_beat != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    $display("descriptor withdrawn, frame %0d flushed before its go at cycle %0d", f, cycle);
+    hand_over(frame_desc[f]);
+  endtask
+
   // Stimulus
-  integer fd, code, e, s, f, w, nspec, nframes, kind, next_go, frame_base;
+  integer fd, code, e, s, f, w, nspec, nframes, kind, next_go, frame_base, withdraw_frame;
   reg [15:0] base, peak;
   reg [7:0] exp;
   reg [127:0] desc;
@@ -199,6 +217,7 @@ module tb_xt_xmul;
   integer spec_kind[0:MAX_SPECS-1];
   initial begin
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
+    if (!$value$plusargs("WITHDRAW=%d", withdraw_frame)) withdraw_frame = -1;
     fd = $fopen({cases, "/plan.txt"}, "r");
     if (fd == 0) begin
       $display("TEST FAILED: no plan in %s", cases);
@@ -238,8 +257,12 @@ module tb_xt_xmul;
       next_go = cycle + 2;
       for (f = frame_base; f < frame_base + nframes; f = f + 1) begin
         if (!(e > 0 && f == frame_base)) hand_over(frame_desc[f]);
+        if (f == withdraw_frame) begin
+          withdraw(f);
+          next_go = cycle;
+        end
         while (!prep_done || cycle < next_go) @(negedge clk);
-        if (cycle != next_go && f != frame_base && frame_gap[f-1] == 0)
+        if (cycle != next_go && f != frame_base && frame_gap[f-1] == 0 && f != withdraw_frame)
           fail("frame could not start back to back");
         go = 1'b1;
         go_cycle[f] = cycle;
