@@ -620,8 +620,9 @@ boundaries above and never while a scan, inverse read or pack pass reads it,
 that the passes come in the order above, that the capture goes to the ingress
 port only after every forward frame has passed the engine input and stays
 there until the stage is idle, that the frames 1 and 2 wait for
-``cap_complete``, and that after a stop no frame or command is issued and the
-stage becomes idle with every owner clear. It assumes only what the
+``cap_complete``, that a waiting preparation is withdrawn only after a stop,
+and that after a stop no frame or command is issued and the stage becomes
+idle with every owner clear. It assumes only what the
 neighbours guarantee: a start with the stage idle and a job size held
 during the activation, ``cap_complete`` held once it is high, the wipe's
 prepare protocol, written frames reported in order after their last input
@@ -756,6 +757,25 @@ completely (``s_done_valid`` for each of them since they were last issued).
 That wait is the only stall. With prepared sources and written inputs, ``go``
 pulses are exactly ``N`` cycles apart.
 
+Descriptor handover
+~~~~~~~~~~~~~~~~~~~
+
+A source takes a descriptor in a cycle in which its ``m_prep_valid`` and
+``s_prep_ready`` are both high. Until then the descriptor stays offered and
+unchanged, with one exception. A stop of the search (see Decision) drops the
+walker's queued descriptors, and a stop of the excision stage withdraws its
+waiting preparation, so a descriptor that waits can fall without a
+handshake, one cycle after the walker's stop or two cycles after the
+stage's. From the cycle in which ``m_prep_valid`` falls that way up to and
+including the cycle of the next ``m_flush`` pulse of that source, xt_seq
+offers the source no descriptor and pulses no ``go`` to it. The flush then
+empties the source's holding register.
+
+The sequencer checker asserts this rule at the ports of xt_seq, from the
+stop pulses of the walker and the stage, and the checkers of xt_wipe and
+xt_xmul assert it at their own ports, where the window runs from the
+withdrawal to the flush.
+
 Buffers and ownership
 ---------------------
 
@@ -864,6 +884,13 @@ and waits until the engine has drained, and ends the job as aborted. During the 
 does both, because H frames may be in flight. A ``mem_err_pulse`` bit of the ingress, wipe, engine
 output or product port while a job is armed or active ends that job the same
 way with the error state.
+
+xt_top flushes both the verifier and the wipe with ``verify_abort``. The
+wipe then stops the verify stream and its reads of the capture from the
+cycle after the pulse, so none is left when the 64 cycles end and the
+capture banks are released. The grant comes only after the search has been
+flushed and has drained, so the wipe holds no search frame that this flush
+could drop.
 
 A job can end between a candidate and its grant: an abort or an error while
 the search stops or drains with a candidate, or a candidate that arrives
