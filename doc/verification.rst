@@ -680,7 +680,9 @@ slots. Each link carries a continuous signal of its own code, so any slot can
 be the capture, and the bit-exact model gives the outcome for each of the
 first full slots of a link. A monitor bound into ``xt_seq`` reads only the
 ports named in the sequencer page and logs captures, cell visits,
-verification grants and results, because no port shows a cell visit.
+verification grants and results, because no port shows a cell visit. It
+also logs each ``job_abort`` at the sequencer and every cycle in which a
+descriptor is offered to the product unit and not taken.
 
 .. list-table::
    :header-rows: 1
@@ -716,6 +718,32 @@ verification grants and results, because no port shows a cell visit.
        ``queue_abort_in_flight``, ``queue_park_candidate``
      - A job that ends between a candidate and its grant, then a search
        that must finish (see "The hang")
+   * - ``queue_abort_verify_sweep``, ``queue_abort_verify_behind``
+     - Aborts written to ``JOB_CMD`` at points spread over the
+       verification: the aborted record, then no bank error and no
+       interrupt 6. In the second test a job of link 5 is queued behind
+       and must detect as the model says
+   * - ``queue_abort_first_bin_sweep``
+     - Aborts one cycle apart over the first bin's search, around the
+       first cycle in which the product unit has a descriptor offered and
+       not taken, each giving the aborted record, then a job that detects
+
+The abort sweeps run one job of link 3 on the default code (N = 1,024,
+F = 4, Nth = 2, two bins of two steps, ``JOB_EXCL`` 16, ``JOB_WIN_START``
+40,000) over slots of 4,196 beats every 4,696 beats, with a signal of 40 LSB
+against 16 LSB of noise on each component, so the model detects it in the
+first cell. In ``queue_abort_verify_behind`` each frame of 10,000 beats
+holds a slot of link 3 at offset 100 and one of link 5 at offset 5,000.
+Beats arrive in every cycle and the register port runs without delays, so
+each trial is submitted 200 samples before a slot of its own and repeats
+the same cycles up to its abort. The first trial runs to its result, and
+its grant and verification result at the monitor give the verification
+interval, or its first pending product descriptor gives the point of the
+first-bin sweep. The abort of each later trial is placed from there, and
+the last trial again runs to its result. A verification abort must reach
+the sequencer as a ``verify_abort`` and a search abort must not. A memory
+error during the verification takes the same path, but no legal use of the
+ports makes a bank error, so these tests cover the abort alone.
 
 Every wait in these tests has its own cycle watchdog, and a bound checker
 (``dv/sva/xt_progress_sva.sv``) in every top-level test bounds each
@@ -1023,6 +1051,13 @@ the gate closures and the state changes.
      - Reasons 9 and 14, and a job accepted after a stop
    * - ``trk_reset_mid_track``
      - Reset in mid-track and an access in the first cycle after it
+   * - ``trk_reset_one_edge_handoff``, ``trk_reset_one_edge_stop``
+     - Reset of exactly one clock edge after link 4 was handed off and
+       tracked, or handed off and stopped. A write and a read of
+       ``IRQ_ENABLE`` accepted together in the first cycle after it (both
+       readies high, the read returns the written value), then every
+       register at its reset value, a strobe without a record, and a new
+       handoff
    * - ``trk_handoff_k1``, ``trk_handoff_k2``, ``trk_handoff_k4`` (unit)
      - Passes of ``4*N*K`` reads, then live slots and strobes
    * - ``trk_live_back_to_back``, ``trk_slot_end_mid_period``,

@@ -49,8 +49,8 @@ class QueueJob:
     """One job with its code, its signal (or none) and its register writes."""
 
     def __init__(self, link, log2n, folds, nth, bins, steps, signal_step=None, signal_bin=0, budget=0,
-                 peak_thr=0, rng=None):
-        self.code = link_code(link)
+                 peak_thr=0, rng=None, code=None, win_start=None):
+        self.code = code or link_code(link)
         n = 1 << log2n
         step = coverage(folds, nth, log2n)
         self.job = {"link": link, "log2n": log2n, "folds": folds, "log2k": 0, "nth": nth, "handoff": 0,
@@ -59,6 +59,8 @@ class QueueJob:
                     "conf_thr": MASK32, "budget": budget}
         rng = rng or np.random.default_rng(link)
         self.job["win_start"] = int(rng.integers(0, self.code.length))
+        if win_start is not None:
+            self.job["win_start"] = win_start
         self.signal = None
         if signal_step is not None:
             offset = signal_step * step + int(rng.integers(step // 4, step - step // 4))
@@ -67,6 +69,8 @@ class QueueJob:
             self.signal_offset = offset
         self.expected = []
         self.keep_conf = False
+        # Capture times that the model gives outcomes for, else the first full slots of the link
+        self.captures = None
 
     @property
     def n(self):
@@ -248,6 +252,71 @@ def bank_wait(stream, args):
     return [first, second], {"early": early}
 
 
+# Slots of the abort trials: 4,196 beats every 4,696, or a frame of 10,000 beats with link 3 at offset 100
+# and link 5 at offset 5,000
+TRIAL_SLOT = 4196
+TRIAL_PERIOD = 4696
+TRIAL_FRAME = 10000
+BEHIND_OFFSET = 5000
+
+
+def trial_job(rng):
+    """Link 3 on the default code, two bins of two steps, the signal in the last cell (bin +1, step 1)."""
+    return QueueJob(3, 10, 4, 2, 2, 2, signal_step=1, signal_bin=1, rng=rng, code=CodeConfig(), win_start=40000)
+
+
+def trial_slots(args):
+    """Slot index of each trial: the first trial runs to its result, so the second one waits longer."""
+    spacing = int(args["spacing"])
+    first = int(args.get("first_spacing", spacing))
+    return [1 + (first + spacing * (t - 1) if t else 0) for t in range(int(args["trials"]))]
+
+
+def trial_marks(starts, args):
+    """Slot of each trial and the abort points of the plusargs."""
+    marks = {"trials": int(args["trials"]), "trial": [starts[index] for index in trial_slots(args)]}
+    if "aborts" in args:
+        marks["abort"] = [int(value) for value in args["aborts"].split(",")]
+        marks["aborts"] = len(marks["abort"])
+    return marks
+
+
+def abort_trials(stream, args):
+    """Slots of link 3 alone, 40 LSB against 16 LSB of noise, one trial every few slots."""
+    stream.scale, stream.noise_sigma = 40.0, 16.0
+    rng = np.random.default_rng(37)
+    job = trial_job(rng)
+    starts = []
+    stream.idle(300)
+    for _ in range(trial_slots(args)[-1] + 6):
+        starts.append(stream.slot(3, TRIAL_SLOT, job.signal))
+        stream.idle(TRIAL_PERIOD - TRIAL_SLOT)
+    marks = trial_marks(starts, args)
+    # Only the first and the last trial run to their results
+    job.captures = {marks["trial"][0], marks["trial"][-1]}
+    return [job], marks
+
+
+def abort_behind(stream, args):
+    """Frames with a slot of link 3 and one of link 5, for a job of link 5 queued behind link 3."""
+    stream.scale, stream.noise_sigma = 40.0, 16.0
+    rng = np.random.default_rng(41)
+    job = trial_job(rng)
+    behind = QueueJob(5, 10, 4, 2, 1, 1, signal_step=0, rng=rng)
+    starts = []
+    for _ in range(trial_slots(args)[-1] + 6):
+        stream.idle(100)
+        starts.append(stream.slot(3, TRIAL_SLOT, job.signal))
+        stream.idle(BEHIND_OFFSET - 100 - TRIAL_SLOT)
+        stream.slot(5, TRIAL_SLOT, behind.signal)
+        stream.idle(TRIAL_FRAME - BEHIND_OFFSET - TRIAL_SLOT)
+    marks = trial_marks(starts, args)
+    # Only the first and the last trial run to their results
+    job.captures = {marks["trial"][0], marks["trial"][-1]}
+    behind.captures = {start for start, link, _ in stream.slots if link == 5 and start > marks["trial"][0]}
+    return [job, behind], marks
+
+
 def reject(stream, args):
     """No stimulus beyond a short idle run; the rejections are built in the testbench."""
     stream.idle(100)
@@ -258,7 +327,7 @@ SCENARIOS = {"eight_links": eight_links, "budget_split": budget_split, "budget_f
              "capture_drop": capture_drop,
              "slot_end_search": slot_end_search, "abort_stages": abort_stages, "park_candidate": park_candidate,
              "abort_pairs": abort_pairs, "bank_wait": bank_wait,
-             "reject": reject}
+             "reject": reject, "abort_trials": abort_trials, "abort_behind": abort_behind}
 
 
 def write_expected(out, index, job, stream, full_pass):
@@ -272,9 +341,11 @@ def write_expected(out, index, job, stream, full_pass):
         for start, slot_link, length in stream.slots:
             if slot_link != link or length < 4 * job.n:
                 continue
+            if job.captures is not None and start not in job.captures:
+                continue
             qi, qq = stream.capture(start, job.n, REQUANT)
             lines.append((start, expected_result(job.job, job.code, qi, qq, start)))
-            if len(lines) >= 8:
+            if job.captures is None and len(lines) >= 8:
                 break
     with open(os.path.join(out, "expect_%d.txt" % index), "w") as handle:
         for cap_time, r in lines:

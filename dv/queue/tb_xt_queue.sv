@@ -516,6 +516,8 @@ module tb_xt_queue;
       "abort_two_at_end": test_abort_two_at_end();
       "abort_twice": test_abort_twice();
       "abort_after_park": test_abort_after_park();
+      "abort_verify": test_abort_verify();
+      "abort_first_bin": test_abort_first_bin();
       "bank_wait": test_bank_wait();
       "reject": test_reject();
       "reset_queue": test_reset_queue();

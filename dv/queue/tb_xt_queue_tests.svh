@@ -919,3 +919,180 @@ task automatic test_abort_after_park();
   check_captures(1);
   check_clean_end(0);
 endtask
+
+// Samples between a trial's submission and the start of its slot
+localparam int TRIAL_LEAD = 200;
+localparam int TRIAL_LINK = 3;
+localparam int BEHIND_LINK = 5;
+localparam int IRQ_BANK_ERROR = 6;
+
+longint trial_submitted;
+
+// Expected state of the model for a capture of a job, or -1 without one
+function automatic int model_state(int job, longint cap_time);
+  foreach (expected[job][i]) if (expected[job][i].cap_time == cap_time) return int'(expected[job][i].state);
+  return -1;
+endfunction
+
+// Submit a job a fixed number of samples before a slot, with the register port at full speed
+task automatic submit_before(int job, longint slot, string tag);
+  bit [31:0] result;
+  env.axil.valid_delay_max = 0;
+  env.axil.ready_delay_max = 0;
+  program_job(job);
+  env.sb.check(samples_now < slot - TRIAL_LEAD, $sformatf(
+               "%s: earlier trial over before sample %0d", tag, slot - TRIAL_LEAD));
+  wait_samples(slot - TRIAL_LEAD, 400000, {tag, ": lead of the slot"});
+  env.write(REG_JOB_CMD, 32'h1);
+  trial_submitted = vif.cycle;
+  env.read(REG_JOB_RESULT, result);
+  env.sb.check_eq(result, 32'h101, {tag, ": JOB_RESULT accepted"});
+  $display("[cycle %0d] %s: submitted, slot at sample %0d", trial_submitted, tag, slot);
+endtask
+
+// Submit the job of a queued link right after the trial's own
+task automatic submit_behind(int job, string tag);
+  bit [31:0] result;
+  program_job(job);
+  submit(result);
+  env.sb.check_eq(result, 32'h101, {tag, ": JOB_RESULT of the queued job accepted"});
+endtask
+
+// First event of a link at or after a cycle, or -1
+function automatic longint event_after(event_e kind, int link, longint from);
+  foreach (events[i])
+  if (events[i].kind == kind && events[i].link == link && events[i].cycle >= from) return events[i].cycle;
+  return -1;
+endfunction
+
+// Record of a job that must match the model at its capture
+task automatic check_model_record(int job, int index, longint slot, string tag);
+  bit [63:0] rec[4] = env.records.records[index];
+  int state = model_state(job, rec[0][47:0]);
+  if (slot >= 0) env.sb.check_eq(rec[0][47:0], slot, {tag, ": capture at the slot after the submission"});
+  env.sb.check(state >= 0, $sformatf("%s: record state %0d with capture time %0d, a slot the model has no outcome for",
+                                     tag, rec[0][50:48], rec[0][47:0]));
+  if (state >= 0) check_record(job, rec, state, tag);
+endtask
+
+// No bank error and no interrupt 6 some time after a job ended
+task automatic check_no_bank_error(int cycles, string tag);
+  bit [31:0] data;
+  env.wait_cycles(cycles);
+  env.read(REG_BANK_ERROR, data);
+  env.sb.check_eq(data, 0, {tag, ": BANK_ERROR"});
+  // Clear an error, so that the next trial is judged on its own
+  if (data != 0) env.write(REG_BANK_ERROR, data);
+  env.read(REG_IRQ_STATUS, data);
+  env.sb.check_eq(data[IRQ_BANK_ERROR], 0, {tag, ": interrupt 6 not pending"});
+  env.sb.check(vif.irq === 1'b0, {tag, ": irq low"});
+  env.write(REG_IRQ_STATUS, 32'hFF);
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, 0, {tag, ": STATUS idle"});
+endtask
+
+// A trial that runs to its result, which gives the verification interval of the job of link 3
+task automatic reference_trial(int trial, bit behind, output longint grant, output longint vdone);
+  string tag = $sformatf("trial %0d without abort", trial);
+  int records = env.records.records.size();
+  longint slot = field($sformatf("trial_%0d", trial));
+  submit_before(0, slot, tag);
+  if (behind) submit_behind(1, tag);
+  wait_records(records + 1, 100000, {tag, ": record of link 3"});
+  check_model_record(0, records, slot, {tag, ": link 3"});
+  if (behind) begin
+    wait_records(records + 2, 150000, {tag, ": record of link 5"});
+    check_model_record(1, records + 1, -1, {tag, ": link 5"});
+  end
+  grant = event_after(EV_GRANT, TRIAL_LINK, trial_submitted) - trial_submitted;
+  vdone = event_after(EV_VDONE, TRIAL_LINK, trial_submitted) - trial_submitted;
+  env.sb.check(grant > 0 && vdone > grant, $sformatf(
+               "%s: verification from cycle %0d to %0d after the submission", tag, grant, vdone));
+  $display("[cycle %0d] %s: link 3 verifies from %0d to %0d cycles after its submission", vif.cycle, tag,
+           grant, vdone);
+  check_no_bank_error(2000, tag);
+endtask
+
+// A trial whose job of link 3 is aborted a number of cycles after its submission
+task automatic abort_trial(int trial, longint offset, bit behind, bit in_verify);
+  string tag = $sformatf("trial %0d with an abort %0d cycles after the submission", trial, offset);
+  int records = env.records.records.size();
+  int verify_aborts = count_events(EV_VERIFY_ABORT, TRIAL_LINK);
+  longint slot = field($sformatf("trial_%0d", trial));
+  submit_before(0, slot, tag);
+  if (behind) submit_behind(1, tag);
+  env.sb.check(vif.cycle < trial_submitted + offset, {tag, ": abort point not yet passed"});
+  while (vif.cycle < trial_submitted + offset) @(posedge clk);
+  $display("[cycle %0d] %s", vif.cycle, tag);
+  abort_link(TRIAL_LINK);
+  wait_records(records + 1, 40000, {tag, ": aborted record"});
+  check_record(0, env.records.records[records], 5, {tag, ": link 3"});
+  env.sb.check_eq(env.records.records[records][0][47:0], slot, {tag, ": aborted record capture time"});
+  if (in_verify)
+    env.sb.check_eq(count_events(EV_VERIFY_ABORT, TRIAL_LINK), verify_aborts + 1, {
+                    tag, ": the abort met the verification"});
+  else
+    env.sb.check_eq(count_events(EV_VERIFY_ABORT, TRIAL_LINK), verify_aborts, {
+                    tag, ": the abort came before any verification"});
+  if (behind) begin
+    wait_records(records + 2, 150000, {tag, ": record of link 5"});
+    check_model_record(1, records + 1, -1, {tag, ": link 5"});
+  end
+  check_no_bank_error(2000, tag);
+endtask
+
+// Aborts at points spread over the verification of link 3, alone or with link 5 queued behind it
+task automatic test_abort_verify();
+  bit behind = $test$plusargs("behind");
+  int trials = int'(field("trials"));
+  int aborts = int'(field("aborts"));
+  longint grant, vdone;
+  env.samples.gap_percent = 0;
+  env.write(REG_IRQ_ENABLE, 32'h47);
+  feed_to(stream.size());
+  reference_trial(0, behind, grant, vdone);
+  env.sb.check_eq(trials, aborts + 2, "one trial for each abort point, one before and one after");
+  for (int a = 0; a < aborts; a++)
+    abort_trial(a + 1, grant + (vdone - grant) * field($sformatf("abort_%0d", a)) / 1000, behind, 1);
+  reference_trial(trials - 1, behind, grant, vdone);
+  check_captures(1);
+  check_clean_end(0);
+endtask
+
+// Aborts one cycle apart around the first cycle of the first bin's search in which a descriptor was
+// offered to the product unit and not taken, then a job that detects
+task automatic test_abort_first_bin();
+  int trials = int'(field("trials"));
+  int lead;
+  longint grant, vdone, pending, done;
+  longint first_port = -1, last_port = -1;
+  if (!$value$plusargs("lead=%d", lead)) lead = 16;
+  env.samples.gap_percent = 0;
+  env.write(REG_IRQ_ENABLE, 32'h47);
+  feed_to(stream.size());
+  reference_trial(0, 0, grant, vdone);
+  done = event_after(EV_DONE, TRIAL_LINK, trial_submitted) - trial_submitted;
+  pending = event_after(EV_PREP_PENDING, TRIAL_LINK, trial_submitted) - trial_submitted;
+  $display("reference: capture done at %0d, first pending product descriptor at %0d, grant at %0d", done,
+           pending, grant);
+  env.sb.check(pending > done && pending < grant, $sformatf(
+               "a descriptor pending at the product unit in the first bin's search (cycle %0d)", pending));
+  for (int t = 1; t + 1 < trials; t++) begin
+    longint port;
+    abort_trial(t, pending - lead + t - 1, 0, 0);
+    port = event_after(EV_JOB_ABORT, TRIAL_LINK, trial_submitted) - trial_submitted;
+    env.sb.check(t == 1 || port == last_port + 1, $sformatf(
+                 "trial %0d: abort at the sequencer one cycle after the last trial's (%0d, %0d)", t, port,
+                 last_port));
+    if (t == 1) first_port = port;
+    last_port = port;
+  end
+  $display("aborts reached the sequencer from cycle %0d to %0d, the pending descriptor at %0d", first_port,
+           last_port, pending);
+  env.sb.check(first_port + 8 <= pending && last_port >= pending, $sformatf(
+               "aborts at the sequencer from cycle %0d to %0d cover the 8 cycles up to the pending descriptor at %0d",
+               first_port, last_port, pending));
+  reference_trial(trials - 1, 0, grant, vdone);
+  check_captures(1);
+  check_clean_end(0);
+endtask

@@ -21,7 +21,11 @@ module xt_queue_cells_mon (
     input logic                            s_vdone_valid,
     input logic                            s_vdone_confirmed,
     input logic                            res_valid,
-    input logic [           `XT_RES_W-1:0] res
+    input logic [           `XT_RES_W-1:0] res,
+    input logic                            job_abort,
+    input logic [                     2:0] job_abort_link,
+    input logic [                     2:0] m_prep_valid,
+    input logic [                     2:0] s_prep_ready
 );
   import xt_queue_pkg::*;
 
@@ -54,6 +58,9 @@ module xt_queue_cells_mon (
       if (res_valid)
         log_event(EV_RESULT, int'(res[`XT_RES_LINK]), longint'(res[`XT_RES_CYCLES]),
                   int'(res[`XT_RES_STATE]));
+      if (job_abort) log_event(EV_JOB_ABORT, int'(job_abort_link), 0);
+      // Descriptor offered to the product unit and not taken in this cycle
+      if (m_prep_valid[2] && !s_prep_ready[2]) log_event(EV_PREP_PENDING, int'(armed_link), 0);
     end
     owner_prev <= bank_owner;
   end

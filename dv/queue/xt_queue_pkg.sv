@@ -11,7 +11,9 @@ package xt_queue_pkg;
     EV_GRANT,
     EV_VERIFY_ABORT,
     EV_VDONE,
-    EV_RESULT
+    EV_RESULT,
+    EV_JOB_ABORT,
+    EV_PREP_PENDING
   } event_e;
 
   typedef struct {
@@ -43,6 +45,8 @@ package xt_queue_pkg;
       EV_VERIFY_ABORT: return "verify abort";
       EV_VDONE: return "verify done";
       EV_RESULT: return "result";
+      EV_JOB_ABORT: return "job abort";
+      EV_PREP_PENDING: return "product descriptor pending";
       default: return "?";
     endcase
   endfunction

@@ -631,6 +631,17 @@ class Scenario:
         self.event("reset", self.count)
         self.time = 0
 
+    def reset_write_read(self, cycles, waddr, wdata, raddr, what):
+        """Reset alone with the stream stopped, then a write and a read accepted in the first cycle after it."""
+        self.stream()
+        self.commands.append("D %x %03x %08x %03x %s" % (cycles, waddr, wdata & MASK32, raddr, what))
+        self.event("reset", self.count)
+        self.time = 0
+
+    def registers(self, what):
+        """Read every register and compare it with the testbench's register model."""
+        self.commands.append("O " + what)
+
     def write_job(self, job):
         self.write(JOB_CTRL, job["link"] | (job["log2n"] << 4) | (job["folds"] << 8) | (job["log2k"] << 16)
                    | (job["nth"] << 20) | (job["handoff"] << 24) | (job.get("log2p", 0) << 25))
@@ -1288,6 +1299,37 @@ def test_reset_mid_track(sc, args):
     sc.commit(0)
     sc.acquire(0)
     sc.rotation([0], 3000, 4, strobe_every=1)
+    sc.stream()
+
+
+def test_reset_one_edge(sc, args):
+    after = args.get("after", "handoff")
+    sc.say("reset of one clock edge after link 4 was %s" % (
+        "stopped" if after == "stop" else "handed off and tracked"))
+    sc.write(IRQ_ENABLE, 0x1FF)
+    sc.signals[4] = TrackSignal(code_of(17), 1, code_phase=8765.25, fcw=0.0002, amplitude=64.0, carrier_phase=0.4)
+    sc.commit(4)
+    sc.acquire(4)
+    sc.rotation([4], 3000, 2, strobe_every=1)
+    sc.stream()
+    # Let the last strobe's records leave before the reset empties the record FIFO
+    sc.wait(2000)
+    if after == "stop":
+        sc.stop(4)
+        sc.read(trk_reg(4, TRK_STATUS), OFF, 7, "link 4 off after the stop")
+    sc.reset_write_read(1, IRQ_ENABLE, 0x1FF, IRQ_ENABLE, "first cycle after a reset of one edge")
+    sc.registers("after a reset of one edge")
+    # The sample counter restarts, so the signal gets a new time base
+    sc.signals[4] = TrackSignal(code_of(17), 1, code_phase=51000.5, fcw=-0.0001, amplitude=64.0)
+    sc.slot(4, 3000)
+    sc.idle(100)
+    sc.strobe_at(sc.count - 50, tag="after reset")
+    sc.stream()
+    sc.read(TRK_TRACKED, 0, 0xFF, "no link tracked after the reset")
+    sc.say("new acquisition and handoff after the reset")
+    sc.commit(4)
+    sc.acquire(4)
+    sc.rotation([4], 3000, 3, strobe_every=1)
     sc.stream()
 
 
@@ -2456,6 +2498,7 @@ TESTS = {
     "job_during_handoff": test_job_during_handoff,
     "tracked_reject": test_tracked_reject,
     "reset_mid_track": test_reset_mid_track,
+    "reset_one_edge": test_reset_one_edge,
     "slotted": test_slotted,
     "slotted_loss": test_slotted_loss,
     "pullin_steps": test_pullin_steps,

@@ -9,6 +9,7 @@ module tb_xt_trk_top;
   `include "xt_tb_dut.svh"
 
 xt_scoreboard sb;
+  xt_reg_model regs;
   xt_axil_driver axil;
   xt_record_monitor records;
   xt_trk_stream stream;
@@ -161,6 +162,62 @@ xt_scoreboard sb;
     sb.check((data & mask) == value, $sformatf("%s: 0x%08h", what, data));
     axil.valid_delay_max = valid_delay;
     axil.ready_delay_max = ready_delay;
+  endtask
+
+  // Reset alone with the stream stopped, then a write and a read accepted together in the first cycle
+  // after it, of which the write takes effect first
+  task automatic reset_write_read(int cycles, bit [11:0] waddr, bit [31:0] wdata, bit [11:0] raddr,
+                                  string what);
+    bit [31:0] data;
+    bit [1:0] wresp, rresp;
+    longint wcycle, rcycle;
+    int valid_delay = axil.valid_delay_max;
+    int ready_delay = axil.ready_delay_max;
+    sb.check(stream.pos == stream.limit, "stream stopped at the reset");
+    $display("[%0d] reset of %0d clock edges", vif.cycle, cycles);
+    vif.rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    axil.idle();
+    axil.valid_delay_max = 0;
+    axil.ready_delay_max = 0;
+    vif.rst_n <= 1'b1;
+    expect_model.epoch_break[records.records.size()] = 1;
+    regs.reset();
+    void'(regs.write(waddr, wdata, 4'hF));
+    fork
+      axil.write(waddr, wdata, 4'hF, wresp, wcycle);
+      axil.read(raddr, data, rresp, rcycle);
+      begin
+        @(posedge clk);
+        sb.check(vif.awready === 1'b1 && vif.wready === 1'b1 && vif.arready === 1'b1,
+                 {what, ": awready, wready and arready in the first cycle after reset"});
+        sb.check(vif.sample_tready === 1'b1, {what, ": tready in the first cycle after reset"});
+      end
+    join
+    sb.check(wcycle == rcycle, $sformatf("%s: write and read accepted in the same cycle (%0d, %0d)", what,
+                                         wcycle, rcycle));
+    sb.check(wresp == RESP_OKAY && rresp == RESP_OKAY, {what, ": responses OKAY"});
+    sb.check_eq(data, regs.read(raddr), {what, ": read returns the value of the write"});
+    $display("[%0d] %s: 0x%03h written with 0x%08h, 0x%03h read 0x%08h", vif.cycle, what, waddr, wdata,
+             raddr, data);
+    axil.valid_delay_max = valid_delay;
+    axil.ready_delay_max = ready_delay;
+  endtask
+
+  // Read every register and compare it with the register model
+  task automatic check_registers(string what);
+    int mismatches = 0;
+    int count = 0;
+    for (int w = 0; w < 1024; w++) begin
+      bit [31:0] data;
+      bit [11:0] addr = 12'(w << 2);
+      if (!regs.mapped[w]) continue;
+      reg_read(addr, data);
+      count++;
+      if (data != regs.read(addr)) mismatches++;
+      sb.check_eq(data, regs.read(addr), $sformatf("%s: %s", what, regs.reg_name(addr)));
+    end
+    $display("[%0d] %s: %0d registers read, %0d differ", vif.cycle, what, count, mismatches);
   endtask
 
   function automatic bit in_track(bit [31:0] word);
@@ -383,6 +440,16 @@ xt_scoreboard sb;
           watch("reset", count + 20000);
           reset_and_read(int'(count), 12'(addr), value, mask, words_after(line, 5));
         end
+        "D": begin
+          bit [31:0] raddr;
+          void'($sscanf(line, "D %h %h %h %h", count, addr, data, raddr));
+          watch("reset with a write and a read", count + 20000);
+          reset_write_read(int'(count), 12'(addr), data, 12'(raddr), words_after(line, 5));
+        end
+        "O": begin
+          watch("register reads", 40000);
+          check_registers(words_after(line, 1));
+        end
         "T": begin
           int link;
           void'($sscanf(line, "T %d %h %h", link, value, mask));
@@ -451,6 +518,7 @@ xt_scoreboard sb;
     if (!$value$plusargs("cases=%s", cases)) cases = ".";
     void'($urandom(seed));
     sb = new(test_name);
+    regs = new();
     axil = new(vif, sb);
     records = new(vif, sb);
     stream = new(vif, sb);
