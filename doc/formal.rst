@@ -209,7 +209,9 @@ written (``a_ready_written``), a map with the channel and phase of ``K`` =
 2 swapped (``a_engine_granted``, ``a_engine_writing``) and an engine that
 gives a bank back at any written frame (``a_engine_held``). For the job
 state machine, an end state that waits on an input that can stay high
-(``a_state_bound``), and a cursor that steps by two (``a_visit_order``, in
+(``a_state_bound``), a ``cap_drop`` left unanswered when it comes with
+``cap_start``, so the job waits in ``S_CAPTURE`` (``a_state_bound`` in
+``seq_states``), and a cursor that steps by two (``a_visit_order``, in
 the proof and in ``seq_order_k1_kept``). For the visits across parks, a
 saved flag that a save clears, so a resumed pass starts again at its first
 cell (``a_pass_first``), and a park that does not step the cursor, so the
@@ -378,8 +380,9 @@ so a search can be parked after any cell. Jobs have ``N`` = 1,024, ``F`` =
 one to three bins, on links 0 and 1. Submissions, aborts, capture starts,
 ends and drops, memory errors, cell results, candidates and verification
 results are free, within the rules of the neighbours: one submission at a
-time (the register block holds every write until the answer), a capture start only when armed and
-one end per capture, a cell result in ``S_SEARCH`` only when the cursor has
+time (the register block holds every write until the answer), a capture start only when armed
+(or in the cycle of the ``cap_abort`` that cancels it), and one end per capture, which is a drop
+when it comes with the start, a cell result in ``S_SEARCH`` only when the cursor has
 settled, and a verification result only after a grant.
 
 The ``seq_visits`` proof follows one link chosen freely. From the

@@ -535,8 +535,9 @@ queued link after the last one it armed (round robin), copies its job to
 ingress port, and raises ``cap_arm`` with that link. The job becomes active
 at ``cap_start``, and ``cap_arm`` falls. When the job keeps its replicas,
 xt_seq computes them while the capture fills (see Frames). If ``cap_drop``
-follows, xt_seq stops issuing frames, waits until the engine has drained,
-releases every bank, and the job stays queued with its cursor unchanged. The
+follows, or comes with ``cap_start`` because the slot has a single beat,
+xt_seq stops issuing frames, waits until the engine has drained, releases
+every bank, and the job goes back to queued with its cursor unchanged. The
 next queued link is then armed. At ``cap_done`` the capture banks pass to the
 wipe port and the search starts. A job that asks for excision starts its
 excision stage earlier, at ``cap_half`` (see Excision).
@@ -861,7 +862,8 @@ from the cycle after its pick, one cycle before ``cap_arm`` rises. For the
 armed or active job it pulses ``cap_abort`` (armed or capturing) or
 ``verify_abort`` (verifying) and then waits 64 cycles, or it stops the search
 and waits until the engine has drained, and ends the job as aborted. During the capture it
-does both, because H frames may be in flight. A ``mem_err_pulse`` bit of the ingress, wipe, engine
+does both, because H frames may be in flight. A ``cap_start`` in the cycle of
+``cap_abort`` belongs to a capture that the abort cancels, and xt_seq ignores it. A ``mem_err_pulse`` bit of the ingress, wipe, engine
 output or product port while a job is armed or active ends that job the same
 way with the error state.
 

@@ -200,8 +200,7 @@ module xt_seq_formal_sva #(
       else if (state_reg == S_ARMED && cap_start) setup_open_reg <= 1'b1;
       setup_wait_reg <= (setup_open_reg && !setup_ready) ? setup_wait_reg + 1'b1 : '0;
       state_d1_reg <= state_reg;
-      if (cap_start) capture_open_reg <= 1'b1;
-      else if (cap_done || cap_drop || cap_abort) capture_open_reg <= 1'b0;
+      capture_open_reg <= (capture_open_reg || cap_start) && !cap_done && !cap_drop && !cap_abort;
       if (sched_stop) stop_open_reg <= 1'b1;
       else if (input_idle) stop_open_reg <= 1'b0;
       if (flush) flush_open_reg <= 1'b1;
@@ -221,11 +220,13 @@ module xt_seq_formal_sva #(
 
   r_submit_single :
   `XT_SEQ_RULE property (@(posedge clk) !rst_n || !job_submit || !submit_open_reg || job_answer);
+  // A start comes while armed, or with the abort that cancels it. A drop may come with its start.
   r_capture_armed :
-  `XT_SEQ_RULE property (@(posedge clk) !rst_n || !cap_start || (cap_arm && !capture_open_reg));
+  `XT_SEQ_RULE property (@(posedge clk) !rst_n || !cap_start ||
+                         (!capture_open_reg && (cap_arm || cap_abort)));
   r_capture_inside :
   `XT_SEQ_RULE property (@(posedge clk) !rst_n || !(cap_done || cap_drop) ||
-                         (capture_open_reg && !(cap_done && cap_drop)));
+                         (!(cap_done && cap_drop) && (capture_open_reg || (cap_drop && cap_start))));
   if (GROUP != 1) begin : g_r_capture_time
     r_capture_time :
     `XT_SEQ_RULE property (@(posedge clk) !rst_n || capture_wait_reg < WAIT_W'(T_CAPTURE));

@@ -307,7 +307,14 @@ module xt_seq_control #(
             set_state <= 1'b1;
             set_link <= link;
             set_value <= `XT_JSTATE_ACTIVE;
-            state_reg <= S_CAPTURE;
+            // A slot of one beat with tlast drops its capture in the cycle of the start
+            if (cap_drop) begin
+              outcome_reg <= OUT_DROP;
+              sched_stop  <= 1'b1;
+              state_reg   <= S_STOP;
+            end else begin
+              state_reg <= S_CAPTURE;
+            end
           end
         end
         S_CAPTURE: begin

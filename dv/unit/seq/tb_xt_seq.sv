@@ -373,6 +373,7 @@ module tb_xt_seq;
   int arm_other_link = 0;
   longint cap_done_time = 0;
   bit half_sent = 0;
+  int start_drops = 0;
 
   always @(posedge clk) begin
     cap_start <= 0;
@@ -384,16 +385,23 @@ module tb_xt_seq;
         in_slot <= 1;
         slot_link_now <= slot_links[slot_index%slot_links.size()];
         if (cap_arm && !capturing && cap_link == slot_links[slot_index%slot_links.size()]) begin
-          capturing <= 1;
-          cap_begin <= now;
-          cap_length <= (cap_cycles > 0) ? cap_cycles :
-              2 * ((longint'(1) << cap_log2p) + 1) * (longint'(1) << cap_log2n) *
-              (longint'(1) << cap_log2k);
           cap_start <= 1;
-          half_sent <= 0;
           cap_time <= now[47:0] + 48'h1000;
           last_cap_time <= now + 'h1000;
           activations <= activations + 1;
+          if (start_drops > 0) begin
+            // A slot of one beat with tlast drops the capture with its start
+            start_drops <= start_drops - 1;
+            cap_drop <= 1;
+            drops <= drops + 1;
+          end else begin
+            capturing <= 1;
+            cap_begin <= now;
+            cap_length <= (cap_cycles > 0) ? cap_cycles :
+                2 * ((longint'(1) << cap_log2p) + 1) * (longint'(1) << cap_log2n) *
+                (longint'(1) << cap_log2k);
+            half_sent <= 0;
+          end
         end
       end else if (in_slot && now >= slot_start_time + slot_len) begin
         in_slot <= 0;
@@ -1550,6 +1558,63 @@ module tb_xt_seq;
                sum_end / j_bins);
   endtask
 
+  // A capture dropped in the cycle of its start, with a job of another link queued behind
+  localparam int START_DROP_LIMIT = 200;
+
+  task automatic test_start_drop();
+    logic [`XT_JOB_W-1:0] first_job;
+    logic [`XT_JOB_W-1:0] second_job;
+    int waited;
+    slot_len = 8000;
+    first_job =
+        make_job(2, 10, 3, 0, 2, 1024, 1000, 2048, 'h800, 'h1000_0000, 'h0010_0000, 1, 16, 256, 0);
+    second_job = first_job;
+    second_job[`XT_JOB_LINK] = 3'd3;
+    take_job(first_job);
+    reset_models();
+    start_drops = 1;
+    submit(first_job, 0);
+    submit(second_job, 0);
+
+    // Wait for the start that drops, then for the next queued link to be armed
+    while (drops == 0) @(negedge clk);
+    $display("capture of link 2 started and dropped at cycle %0d", now);
+    waited = 0;
+    while (!(cap_arm && cap_link == 3'd3) && waited < START_DROP_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    checks++;
+    if (!(cap_arm && cap_link == 3'd3)) begin
+      fail($sformatf(
+           "link 3 not armed within %0d cycles of the drop, link 2 in state %0d",
+           START_DROP_LIMIT,
+           link_state[2*3+:3]
+           ));
+      return;
+    end
+    $display("link 3 armed %0d cycles after the drop", waited);
+    repeat (4) @(negedge clk);
+    checks++;
+    if (link_state[2*3+:3] != `XT_JSTATE_QUEUED) fail("link 2 not queued after the drop");
+    checks++;
+    if (bank_owner[0+:6] != {`XT_PORT_INGRESS, `XT_PORT_INGRESS} || engine_busy)
+      fail("capture banks or engine not ready for the next job");
+    take_job(second_job);
+    reset_models();
+    wait_result(3, `XT_JSTATE_NOT_FOUND);
+    check_ledger(j_s * j_bins);
+
+    // The first job resumes at its first cell on a later slot of link 2
+    take_job(first_job);
+    reset_models();
+    wait_result(2, `XT_JSTATE_NOT_FOUND);
+    check_ledger(j_s * j_bins);
+    checks++;
+    if (drops != 1 || activations != 3)
+      fail($sformatf("%0d drops and %0d activations, expected 1 and 3", drops, activations));
+  endtask
+
   // Abort or error at each cycle after the pick
   localparam int WINDOW_OFFSETS = 8;
   localparam int WINDOW_LIMIT = 200;
@@ -1794,6 +1859,7 @@ module tb_xt_seq;
         checks++;
         if (bank_owner != '0 || capturing) fail("capture or banks kept after abort in capture");
       end
+      "start_drop": test_start_drop();
       "slot_drop": begin
         // The first slot is too short for the capture
         slot_len = 2000;
