@@ -196,7 +196,8 @@ channel 0 that ignores the owner (``a_bank_access``), a FIFO that advances
 its read slot a beat early (``a_tracked_data``), a reversed grant priority
 (``a_priority``), a 64-cycle limit lowered to 8 (``a_response_in_time``),
 a capture address moved past the region (``a_write_region``), a
-``cap_drop`` that also pulses with ``cap_done`` (``a_end_once``) and, for
+``cap_drop`` that also pulses with ``cap_done`` (``a_end_once``), a refusal
+of capture starts one cycle too short (``a_start_spacing``) and, for
 the sample FIFO, a restart mark that a marker clears
 (``a_tracked_first``), a marker flag copied from the last mark
 (``a_tracked_marker``), a marker that keeps the beat's data
@@ -281,7 +282,9 @@ request has ``m_mem_we`` set and lies inside an open capture (from
 ``cap_start`` to its ``cap_done``, ``cap_drop`` or ``cap_abort``) and inside
 its region (lane word address below ``N*K/2`` for the ``N`` and ``K`` of the
 capture), that ``cap_done`` and ``cap_drop`` come only inside a capture and
-never together, and that no capture starts while one is open. At the reduced
+never together, that no capture starts while one is open, and that no
+``cap_start`` comes in the four cycles after a ``cap_start``, so a capture
+dropped at once never lets a second one start for the same arming. At the reduced
 size it also follows one arbitrary word address and asserts that a capture
 writes it at most once, and exactly once by ``cap_done`` when it lies inside
 the region.

@@ -29,8 +29,8 @@ Models
        takes well under a second. ``galois_sequence`` gives the reference
        sequence from the ``galois`` package.
    * - ``dv/model/xt_ingress.py``
-     - Requantization and saturation, slot starts, saturation count,
-       capture layout at every fold factor ``P`` (pack and unpack, capture
+     - Requantization and saturation, slot starts, the capture starts of
+       an armed link, saturation count, capture layout at every fold factor ``P`` (pack and unpack, capture
        time of a position, the samples of ``cap_half`` and ``cap_done``),
        channel and phase blocks, and the ``K*P`` windows of a channel.
    * - ``dv/model/xt_signal.py``

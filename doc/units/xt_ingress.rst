@@ -209,13 +209,23 @@ these hold:
 * The beat's link equals ``cap_link`` in cycle ``t``.
 * No capture is running, counting one whose start beat is still in the
   pipeline.
+* No capture started at a beat accepted in cycles ``t-4`` to ``t-1``, even
+  one that has since been dropped or cancelled.
 * ``cap_abort`` is low in cycle ``t+1``.
 
 ``cap_log2n``, ``cap_log2k`` and ``cap_log2p`` are taken in cycle ``t``
 and hold for the whole capture. ``cap_start`` pulses in cycle ``t+4`` and ``cap_time`` takes
-the beat's sample time in the same cycle. The sequencer is expected to drop
-``cap_arm`` after ``cap_start``, but a capture never starts while another
-runs.
+the beat's sample time in the same cycle.
+
+The sequencer must lower ``cap_arm`` in the cycle after ``cap_start``
+(cycle ``t+5``), also when ``cap_drop`` comes with ``cap_start`` or soon
+after it, and raise it again only for a new arming. The four cycles of
+refusal last until the ingress sees ``cap_arm`` fall. A slot start of the
+armed link accepted in cycles ``t+1`` to ``t+4`` after a capture's start
+beat in cycle ``t`` therefore never begins a capture, and one accepted in
+cycle ``t+5`` or later begins a capture only when the sequencer has armed a
+job again. A job whose capture was dropped is captured at a later slot
+start, after it has been armed again.
 
 The capture takes the ``2*(P+1)*N*K`` consecutive beats of the slot that
 begin with the start beat, where ``P`` is the fold factor (``P = 1``, the
@@ -294,7 +304,8 @@ For every capture, ``cap_start`` comes first, then the writes with
 ``cap_half`` on the last write of channel 1, then exactly one of ``cap_done``
 or ``cap_drop``, unless the capture is aborted, in which case neither
 follows. The ``cap_start`` of the next capture comes at least
-one cycle after the ``cap_done`` or ``cap_drop`` of the previous one. Writes are issued only between ``cap_start`` (the
+one cycle after the ``cap_done`` or ``cap_drop`` of the previous one, and at
+least five cycles after its ``cap_start``. Writes are issued only between ``cap_start`` (the
 cycle of the first write at the earliest) and the end of the capture.
 ``m_mem_req`` is never high outside a capture.
 

@@ -533,7 +533,10 @@ frame is in flight and every bank owner is none, xt_seq picks the next
 queued link after the last one it armed (round robin), copies its job to
 ``job_active`` and ``code_cfg_active``, gives the capture banks to the
 ingress port, and raises ``cap_arm`` with that link. The job becomes active
-at ``cap_start``, and ``cap_arm`` falls. When the job keeps its replicas,
+at ``cap_start``, and ``cap_arm`` falls in the next cycle, whatever follows.
+The ingress refuses slot starts for the four cycles after a start beat, long
+enough to see ``cap_arm`` fall, so one arming never gives a second
+``cap_start`` (xt_ingress, "Capture"). When the job keeps its replicas,
 xt_seq computes them while the capture fills (see Frames). If ``cap_drop``
 follows, or comes with ``cap_start`` because the slot has a single beat,
 xt_seq stops issuing frames, waits until the engine has drained, releases

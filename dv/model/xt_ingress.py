@@ -3,6 +3,7 @@ import numpy as np
 
 CAPTURE_BASE = 0x0000
 CHANNEL_WORDS = 0x1000
+START_GUARD = 4
 
 
 def requantize(x, shift):
@@ -27,6 +28,38 @@ def slot_starts(active, link, last):
     prev_link = np.concatenate([[-1], link[:-1]])
     prev_last = np.concatenate([[False], last[:-1]])
     return active & (~prev_active | (prev_link != link) | prev_last)
+
+
+def capture_starts(active, link, last, cap_link, length, answer=True):
+    """Beats, one per cycle, that start a capture of cap_link, armed from beat 0.
+
+    A slot start of the armed link starts a capture when no capture runs and no
+    capture started at any of the four beats before it. With answer set, cap_arm
+    falls five beats after each start (the cycle after cap_start), as the
+    sequencer lowers it, and stays low. A capture runs until its length, tlast or
+    the end of its slot.
+    """
+    first = slot_starts(active, link, last)
+    starts = []
+    running = False
+    taken = 0
+    arm_end = len(first)
+    for t in range(len(first)):
+        if running:
+            if active[t] and not first[t] and link[t] == cap_link:
+                taken += 1
+                running = taken < length and not last[t]
+            else:
+                running = False
+            continue
+        guarded = bool(starts) and t - starts[-1] <= START_GUARD
+        if first[t] and link[t] == cap_link and t < arm_end and not guarded:
+            starts.append(t)
+            taken = 1
+            running = taken < length and not last[t]
+            if answer:
+                arm_end = t + START_GUARD + 1
+    return starts
 
 
 def in_slot(active, link, last):

@@ -85,6 +85,15 @@ module xt_ingress_formal_sva #(
     end
   end
 
+  // Count the cycles since the last start
+  logic [2:0] start_gap_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) start_gap_reg <= 3'd0;
+    else if (cap_start) start_gap_reg <= 3'd4;
+    else if (start_gap_reg != 3'd0) start_gap_reg <= start_gap_reg - 3'd1;
+  end
+
   // Choose one word to follow
   logic [AW-1:0] track_addr;
 `ifdef FORMAL
@@ -134,6 +143,10 @@ module xt_ingress_formal_sva #(
   assert property (@(posedge clk) !rst_n || !(cap_done && cap_drop));
   a_start_after_end :
   assert property (@(posedge clk) !rst_n || !cap_start || !open_reg);
+
+  // No start in the four cycles after a start, dropped or not, while cap_arm may still be high
+  a_start_spacing :
+  assert property (@(posedge clk) !rst_n || !cap_start || start_gap_reg == 3'd0);
 
   // Channel 1 complete once per capture, with a write, before the end, and channel 2 alone after
   a_half_inside :

@@ -57,6 +57,9 @@ module xt_ingress_sva (
   // Start, then done or drop
   a_start_when_closed :
   assert property (@(posedge clk) disable iff (!rst_n) cap_start |-> !open_reg);
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cap_start |=> !cap_start ##1 !cap_start ##1 !cap_start ##1 !cap_start);
   a_done_when_open :
   assert property (@(posedge clk) disable iff (!rst_n) cap_done |-> open_reg && m_mem_req);
   a_drop_when_open :

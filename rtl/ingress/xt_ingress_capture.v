@@ -39,9 +39,12 @@ module xt_ingress_capture (
   localparam PHASES = 4;
   localparam OFFSET_W = `XT_LANE_AW;
   localparam [`XT_LANE_AW-1:0] CAPTURE_BASE = `XT_CAPTURE_BASE;
+  localparam GUARD_W = 3;
+  localparam [GUARD_W-1:0] START_GUARD = 3'd4;
 
   // Capture state
   reg                   run_reg;
+  reg [    GUARD_W-1:0] guard_reg;
   reg [ `XT_LINK_W-1:0] link_reg;
   reg [`XT_LOG2N_W-1:0] log2n_reg;
   reg [`XT_LOG2K_W-1:0] log2k_reg;
@@ -72,6 +75,7 @@ module xt_ingress_capture (
   reg                   last_sample;
   reg                   drop;
   reg                   run_next;
+  reg [    GUARD_W-1:0] guard_next;
   reg [            1:0] phase_next;
   reg [      POS_W-1:0] pos_next;
   reg [    BLOCK_W-1:0] block_next;
@@ -80,7 +84,7 @@ module xt_ingress_capture (
   always @(*) begin
     // Decide start, membership and slot end
     start = beat_valid && beat_first && cap_arm && (beat_link == cap_link) && !run_reg &&
-        !cap_abort;
+        (guard_reg == {GUARD_W{1'b0}}) && !cap_abort;
     in_capture = start || (beat_valid && run_reg && beat_active && !beat_first &&
                            (beat_link == link_reg));
     slot_over = beat_valid && run_reg && !in_capture;
@@ -116,13 +120,23 @@ module xt_ingress_capture (
     if (cap_abort) run_next = 1'b0;
     else if (in_capture) run_next = !beat_last && !last_sample;
     else run_next = run_reg && !slot_over;
+
+    // Refuse starts in the four cycles after a start. The sequencer lowers
+    // cap_arm in the cycle after cap_start, which reaches this stage five cycles
+    // after the start beat, so a capture dropped sooner must not let the next
+    // slot of the link start a second one.
+    if (start) guard_next = START_GUARD;
+    else if (guard_reg != {GUARD_W{1'b0}}) guard_next = guard_reg - 1'b1;
+    else guard_next = guard_reg;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_reg <= 1'b0;
+      run_reg   <= 1'b0;
+      guard_reg <= {GUARD_W{1'b0}};
     end else begin
-      run_reg <= run_next;
+      run_reg   <= run_next;
+      guard_reg <= guard_next;
     end
   end
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the requantization table and the model's capture layout that the ingress testbench checks against."""
+"""Writes the requantization table, the model's capture layout and the restart cases that the ingress testbench checks against."""
 import argparse
 import random
 import sys
@@ -37,6 +37,46 @@ def layout_lines(rng):
     return lines
 
 
+RESTART_LINK = 2
+RESTART_OTHER = 5
+RESTART_LEAD = 4
+RESTART_SECOND = 8
+RESTART_TAIL = 12
+ENDERS = ("tlast", "link", "idle")
+
+
+def restart_beats(first_len, ender, ender_len):
+    """Active, link and last of each beat of one case: a short slot of the armed link, its end,
+    and a second slot of the link that begins first_len + ender_len beats after the first. The
+    testbench drives the same beats, one per cycle."""
+    beats = [(0, RESTART_OTHER, 0)] * RESTART_LEAD
+    for n in range(first_len):
+        beats.append((1, RESTART_LINK, int(ender == 0 and n == first_len - 1)))
+    if ender == 2:
+        beats += [(0, RESTART_OTHER, 0)] * ender_len
+    else:
+        beats += [(1, RESTART_OTHER, 0)] * ender_len
+    for n in range(RESTART_SECOND):
+        beats.append((1, RESTART_LINK, int(n == RESTART_SECOND - 1)))
+    beats += [(0, RESTART_OTHER, 0)] * RESTART_TAIL
+    return [np.array(column) for column in zip(*beats)]
+
+
+def restart_lines():
+    """Each case and the capture starts that the model gives for it, with the sequencer's answer
+    to cap_start and with cap_arm held high."""
+    lines = []
+    for answer in (1, 0):
+        for first_len in range(1, 4):
+            for ender in range(len(ENDERS)):
+                for ender_len in range(0 if ender == 0 else 1, 5):
+                    active, link, last = restart_beats(first_len, ender, ender_len)
+                    starts = xi.capture_starts(active, link, last, RESTART_LINK,
+                                               xi.capture_length(1024, 1), bool(answer))
+                    lines.append("%d %d %d %d %d" % (answer, first_len, ender, ender_len, len(starts)))
+    return lines
+
+
 def requantize(x, shift):
     shift = min(shift, 4)
     r = x if shift == 0 else (x + (1 << (shift - 1))) >> shift
@@ -63,6 +103,10 @@ def main():
     layout = layout_lines(random.Random(args.seed))
     (out / "layout.txt").write_text("%d\n" % len(layout) + "\n".join(layout) + "\n")
     print("capture layout of the model: %d samples over %d sizes" % (len(layout), len(list(legal_sizes()))))
+    restarts = restart_lines()
+    (out / "restart.txt").write_text("%d\n" % len(restarts) + "\n".join(restarts) + "\n")
+    second_starts = sum(line.endswith(" 2") for line in restarts)
+    print("restart cases: %d, %d of them with a second capture start" % (len(restarts), second_starts))
 
 
 if __name__ == "__main__":

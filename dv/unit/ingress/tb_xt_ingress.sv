@@ -11,6 +11,8 @@ module tb_xt_ingress;
   localparam MODE_DROP = 2;
   localparam MODE_ABORT = 3;
   localparam MODE_RESET = 4;
+  localparam MODE_RESTART = 5;
+  localparam START_GUARD = 4;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -134,6 +136,7 @@ module tb_xt_ingress;
   int run_index;
   bit [7:0] run_samples[$];
   bit [TW-1:0] held_cap_time = '0;
+  longint guard_end = -1;
   bit [2:0] held_slot_link = '0;
 
   // Scoreboard of the words written by the design
@@ -171,6 +174,9 @@ module tb_xt_ingress;
   bit seq_busy = 0;
   int rearm_wait = 0;
   int captures_started = 0;
+  bit restart_answer = 0;
+  bit answer_due = 0;
+  int restart_cases = 0;
 
   task automatic fail(input string text);
     errors++;
@@ -409,13 +415,16 @@ module tb_xt_ingress;
       held_cap_time = '0;
       held_slot_link = '0;
       image_open = 0;
+      guard_end = -1;
       return;
     end
 
+    // An abort in the cycle after a start beat keeps that start from guarding the next ones
     if (cap_abort) begin
       cancel_capture(cycle + 1);
       running = 0;
       image_open = 0;
+      if (start_cycle == cycle - 1) guard_end = -1;
     end
 
     if (!tvalid) return;
@@ -445,8 +454,9 @@ module tb_xt_ingress;
         expected[slot].cap_drop = 1;
         running = 0;
       end
-    end else if (first && cap_arm && link == cap_link) begin
+    end else if (first && cap_arm && link == cap_link && cycle > guard_end) begin
       running = 1;
+      guard_end = cycle + START_GUARD;
       run_n = 1 << cap_log2n;
       run_k = 1 << cap_log2k;
       run_p = 1 << cap_log2p;
@@ -509,6 +519,12 @@ module tb_xt_ingress;
     bit early_abort;
     bit late_abort;
     cap_abort = 1'b0;
+    // Lower cap_arm in the cycle after cap_start, as the sequencer does, or keep it high
+    if (mode == MODE_RESTART) begin
+      if (answer_due) cap_arm = 1'b0;
+      answer_due = cap_start && restart_answer;
+      return;
+    end
     if (cap_start) begin
       cap_arm = 1'b0;
       captures_started++;
@@ -587,6 +603,61 @@ module tb_xt_ingress;
 
   task automatic send_idle(input int count);
     for (int n = 0; n < count; n++) send($urandom(), {1'b0, 3'($urandom())}, $urandom_range(1));
+  endtask
+
+  // Slot starts of the armed link in the cycles after a start whose slot ended at once
+  task automatic run_restarts();
+    int fd;
+    int count;
+    int answer;
+    int first_len;
+    int ender;
+    int ender_len;
+    int starts_wanted;
+    int starts_before;
+    bit [2:0] other;
+    fd = $fopen({cases, "/restart.txt"}, "r");
+    if (fd == 0) begin
+      fail("no restart cases");
+      return;
+    end
+    void'($fscanf(fd, "%d", count));
+    cap_link = 3'd2;
+    other = 3'd5;
+    for (int line = 0; line < count; line++) begin
+      if ($fscanf(
+              fd, "%d %d %d %d %d", answer, first_len, ender, ender_len, starts_wanted
+          ) != 5) begin
+        fail($sformatf("restart case %0d unreadable", line));
+        break;
+      end
+      restart_answer = answer[0];
+      answer_due = 0;
+      cap_arm = 1'b1;
+      starts_before = starts_seen;
+
+      // Drive the beats of the case in consecutive cycles
+      for (int n = 0; n < 4; n++) tick(1, $urandom(), {1'b0, other}, 1'b0);
+      for (int n = 0; n < first_len; n++) begin
+        tick(1, $urandom(), {1'b1, cap_link}, ender == 0 && n == first_len - 1);
+      end
+      for (int n = 0; n < ender_len; n++) tick(1, $urandom(), {ender != 2, other}, 1'b0);
+      for (int n = 0; n < 8; n++) tick(1, $urandom(), {1'b1, cap_link}, n == 7);
+      for (int n = 0; n < 12; n++) tick(1, $urandom(), {1'b0, other}, 1'b0);
+      beats_sent += 24 + first_len + ender_len;
+
+      check_equal($sformatf(
+                  "capture starts with %s, first slot %0d beats, %0d beats of %s",
+                  answer ? "cap_arm answered" : "cap_arm held",
+                  first_len,
+                  ender_len,
+                  (ender == 2) ? "idle" : (ender == 0) ? "another link after tlast" : "another link"
+                  ), starts_seen - starts_before, starts_wanted);
+      restart_cases++;
+    end
+    $fclose(fd);
+    cap_arm = 1'b0;
+    $display("%0d restart cases", restart_cases);
   endtask
 
   // Capture length of the command now in force
@@ -681,7 +752,8 @@ module tb_xt_ingress;
         run_requant();
       end
       MODE_DROP: run_captures(1);
-      default:   run_captures(0);
+      MODE_RESTART: run_restarts();
+      default: run_captures(0);
     endcase
 
     // Drain the pipeline
@@ -700,6 +772,7 @@ module tb_xt_ingress;
     if ((mode == MODE_DROP || mode == MODE_ABORT) && late_ends == 0)
       fail("no capture ended after channel 1 was complete");
     if (mode == MODE_RESET && resets_sent == 0) fail("no reset sent");
+    if (mode == MODE_RESTART && restart_cases == 0) fail("no restart case run");
     watchdog_armed = 0;
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
