@@ -218,9 +218,9 @@ catches a line number left behind by an edit of the file.
    * - ``xt_seq_budget.v:18`` else
      - Hold of the activation cycle counter at 2^32 - 1, which takes
        2^32 cycles to reach.
-   * - ``xt_seq_control.v:523`` default
-     - Default arm of the sequencer state case. Encodings 12 to 15 are
-       never loaded.
+   * - ``xt_seq_control.v:530`` default
+     - Default arm of the sequencer state case. Its 13 named states use
+       encodings 0 to 12, and encodings 13 to 15 are never loaded.
    * - ``xt_seq_excise.v:185`` default
      - Default arm of the excision stage's state case. Encodings 5 to 7
        are never loaded.
