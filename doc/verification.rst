@@ -682,6 +682,15 @@ first full slots of a link. A monitor bound into ``xt_seq`` reads only the
 ports named in the sequencer page and logs captures, cell visits,
 verification grants and results, because no port shows a cell visit.
 
+A case can also give its stream beat by beat. Besides ``stream.hex``,
+``gen.py`` then writes ``gaps.txt`` (cycles with ``tvalid`` low before a
+beat) and ``commands.txt`` (a submission, an abort, a wait or a named mark
+at a beat). The testbench drives one beat per cycle and runs each command
+when the stream reaches its beat. A command that holds the stream keeps
+``tvalid`` low until it has run, so a job can be submitted and armed while
+no beats flow and the slot pattern that follows is driven exactly as
+written. The test does its register checks at the marks.
+
 .. list-table::
    :header-rows: 1
 
@@ -716,6 +725,18 @@ verification grants and results, because no port shows a cell visit.
        ``queue_abort_in_flight``, ``queue_park_candidate``
      - A job that ends between a candidate and its grant, then a search
        that must finish (see "The hang")
+   * - ``queue_one_beat_slot``
+     - A slot of one beat with ``tlast`` on the armed link 2 while a job
+       of link 5 is queued. The capture is dropped and counted
+       (``CAPTURE_DROPS``, interrupt 7), link 2 reads queued again within
+       4,000 cycles, link 5 is armed next and detects, and link 2 then
+       detects at its next full slot after arming, each against the model
+   * - ``queue_slot_restart``
+     - Link 2 armed, a slot of 1 to 3 beats ended by 1 to 3 beats of
+       link 3, then a new slot of link 2 at 2 to 6 cycles after the first
+       slot's start (nine cases, beats in every cycle). Every case ends
+       detected against the model on a later slot of link 2, with one
+       capture drop, no bank error and interrupt 6 clear
 
 Every wait in these tests has its own cycle watchdog, and a bound checker
 (``dv/sva/xt_progress_sva.sv``) in every top-level test bounds each

@@ -1,8 +1,10 @@
 """Job queue model: arming order, search grid, slot streams and visit checks"""
+import os
+
 import numpy as np
 
 from xt_code import code_signs
-from xt_ingress import requantize
+from xt_ingress import requantize, slot_starts
 from xt_model import Acquisition, bin_order, step_bases, window_start
 
 MASK32 = (1 << 32) - 1
@@ -96,6 +98,8 @@ class SlotStream:
         self.last = []
         self.slots = []
         self.time = 0
+        self.gaps = {}
+        self.commands = []
 
     def _append(self, x, user, last):
         if self.noise_sigma > 0:
@@ -122,6 +126,37 @@ class SlotStream:
         self.slots.append((start, link, length))
         return start
 
+    def beats(self, count, user, last=False, signal=None):
+        """Raw beats with one tuser value; last sets tlast on the final beat. No slot is listed."""
+        t = np.arange(self.time, self.time + count)
+        x = signal.samples(t, self.scale) if signal is not None else np.zeros(count, dtype=np.complex128)
+        flags = np.zeros(count)
+        if last:
+            flags[-1] = 1
+        self._append(x, np.full(count, user), flags)
+
+    def gap(self, cycles):
+        """Cycles with tvalid low before the next beat."""
+        self.gaps[self.time] = self.gaps.get(self.time, 0) + cycles
+
+    def command(self, name, arg=0, hold=True):
+        """A testbench command at the next beat; with hold the stream waits until it has run."""
+        self.commands.append((self.time, int(hold), name, str(arg)))
+
+    def derived_slots(self):
+        """Slots (start, link, length) by the slot rule of the sample stream."""
+        _, _, user, last = self.arrays()
+        active = (user & 8) != 0
+        link = user & 7
+        starts = np.flatnonzero(slot_starts(active, link, last))
+        slots = []
+        for start in starts:
+            end = start
+            while not last[end] and end + 1 < len(user) and active[end + 1] and link[end + 1] == link[start]:
+                end += 1
+            slots.append((int(start), int(link[start]), int(end - start + 1)))
+        return slots
+
     def arrays(self):
         return (np.concatenate(self.i8), np.concatenate(self.q8), np.concatenate(self.user),
                 np.concatenate(self.last))
@@ -131,6 +166,15 @@ class SlotStream:
         with open(path, "w") as handle:
             for i, q, u, t in zip(i8, q8, user, last):
                 handle.write("%04x %x %x\n" % (((int(q) & 0xFF) << 8) | (int(i) & 0xFF), int(u), int(t)))
+
+    def write_script(self, folder):
+        """Gaps (beat, cycles) and commands (beat, hold, name, argument) of the stream."""
+        with open(os.path.join(folder, "gaps.txt"), "w") as handle:
+            for beat in sorted(self.gaps):
+                handle.write("%d %d\n" % (beat, self.gaps[beat]))
+        with open(os.path.join(folder, "commands.txt"), "w") as handle:
+            for beat, hold, name, arg in self.commands:
+                handle.write("%d %d %s %s\n" % (beat, hold, name, arg))
 
     def capture(self, cap_time, n, shift):
         """Requantized capture of 4N samples from cap_time."""

@@ -49,8 +49,8 @@ class QueueJob:
     """One job with its code, its signal (or none) and its register writes."""
 
     def __init__(self, link, log2n, folds, nth, bins, steps, signal_step=None, signal_bin=0, budget=0,
-                 peak_thr=0, rng=None):
-        self.code = link_code(link)
+                 peak_thr=0, rng=None, code=None):
+        self.code = code or link_code(link)
         n = 1 << log2n
         step = coverage(folds, nth, log2n)
         self.job = {"link": link, "log2n": log2n, "folds": folds, "log2k": 0, "nth": nth, "handoff": 0,
@@ -67,6 +67,9 @@ class QueueJob:
             self.signal_offset = offset
         self.expected = []
         self.keep_conf = False
+        # Slots outside these sample times belong to other jobs of the link
+        self.after = 0
+        self.before = None
 
     @property
     def n(self):
@@ -254,11 +257,71 @@ def reject(stream, args):
     return [QueueJob(0, 10, 4, 2, 1, 1)], {}
 
 
+def one_beat_slot(stream, args):
+    """A one-beat slot with tlast on the armed link 2, a job of link 5 queued behind it, then full slots."""
+    rng = np.random.default_rng(int(args.get("seed", "1")))
+    first = QueueJob(2, 10, 4, 2, 1, 1, signal_step=0, rng=rng, code=link_code(0))
+    second = QueueJob(5, 10, 4, 2, 1, 1, signal_step=0, signal_bin=-1, rng=rng)
+    stream.command("submit", 0)
+    stream.command("wait", 30)
+    stream.command("mark", "armed")
+    stream.command("submit", 1)
+    stream.command("wait", 30)
+    stream.command("mark", "queued")
+    stream.beats(10, 0x2)
+    one_beat = stream.time
+    stream.beats(1, 0xA, last=True, signal=first.signal)
+    stream.beats(9, 0x2)
+    stream.command("mark", "after_slot", hold=False)
+    stream.gap(300)
+
+    # Full slots of link 2 every 9,392 beats, and of link 5 half way between them
+    for _ in range(int(args.get("rounds", "8"))):
+        stream.slot(2, 4196, first.signal)
+        stream.idle(500)
+        stream.slot(5, 4196, second.signal)
+        stream.idle(500)
+    stream.slots = stream.derived_slots()
+    return [first, second], {"one_beat": one_beat}
+
+
+def slot_restart(stream, args):
+    """Link 2 armed, a slot of 1 to 3 beats ended by 1 to 3 beats of link 3, then link 2 again."""
+    base = int(args.get("seed", "1"))
+    lengths = [int(v) for v in args.get("lengths", "1,2,3").split(",")]
+    rounds = int(args.get("rounds", "3"))
+    jobs, info = [], {"first": [], "other": [], "start": [], "restart": []}
+    for first_length in lengths:
+        for other_length in lengths:
+            index = len(jobs)
+            rng = np.random.default_rng(base * 100 + index)
+            job = QueueJob(2, 10, 4, 2, 1, 1, signal_step=0, rng=rng, code=link_code(0))
+            job.after = stream.time
+            stream.command("submit", index)
+            stream.command("wait", 30)
+            stream.command("mark", "start_%d" % index)
+            stream.beats(20, 0x2)
+            info["start"].append(stream.time)
+            stream.beats(first_length, 0xA, signal=job.signal)
+            stream.beats(other_length, 0xB)
+            info["restart"].append(stream.time)
+            for _ in range(rounds):
+                stream.beats(4296, 0xA, last=True, signal=job.signal)
+                stream.beats(300, 0x1)
+            stream.command("mark", "end_%d" % index, hold=False)
+            job.before = stream.time
+            info["first"].append(first_length)
+            info["other"].append(other_length)
+            jobs.append(job)
+    stream.slots = stream.derived_slots()
+    return jobs, info
+
+
 SCENARIOS = {"eight_links": eight_links, "budget_split": budget_split, "budget_false_alarm": budget_false_alarm,
              "capture_drop": capture_drop,
              "slot_end_search": slot_end_search, "abort_stages": abort_stages, "park_candidate": park_candidate,
              "abort_pairs": abort_pairs, "bank_wait": bank_wait,
-             "reject": reject}
+             "reject": reject, "one_beat_slot": one_beat_slot, "slot_restart": slot_restart}
 
 
 def write_expected(out, index, job, stream, full_pass):
@@ -270,8 +333,10 @@ def write_expected(out, index, job, stream, full_pass):
                            "metric": 0, "cells": len(grid_cells(job.job, job.code))}))
     else:
         for start, slot_link, length in stream.slots:
-            if slot_link != link or length < 4 * job.n:
+            if slot_link != link or length < 4 * job.n or start < job.after:
                 continue
+            if job.before is not None and start >= job.before:
+                break
             qi, qq = stream.capture(start, job.n, REQUANT)
             lines.append((start, expected_result(job.job, job.code, qi, qq, start)))
             if len(lines) >= 8:
@@ -301,7 +366,8 @@ def main():
     os.makedirs(options.out, exist_ok=True)
     for index, job in enumerate(jobs):
         if job.signal is not None and not job.keep_conf:
-            first = next(s for s in stream.slots if s[1] == job.job["link"] and s[2] >= 4 * job.n)
+            first = next(s for s in stream.slots
+                         if s[1] == job.job["link"] and s[2] >= 4 * job.n and s[0] >= job.after)
             job.set_conf(*stream.capture(first[0], job.n, REQUANT), first[0])
     for index, job in enumerate(jobs):
         reason = check_job(job.job, job.code)
@@ -317,6 +383,7 @@ def main():
                 handle.write("%03x %08x\n" % (addr, data & MASK32))
         write_expected(options.out, index, job, stream, True)
     stream.write(os.path.join(options.out, "stream.hex"))
+    stream.write_script(options.out)
     with open(os.path.join(options.out, "slots.txt"), "w") as handle:
         for start, link, length in stream.slots:
             handle.write("%d %d %d\n" % (start, link, length))

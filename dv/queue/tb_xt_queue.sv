@@ -35,6 +35,13 @@ module tb_xt_queue;
     int length;
   } slot_t;
 
+  typedef struct {
+    longint beat;
+    bit hold;
+    string name;
+    string arg;
+  } command_t;
+
   xt_env env;
   string test_name;
   string cases;
@@ -48,6 +55,13 @@ module tb_xt_queue;
   slot_t slots[$];
   beat_t stream[$];
   int fed;
+
+  // Script of an exact stream: idle cycles before a beat, commands at a beat
+  int gaps[longint];
+  command_t commands[$];
+  int next_command;
+  longint driven;
+  longint hold_beat = -1;
 
   // Watchdog on the awaited event
   longint wd_deadline = -1;
@@ -153,8 +167,96 @@ module tb_xt_queue;
       stream.push_back(beat);
     end
     $fclose(fd);
+    read_script();
     $display("case: %0d jobs, %0d beats, %0d slots", field("jobs"), stream.size(), slots.size());
   endfunction
+
+  // Read the gaps and commands of the case, when it has them
+  function automatic void read_script();
+    int fd;
+    longint beat;
+    int cycles;
+    int hold;
+    command_t c;
+    fd = $fopen({cases, "/gaps.txt"}, "r");
+    if (fd != 0) begin
+      while ($fscanf(fd, "%d %d", beat, cycles) == 2) gaps[beat] = cycles;
+      $fclose(fd);
+    end
+    fd = $fopen({cases, "/commands.txt"}, "r");
+    if (fd != 0) begin
+      while ($fscanf(
+          fd, "%d %d %s %s", c.beat, hold, c.name, c.arg
+      ) == 4) begin
+        c.hold = hold != 0;
+        commands.push_back(c);
+      end
+      $fclose(fd);
+    end
+  endfunction
+
+  // Beat of the next command that holds the stream, from a command index on
+  function automatic longint next_hold(int from);
+    for (int i = from; i < commands.size(); i++) if (commands[i].hold) return commands[i].beat;
+    return -1;
+  endfunction
+
+  // Drive every beat of the case in its own cycle, with its gaps and holds
+  task automatic drive_script();
+    for (longint k = 0; k <= stream.size(); k++) begin
+      while (hold_beat >= 0 && k >= hold_beat) begin
+        vif.sample_tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      if (gaps.exists(k)) begin
+        vif.sample_tvalid <= 1'b0;
+        repeat (gaps[k]) @(posedge clk);
+      end
+      if (k == stream.size()) break;
+      vif.sample_tvalid <= 1'b1;
+      vif.sample_tdata  <= stream[k].tdata;
+      vif.sample_tuser  <= stream[k].tuser;
+      vif.sample_tlast  <= stream[k].tlast;
+      @(posedge clk);
+      env.sb.check(vif.sample_tready === 1'b1, $sformatf("beat %0d of the script accepted", k));
+      driven = k + 1;
+    end
+    vif.sample_tvalid <= 1'b0;
+    vif.sample_tlast  <= 1'b0;
+  endtask
+
+  task automatic start_script();
+    env.sb.check(commands.size() > 0, "the case has a script");
+    next_command = 0;
+    driven = 0;
+    hold_beat = next_hold(0);
+    fork
+      drive_script();
+    join_none
+  endtask
+
+  // Run the script's commands up to and including a mark; each runs once the stream reaches its beat
+  task automatic run_script_until(string mark);
+    while (next_command < commands.size()) begin
+      command_t c = commands[next_command];
+      bit found = 0;
+      while (driven < c.beat) @(posedge clk);
+      case (c.name)
+        "submit": submit_job(c.arg.atoi());
+        "abort":  abort_link(c.arg.atoi());
+        "wait":   env.wait_cycles(c.arg.atoi());
+        "mark": begin
+          found = c.arg == mark;
+          $display("[cycle %0d] beat %0d: %s", vif.cycle, driven, c.arg);
+        end
+        default:  env.sb.check(0, {"unknown script command ", c.name});
+      endcase
+      next_command++;
+      hold_beat = next_hold(next_command);
+      if (found) return;
+    end
+    env.sb.check(mark == "", {"script mark not found: ", mark});
+  endtask
 
   // Drive the stream up to a beat index
   task automatic feed_to(longint limit);
@@ -519,6 +621,8 @@ module tb_xt_queue;
       "bank_wait": test_bank_wait();
       "reject": test_reject();
       "reset_queue": test_reset_queue();
+      "one_beat_slot": test_one_beat_slot();
+      "slot_restart": test_slot_restart();
       default: env.sb.check(0, {"unknown test ", test_name});
     endcase
     $display("[cycle %0d] done, %0d sequencer events", vif.cycle, events.size());

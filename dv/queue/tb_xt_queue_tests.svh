@@ -919,3 +919,138 @@ task automatic test_abort_after_park();
   check_captures(1);
   check_clean_end(0);
 endtask
+
+// Poll the job state of a link until it reads a value or the bound runs out
+task automatic poll_link_state(int link, int state, longint bound, string what);
+  bit [31:0] data;
+  longint deadline = vif.cycle + bound;
+  env.read(REG_RES_BASE + 12'(link * 32), data);
+  while (data[2:0] != 3'(state) && vif.cycle < deadline)
+    env.read(REG_RES_BASE + 12'(link * 32), data);
+  env.sb.check_eq(data[2:0], state, $sformatf("%s (within %0d cycles)", what, bound));
+endtask
+
+// Sample count at the nth arming of a link
+function automatic longint arm_samples(int link, int nth);
+  int seen = 0;
+  foreach (events[i])
+  if (events[i].kind == EV_ARM && events[i].link == link) begin
+    if (seen == nth) return events[i].samples;
+    seen++;
+  end
+  return -1;
+endfunction
+
+// A one-beat slot with tlast drops the capture, link 5 queued behind runs, then link 2 completes
+task automatic test_one_beat_slot();
+  bit [31:0] data;
+  int n = int'(field("n_0"));
+  longint one_beat = field("one_beat");
+  longint rearm;
+  env.write(REG_IRQ_ENABLE, 32'hC7);
+  start_script();
+
+  run_script_until("armed");
+  env.sb.check_eq(count_events(EV_ARM, 2), 1, "link 2 armed before any beat");
+  env.read(REG_RES_BASE + 12'(2 * 32), data);
+  env.sb.check_eq(data[2:0], 1, "RES_STATE of link 2 queued while armed");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, 32'h004, "STATUS with link 2");
+
+  run_script_until("queued");
+  env.read(REG_RES_BASE + 12'(5 * 32), data);
+  env.sb.check_eq(data[2:0], 1, "RES_STATE of link 5 queued");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data, 32'h024, "STATUS with links 2 and 5");
+  env.sb.check_eq(count_events(EV_ARM, 5), 0, "link 5 not armed while link 2 is");
+
+  // The one-beat slot starts a capture and drops it, and the job goes back to the queue
+  run_script_until("after_slot");
+  poll_link_state(2, 1, 4000, "RES_STATE of link 2 queued again after the one-beat slot");
+  env.read(REG_CAPTURE_DROPS, data);
+  env.sb.check_eq(data, 1, "CAPTURE_DROPS after the one-beat slot");
+  env.read(REG_IRQ_STATUS, data);
+  env.sb.check_eq(data, 32'h080, "IRQ_STATUS with the capture-drop interrupt alone");
+  env.sb.check(vif.irq === 1'b1, "irq high with interrupt 7 enabled");
+  env.read(REG_BANK_ERROR, data);
+  env.sb.check_eq(data, 0, "BANK_ERROR zero after the one-beat slot");
+  env.read(REG_STATUS, data);
+  env.sb.check_eq(data[7:0], 8'h24, "STATUS with links 2 and 5 queued after the drop");
+  env.sb.check_eq(events_value(EV_START, 2, 0), one_beat, "capture started at the one-beat slot");
+  env.write(REG_IRQ_STATUS, 32'h080);
+
+  // Link 5 is armed next in round-robin order, then link 2 again
+  wait_records(1, 60000, "record of link 5, armed after the drop on link 2");
+  env.sb.check_eq(env.records.records[0][0][55:53], 5, "first record from link 5");
+  check_record(1, env.records.records[0], int'(expected[1][0].state), "link 5 after the drop");
+  wait_records(2, 60000, "record of link 2 after its one-beat slot");
+  env.sb.check_eq(env.records.records[1][0][55:53], 2, "second record from link 2");
+  check_record(0, env.records.records[1], int'(expected[0][0].state),
+               "link 2 after its one-beat slot");
+  rearm = arm_samples(2, 1);
+  env.sb.check(rearm >= 0, "link 2 armed a second time");
+  env.sb.check(events_cycle(EV_ARM, 2, 1) > events_cycle(EV_RESULT, 5, 0),
+               "link 2 armed again after the result of link 5");
+  env.sb.check_eq(env.records.records[1][0][47:0], next_slot(2, rearm - 4, 4 * n),
+                  "link 2 captures at its next full slot after arming");
+  env.sb.check_eq(count_events(EV_DROP), 1, "one capture drop at the sequencer");
+  check_captures(1);
+  check_clean_end(1);
+endtask
+
+// A new slot of the armed link soon after a dropped capture's start, for every pair of lengths
+task automatic test_slot_restart();
+  int total = int'(field("jobs"));
+  int failed = 0;
+  env.write(REG_IRQ_ENABLE, 32'hC7);
+  start_script();
+  for (int c = 0; c < total; c++) begin
+    bit [31:0] data;
+    bit [63:0] rec  [4];
+    int errors, drops, first, other;
+    string tag;
+    errors = env.sb.errors;
+    drops = count_events(EV_DROP);
+    first = int'(field($sformatf("first_%0d", c)));
+    other = int'(field($sformatf("other_%0d", c)));
+    tag = $sformatf(
+        "case %0d (slot of %0d beats, %0d beats of link 3, restart at t+%0d)",
+        c,
+        first,
+        other,
+        first + other
+    );
+
+    run_script_until($sformatf("start_%0d", c));
+    env.read(REG_RES_BASE + 12'(2 * 32), data);
+    env.sb.check_eq(data[2:0], 1, {tag, ": RES_STATE of link 2 queued"});
+    env.read(REG_STATUS, data);
+    env.sb.check_eq(data, 32'h004, {tag, ": STATUS with link 2"});
+
+    run_script_until($sformatf("end_%0d", c));
+    wait_records(c + 1, 60000, {tag, ": record of link 2"});
+    rec = env.records.records[c];
+    check_record(c, rec, int'(expected[c][0].state), tag);
+    env.sb.check(rec[0][47:0] >= field($sformatf("restart_%0d", c)), {
+                 tag, ": capture after the dropped one"});
+    env.read(REG_BANK_ERROR, data);
+    env.sb.check_eq(data, 0, {tag, ": BANK_ERROR zero"});
+    env.read(REG_CAPTURE_DROPS, data);
+    env.sb.check_eq(data, 1, {tag, ": CAPTURE_DROPS counts the short slot alone"});
+    env.read(REG_IRQ_STATUS, data);
+    env.sb.check_eq(data, 32'h080, {tag, ": IRQ_STATUS with the capture-drop interrupt alone"});
+    env.read(REG_STATUS, data);
+    env.sb.check_eq(data, 0, {tag, ": STATUS idle"});
+    env.sb.check_eq(count_events(EV_DROP) - drops, 1, {tag, ": one capture drop at the sequencer"});
+
+    // Clear the sticky registers for the next case
+    env.write(REG_BANK_ERROR, 32'h3E);
+    env.write(REG_CAPTURE_DROPS, 32'h0);
+    env.write(REG_IRQ_STATUS, 32'h1FF);
+    if (env.sb.errors != errors) failed++;
+    $display("[cycle %0d] %s: %s", vif.cycle, tag, (env.sb.errors == errors) ? "passed" : "FAILED");
+  end
+  env.sb.check_eq(failed, 0, "cases failed");
+  check_captures(1);
+  check_clean_end(0);
+endtask
