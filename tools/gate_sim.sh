@@ -17,11 +17,15 @@ mkdir -p "$build"
 netlist=${NETLIST:-}
 if [ -z "$netlist" ]; then
   start=$(date +%s)
-  OUT=$build/synth STA=0 tools/synth_top.sh >"$build/synth.txt" 2>&1 || {
+  # Status 3 means a netlist whose estimate met and that OpenSTA did not
+  # time, which is what the simulation needs. make synth judges the timing.
+  status=0
+  OUT=$build/synth STA=0 tools/synth_top.sh >"$build/synth.txt" 2>&1 || status=$?
+  if [ "$status" != 0 ] && [ "$status" != 3 ]; then
     tail -20 "$build/synth.txt" >&2
-    echo "gate_sim: synthesis failed, log in $build/synth.txt" >&2
+    echo "gate_sim: synthesis failed or missed the clock (status $status), log in $build/synth.txt" >&2
     exit 1
-  }
+  fi
   netlist=$build/synth/xt_top.v
   grep -E '^(cells|registers) ' "$build/synth.txt" | sed 's/^/gate_sim: /'
   echo "gate_sim: synthesis done in $(($(date +%s) - start)) s, netlist $netlist"

@@ -8,13 +8,23 @@
 # gives figures by unit. Output goes to build/synth/xt_top/ (OUT overrides).
 # The whole design runs at effort 3 (EFFORT overrides): at effort 2 the
 # layout estimate missed by up to 3 % on paths that met in every unit.
+# Exits with the status of tools/synth_unit.sh, so a negative setup slack
+# fails.
 set -euo pipefail
 
 # Keep the units of the top apart
 units=$(sed -nE 's/^\s*(xt_[a-z0-9_]+)\s+(#|u_).*/\1/p' rtl/top/xt_top.v | sort -u | tr '\n' ' ')
 out=${OUT:-build/synth/xt_top}
 
-SDC=${SDC:-syn/xt.sdc} EFFORT=${EFFORT:-3} HOLD=1 KEEP="${KEEP-$units}" OUT=$out tools/synth_unit.sh xt_top rtl/xt.f
+# Keep the status of the unit script, which judges the timing, for the end
+status=0
+rm -f "$out/cells.txt"
+SDC=${SDC:-syn/xt.sdc} EFFORT=${EFFORT:-3} HOLD=1 KEEP="${KEEP-$units}" OUT=$out \
+  tools/synth_unit.sh xt_top rtl/xt.f || status=$?
+if [ ! -f "$out/cells.txt" ]; then
+  echo "synth_top: no cell report in $out" >&2
+  exit 1
+fi
 
 # Print cells and area by unit
 echo "synth_top: cells and area by unit ($out/cells.txt)"
@@ -28,3 +38,4 @@ awk '
     name = ""
   }
 ' "$out/cells.txt"
+exit "$status"
