@@ -12,7 +12,8 @@
 #   synth/params.txt   top-level parameters, NAME=VALUE, one per line
 #   results/asap7/UNIT/base/6_final.v   routed netlist
 #   reports/asap7/UNIT/base/6_corners.rpt  figures of syn/layout/report.py
-# Environment: PNR_BUILD, PARAMS (NAME=VALUE words), TOP (the top module when
+# Environment: BLOCK_PORTS (the unit's ports that are ports of the block, read
+# by both constraint files), PNR_BUILD, PARAMS (NAME=VALUE words), TOP (the top module when
 # it differs from UNIT, such as a lane at other parameters), NUM_CORES
 # (default 4), FLOW_TARGET (default all), SYNTH (0 reuses the netlist), EFFORT,
 # BOXES (child modules kept as black boxes, whose pins become ports of the
@@ -105,6 +106,11 @@ if [ "${SYNTH:-1}" != 0 ] || [ ! -f "$synth/$unit.v" ]; then
   if ! gatesyn "$tcl" >"$synth/synth.log" 2>&1; then
     grep -E 'ERROR|error' "$synth/synth.log" | head -20 >&2
     echo "pnr_unit: synthesis of $unit failed" >&2
+    exit 1
+  fi
+  if grep -q 'SDC-002' "$synth/synth.log"; then
+    grep 'SDC-002' "$synth/synth.log" | head -10 >&2
+    echo "pnr_unit: a command of syn/unit.sdc did not run in the synthesis of $unit (SDC-002)" >&2
     exit 1
   fi
   grep -E '^(cells|registers|area|worst slack) ' "$synth/synth.log" | sed 's/^/pnr_unit:   /' || true

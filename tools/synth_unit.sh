@@ -11,14 +11,16 @@
 # timing of the netlist is printed apart, and the run ends with the figures
 # that judge it.
 # Exit status: 0 when the estimate and OpenSTA both meet the clock; 1 on a
-# negative setup slack of either, on an estimate that cannot be read, on a
-# missing OpenSTA, and on an OpenSTA run that fails or prints no slack; 2 on
-# a usage error; 3 when STA=0 skipped OpenSTA and the estimate met, so the
-# netlist is written but not judged.
+# constraint that gatesyn could not run (SDC-002), on a negative setup slack
+# of either, on an estimate that cannot be read, on a missing OpenSTA, and on
+# an OpenSTA run that fails or prints no slack; 2 on a usage error; 3 when
+# STA=0 skipped OpenSTA and the estimate met, so the netlist is written but
+# not judged.
 # KEEP names modules that stay apart in the netlist, for figures by module.
 # PARAMS sets top-level module parameters, as NAME=VALUE words.
-# Environment: SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT, STA (0 skips
-# OpenSTA and ends with status 3), HOLD, KEEP, PARAMS.
+# Environment: BLOCK_PORTS (the unit's ports that are ports of the block,
+# read by syn/unit.sdc), SDC, THREADS, EFFORT, GOAL, MEM_MAX_BITS, OUT, STA
+# (0 skips OpenSTA and ends with status 3), HOLD, KEEP, PARAMS.
 set -euo pipefail
 source "$(dirname "$0")/unit_common.sh"
 
@@ -92,6 +94,15 @@ if ! gatesyn "$tcl" >"$out/synth.log" 2>&1; then
   exit 1
 fi
 echo "synth_unit: done in $(($(date +%s) - start)) s"
+
+# Refuse a run in which a constraint did not run
+# gatesyn only warns (SDC-002) on an SDC command that fails, which would
+# leave the netlist built and timed under other constraints than the file's.
+if grep -q 'SDC-002' "$out/synth.log"; then
+  grep 'SDC-002' "$out/synth.log" | head -10 >&2
+  echo "synth_unit: $top FAILED: a command of $sdc did not run (SDC-002)" >&2
+  exit 1
+fi
 
 # Summarize
 echo "synth_unit: result by the layout estimate"
