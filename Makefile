@@ -43,12 +43,27 @@ coverage:
 synth:
 	$(SYNTH_CMD)
 
+# Ports of the block that each unit carries
+# The unit constraints (syn/unit.sdc, syn/layout/constraint.sdc) time these
+# ports at the block's budgets of syn/xt.sdc and every other port at the
+# budget between units. Every unit takes the block's reset.
+BLOCK_PORTS_xt_ingress = s_axis_sample_*
+BLOCK_PORTS_xt_csr = s_axil_* m_axis_meas_* irq
+BLOCK_PORTS_xt_trk = time_strobe
+BLOCK_PORTS_xt_trk_strobe = time_strobe
+BLOCK_PORTS_xt_trk_top_logic = time_strobe
+block_ports = rst_n $(BLOCK_PORTS_$(1))
+
 # Unit synthesis at the slow corner, outside CI
 SYNTH_UNITS = xt_fft xt_wipe xt_xmul xt_specwr xt_peak xt_verify xt_csr xt_ingress xt_mem \
 	xt_codegen_gen xt_codegen_jump xt_fold xt_seq xt_trk xt_excise
 
 synth-units:
-	for unit in $(SYNTH_UNITS); do tools/synth_unit.sh $$unit || exit 1; done
+	@failed=; \
+	$(foreach unit,$(SYNTH_UNITS),BLOCK_PORTS='$(call block_ports,$(unit))' \
+	  tools/synth_unit.sh $(unit) || failed="$$failed $(unit)"; ) \
+	test -z "$$failed" || { echo "synth-units: failed or missed the clock:$$failed"; exit 1; }; \
+	echo "synth-units: every unit meets the clock"
 
 # Unit layouts and their report, outside CI
 # The engine and the peak search are laid out at reduced sizes, set by module
@@ -73,12 +88,13 @@ UNIT ?=
 pnr:
 ifneq ($(UNIT),)
 	PARAMS='$(PNR_PARAMS_$(UNIT))' TOP='$(PNR_TOP_$(UNIT))' BOXES='$(PNR_BOXES_$(UNIT))' \
-	  PNR_BUILD=$(PNR_BUILD) $(PNR_CMD) $(UNIT)
+	  BLOCK_PORTS='$(call block_ports,$(UNIT))' PNR_BUILD=$(PNR_BUILD) $(PNR_CMD) $(UNIT)
 	$(PYTHON) syn/layout/report.py --build $(PNR_BUILD) $(UNIT)
 else
 	@failed=; \
 	$(foreach unit,$(PNR_UNITS),PARAMS='$(PNR_PARAMS_$(unit))' TOP='$(PNR_TOP_$(unit))' \
-	  BOXES='$(PNR_BOXES_$(unit))' PNR_BUILD=$(PNR_BUILD) $(PNR_CMD) $(unit) || failed="$$failed $(unit)"; ) \
+	  BOXES='$(PNR_BOXES_$(unit))' BLOCK_PORTS='$(call block_ports,$(unit))' \
+	  PNR_BUILD=$(PNR_BUILD) $(PNR_CMD) $(unit) || failed="$$failed $(unit)"; ) \
 	$(PYTHON) syn/layout/report.py --build $(PNR_BUILD) $(PNR_UNITS) && test -z "$$failed" || \
 	  { echo "pnr: layout failed:$$failed"; exit 1; }
 endif
