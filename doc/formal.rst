@@ -196,7 +196,8 @@ channel 0 that ignores the owner (``a_bank_access``), a FIFO that advances
 its read slot a beat early (``a_tracked_data``), a reversed grant priority
 (``a_priority``), a 64-cycle limit lowered to 8 (``a_response_in_time``),
 a capture address moved past the region (``a_write_region``), a
-``cap_drop`` that also pulses with ``cap_done`` (``a_end_once``) and, for
+``cap_drop`` that also pulses with ``cap_done`` (``a_end_once``), a refusal
+of capture starts one cycle too short (``a_start_spacing``) and, for
 the sample FIFO, a restart mark that a marker clears
 (``a_tracked_first``), a marker flag copied from the last mark
 (``a_tracked_marker``), a marker that keeps the beat's data
@@ -209,7 +210,9 @@ written (``a_ready_written``), a map with the channel and phase of ``K`` =
 2 swapped (``a_engine_granted``, ``a_engine_writing``) and an engine that
 gives a bank back at any written frame (``a_engine_held``). For the job
 state machine, an end state that waits on an input that can stay high
-(``a_state_bound``), and a cursor that steps by two (``a_visit_order``, in
+(``a_state_bound``), a ``cap_drop`` left unanswered when it comes with
+``cap_start``, so the job waits in ``S_CAPTURE`` (``a_state_bound`` in
+``seq_states``), and a cursor that steps by two (``a_visit_order``, in
 the proof and in ``seq_order_k1_kept``). For the visits across parks, a
 saved flag that a save clears, so a resumed pass starts again at its first
 cell (``a_pass_first``), and a park that does not step the cursor, so the
@@ -279,7 +282,9 @@ request has ``m_mem_we`` set and lies inside an open capture (from
 ``cap_start`` to its ``cap_done``, ``cap_drop`` or ``cap_abort``) and inside
 its region (lane word address below ``N*K/2`` for the ``N`` and ``K`` of the
 capture), that ``cap_done`` and ``cap_drop`` come only inside a capture and
-never together, and that no capture starts while one is open. At the reduced
+never together, that no capture starts while one is open, and that no
+``cap_start`` comes in the four cycles after a ``cap_start``, so a capture
+dropped at once never lets a second one start for the same arming. At the reduced
 size it also follows one arbitrary word address and asserts that a capture
 writes it at most once, and exactly once by ``cap_done`` when it lies inside
 the region.
@@ -378,8 +383,9 @@ so a search can be parked after any cell. Jobs have ``N`` = 1,024, ``F`` =
 one to three bins, on links 0 and 1. Submissions, aborts, capture starts,
 ends and drops, memory errors, cell results, candidates and verification
 results are free, within the rules of the neighbours: one submission at a
-time (the register block holds every write until the answer), a capture start only when armed and
-one end per capture, a cell result in ``S_SEARCH`` only when the cursor has
+time (the register block holds every write until the answer), a capture start only when armed
+(or in the cycle of the ``cap_abort`` that cancels it), and one end per capture, which is a drop
+when it comes with the start, a cell result in ``S_SEARCH`` only when the cursor has
 settled, and a verification result only after a grant.
 
 The ``seq_visits`` proof follows one link chosen freely. From the
@@ -528,6 +534,9 @@ of the unit page (forward frame ``j`` is ``(j mod K, j / K)``, inverse frame
 - ``capture_ingress`` is set only after every forward frame has passed the
   engine input, stays set until the stage is idle, and is never set with a
   forward frame or a preparation outstanding.
+- A preparation that waits stays offered and unchanged until the wipe takes
+  it, unless the stage has stopped (the descriptor handover of the xt_seq
+  page).
 - After ``stop`` no ``m_go``, no command and no new preparation request is
   issued, and the stage is idle, with every owner clear and
   ``capture_ingress`` low, within 5 cycles of the done pulse of its last
@@ -625,6 +634,8 @@ fails its induction step at the named assertion:
        ``a_stop_settles``
    * - Preparation requested in the cycle of ``stop``
      - ``a_stop_no_prep``
+   * - Waiting preparation withdrawn while the stage runs (proof)
+     - ``a_prep_held``, ``a_state_prep``
    * - ``stop`` ignored in the start state
      - ``a_state_stopped``, ``a_stop_no_command``, ``a_stop_no_go``,
        ``a_stop_no_prep``, ``a_stop_settles``

@@ -383,11 +383,12 @@ Register map
 ------------
 
 The register port is AXI4-Lite with 32-bit data and a 12-bit byte address.
-Registers are 32 bits wide and word aligned. ``wstrb`` must be ``4'hF``; a
-write with another strobe is answered OKAY and ignored. A read or write of
-an address that is not in the table below answers SLVERR, and the write
-changes nothing. Reserved bits read as zero. ``awprot`` and ``arprot`` are
-ignored, and so are address bits ``[1:0]``.
+Registers are 32 bits wide and word aligned. ``wstrb`` must be ``4'hF``. A
+write to a listed register with another strobe is answered OKAY and
+ignored. A read or write of an address that no table below lists answers
+SLVERR, whatever the write strobe, and the write changes nothing. Reserved
+bits read as zero. ``awprot`` and ``arprot`` are ignored, and so are address
+bits ``[1:0]``.
 
 .. list-table:: Access types
    :header-rows: 1
@@ -498,8 +499,9 @@ counter whose event arrives becomes 1.
      - ``TRK_OVERLAPS``
      - RC
      - 0
-     - Strobes not measured because the previous strobe's records were
-       still being formed
+     - Strobes not measured because the previous strobe's pass over the
+       eight links was still running (``doc/units/xt_trk.rst``,
+       "Measurements")
    * - 0x034
      - ``TRK_CMD``
      - WO
@@ -817,10 +819,9 @@ Rejection reasons
      - reserved for code-Doppler compensation, never reported in this
        version
 
-When several checks fail, the lowest code is reported, except that a job
-failing 17, 18 or 19 reports that code and never 7, because it has no
-``C(F, Nth, P)`` (``doc/units/xt_seq.rst``, "Job
-submission").
+The lowest failing code is reported. Check 7 is not made when 17, 18 or
+19 fails, because the job then has no ``C(F, Nth, P)``
+(``doc/units/xt_seq.rst``, "Job submission").
 
 Interrupts
 ~~~~~~~~~~
@@ -940,7 +941,8 @@ share the FIFO in the order in which they are formed.
      - tracking state
    * - 0
      - ``[49]``
-     - overlap: a strobe before this one was not measured
+     - overlap: a strobe that arrived after the previous record was formed
+       was not measured
    * - 0
      - ``[48]``
      - coarse: the state comes from the handoff pass alone

@@ -245,9 +245,9 @@ state becomes queued.
        (P = 2 with N = 8,192, P = 4 with N of 4,096 or more)
 
 The fold checks come after every earlier check, so a job that fails both
-reports the earlier reason, with one exception. Reason 7 compares the step
-with ``C(F, Nth, P)``, which exists only for a fold factor that passes 17,
-18 and 19, so a job that fails one of those reports it and never 7.
+reports the earlier reason. Reason 7 compares the step with
+``C(F, Nth, P)``, which exists only for a fold factor that passes 17, 18
+and 19, so check 7 is not made when one of those fails.
 Reason 5 still judges the pair ``(F, Nth)`` alone, as at P = 1. At P = 1
 ``C(F, Nth, 1)`` is ``C(F, Nth)``, and every answer is as in release 1.3.
 Reason 20 keeps the ``2P + 1`` excision frames of a phase, each a spectrum
@@ -533,10 +533,14 @@ frame is in flight and every bank owner is none, xt_seq picks the next
 queued link after the last one it armed (round robin), copies its job to
 ``job_active`` and ``code_cfg_active``, gives the capture banks to the
 ingress port, and raises ``cap_arm`` with that link. The job becomes active
-at ``cap_start``, and ``cap_arm`` falls. When the job keeps its replicas,
+at ``cap_start``, and ``cap_arm`` falls in the next cycle, whatever follows.
+The ingress refuses slot starts for the four cycles after a start beat, long
+enough to see ``cap_arm`` fall, so one arming never gives a second
+``cap_start`` (xt_ingress, "Capture"). When the job keeps its replicas,
 xt_seq computes them while the capture fills (see Frames). If ``cap_drop``
-follows, xt_seq stops issuing frames, waits until the engine has drained,
-releases every bank, and the job stays queued with its cursor unchanged. The
+follows, or comes with ``cap_start`` because the slot has a single beat,
+xt_seq stops issuing frames, waits until the engine has drained, releases
+every bank, and the job goes back to queued with its cursor unchanged. The
 next queued link is then armed. At ``cap_done`` the capture banks pass to the
 wipe port and the search starts. A job that asks for excision starts its
 excision stage earlier, at ``cap_half`` (see Excision).
@@ -620,8 +624,9 @@ boundaries above and never while a scan, inverse read or pack pass reads it,
 that the passes come in the order above, that the capture goes to the ingress
 port only after every forward frame has passed the engine input and stays
 there until the stage is idle, that the frames 1 and 2 wait for
-``cap_complete``, and that after a stop no frame or command is issued and the
-stage becomes idle with every owner clear. It assumes only what the
+``cap_complete``, that a waiting preparation is withdrawn only after a stop,
+and that after a stop no frame or command is issued and the stage becomes
+idle with every owner clear. It assumes only what the
 neighbours guarantee: a start with the stage idle and a job size held
 during the activation, ``cap_complete`` held once it is high, the wipe's
 prepare protocol, written frames reported in order after their last input
@@ -756,6 +761,25 @@ completely (``s_done_valid`` for each of them since they were last issued).
 That wait is the only stall. With prepared sources and written inputs, ``go``
 pulses are exactly ``N`` cycles apart.
 
+Descriptor handover
+~~~~~~~~~~~~~~~~~~~
+
+A source takes a descriptor in a cycle in which its ``m_prep_valid`` and
+``s_prep_ready`` are both high. Until then the descriptor stays offered and
+unchanged, with one exception. A stop of the search (see Decision) drops the
+walker's queued descriptors, and a stop of the excision stage withdraws its
+waiting preparation, so a descriptor that waits can fall without a
+handshake, one cycle after the walker's stop or two cycles after the
+stage's. From the cycle in which ``m_prep_valid`` falls that way up to and
+including the cycle of the next ``m_flush`` pulse of that source, xt_seq
+offers the source no descriptor and pulses no ``go`` to it. The flush then
+empties the source's holding register.
+
+The sequencer checker asserts this rule at the ports of xt_seq, from the
+stop pulses of the walker and the stage, and the checkers of xt_wipe and
+xt_xmul assert it at their own ports, where the window runs from the
+withdrawal to the flush.
+
 Buffers and ownership
 ---------------------
 
@@ -861,9 +885,17 @@ from the cycle after its pick, one cycle before ``cap_arm`` rises. For the
 armed or active job it pulses ``cap_abort`` (armed or capturing) or
 ``verify_abort`` (verifying) and then waits 64 cycles, or it stops the search
 and waits until the engine has drained, and ends the job as aborted. During the capture it
-does both, because H frames may be in flight. A ``mem_err_pulse`` bit of the ingress, wipe, engine
+does both, because H frames may be in flight. A ``cap_start`` in the cycle of
+``cap_abort`` belongs to a capture that the abort cancels, and xt_seq ignores it. A ``mem_err_pulse`` bit of the ingress, wipe, engine
 output or product port while a job is armed or active ends that job the same
 way with the error state.
+
+xt_top flushes both the verifier and the wipe with ``verify_abort``. The
+wipe then stops the verify stream and its reads of the capture from the
+cycle after the pulse, so none is left when the 64 cycles end and the
+capture banks are released. The grant comes only after the search has been
+flushed and has drained, so the wipe holds no search frame that this flush
+could drop.
 
 A job can end between a candidate and its grant: an abort or an error while
 the search stops or drains with a candidate, or a candidate that arrives
