@@ -6,6 +6,7 @@ FILTER ?=
 JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
 MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold,trk,excise
+SWEEP_CASES ?= 200
 
 .PHONY: all ci lint test elab mutants formal coverage loss sweep ranging synth synth-units pnr equiv gates clean
 
@@ -109,7 +110,7 @@ loss:
 	$(PYTHON) dv/model/fold_study.py loss --trials 1000 --processes $(JOBS)
 
 sweep:
-	$(PYTHON) dv/model/loss_study.py sweep --cases 200
+	$(PYTHON) dv/model/loss_study.py sweep --cases $(SWEEP_CASES) --processes $(JOBS)
 
 ranging:
 	$(PYTHON) dv/model/ranging_study.py --jobs $(JOBS)

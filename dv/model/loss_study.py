@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Implementation loss study and parameter sweep on the acquisition models"""
 import argparse
+import functools
 import multiprocessing
 import sys
 import time
@@ -9,13 +10,12 @@ import numpy as np
 
 import xt_float as xf
 import xt_model as xm
-from xt_code import CodeConfig
+from xt_code import CodeConfig, code_chips, lfsr_sequence
 from xt_ingress import requantize
 from xt_signal import SignalConfig, generate
 
 REQUANT = 3
 SCALE = 24.0
-CODES = {10: [3, 10], 11: [2, 11], 15: [1, 15], 17: [3, 17], 18: [7, 18], 20: [3, 20], 21: [2, 21], 23: [5, 23]}
 
 
 def noise_metric(di, dq, n, k):
@@ -253,104 +253,339 @@ def run_loss(options):
     return 0 if loss <= 0.5 else 1
 
 
-def sweep_case(seed):
-    """One random job at -5 dB through the bit-exact model."""
+SWEEP_SNR_DB = -5.0
+F_RANGES = ((1, 2), (3, 4), (5, 8), (9, 16), (17, 32))
+LENGTH_RANGES = ((1, 1 << 12), (1 << 12, 1 << 15), (1 << 15, 1 << 18), (1 << 18, 1 << 21), (1 << 21, 1 << 25))
+
+
+def served_length(n, folds):
+    """Shortest code that acquisition serves: no code phase met twice by one cell."""
+    return max(folds + 2, 5) * n
+
+
+def code_repeat(code):
+    """Shortest shift below L after which the register's sequence from CODE_INIT repeats, directly or
+    inverted, else None.
+
+    The inverted sequence follows the recurrence too only when the taps are odd in number, and equal
+    register contents give equal sequences, so D chips decide either kind of repeat.
+    """
+    degree, length = code.degree, code.length
+    if length <= degree:
+        return None
+    chips = lfsr_sequence(code, length + degree).astype(np.int32)
+    mask = (1 << degree) - 1
+    first = code.init & mask
+    targets = [first, first ^ mask] if len(code.tap_list()) % 2 else [first]
+    chunk = 1 << 20
+    for start in range(1, length, chunk):
+        stop = min(length, start + chunk)
+        window = np.zeros(stop - start, dtype=np.int32)
+        for i in range(degree):
+            window |= chips[start + i:stop + i] << i
+        hit = np.flatnonzero(np.isin(window, targets))
+        if hit.size:
+            return start + int(hit[0])
+    return None
+
+
+def same_phase(code, true_phase, measured, span):
+    """Whether a measured phase is right: within one chip of the true phase, or of a phase whose chips
+    over the capture's span equal those of the true phase or their inverse (a code that repeats cannot
+    tell them apart, because the metrics are magnitudes). Returns (right, made right by a repeat)."""
+    length = code.length
+    error = ((measured - true_phase + length / 2) % length) - length / 2
+    if abs(error) <= 1.0:
+        return True, False
+    chips = code_chips(code)
+    base = int(np.floor(true_phase))
+    along = chips[np.mod(base + np.arange(span + 2), length)]
+    for shift in range(int(np.ceil(error - 1.0)), int(np.floor(error + 1.0)) + 1):
+        other = chips[np.mod(base + shift + np.arange(span + 2), length)]
+        if np.array_equal(other, along) or np.array_equal(other, 1 - along):
+            return True, True
+    return False, False
+
+
+def draw_code(rng):
+    """Code of any degree, taps with g_D = 1, nonzero start state and length.
+
+    The length is drawn from 1 to 2^D - 1, and in one case of eight from 2^D
+    to 2^25 - 1, so that the code holds the register's sequence more than once.
+    """
+    degree = int(rng.integers(5, 26))
+    taps = (1 << (degree - 1)) | int(rng.integers(0, 1 << (degree - 1)))
+    init = int(rng.integers(1, 1 << degree))
+    if degree < 25 and rng.integers(0, 8) == 0:
+        length = int(rng.integers(1 << degree, 1 << 25))
+    else:
+        length = int(rng.integers(1, 1 << degree))
+    return CodeConfig(taps, degree, init, length)
+
+
+def draw_sweep_job(rng):
+    """A job drawn across the ranges, redrawn until xt_seq would accept it.
+
+    Returns (job, code, rejected reasons of the redraws).
+    """
+    redraws = []
+    while True:
+        log2n = int(rng.integers(10, 14))
+        log2k = int(rng.integers(0, 3))
+        log2p = int(rng.integers(0, 3))
+        nth = int(rng.integers(1, 5))
+        folds = int(rng.integers(1, 33))
+        code = draw_code(rng)
+        n, k, p = 1 << log2n, 1 << log2k, 1 << log2p
+        # Code step up to the coverage, and a window of one to three steps within the code
+        cover = xm.coverage(folds, nth, log2n, log2p)
+        step = int(rng.integers(1, cover + 1)) if cover else n
+        steps = int(rng.integers(1, 4))
+        span = min(code.length, int(rng.integers((steps - 1) * step + 1, steps * step + 1)))
+        # Doppler step from half the recommended 1/(2*P*N*K) cycles per sample up to it, any centre
+        largest = (1 << 31) >> (log2p + log2n + log2k)
+        job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "log2p": log2p, "step": step,
+               "span": span, "win_start": int(rng.integers(0, code.length)), "ref_time": 0,
+               "center_fcw": int(rng.integers(0, 1 << 32)), "step_fcw": int(rng.integers(largest // 2, largest + 1)),
+               "bins": int(rng.integers(1, 256)), "excl": n // 64, "peak_thr": 2000 if nth == 1 else 0,
+               "conf_thr": 0, "handoff": 0}
+        reason = xm.check_job(job, code)
+        if reason == 0:
+            return job, code, redraws
+        redraws.append(reason)
+
+
+def sweep_case(seed, threshold="noise"):
+    """One job drawn across the ranges at -5 dB through the bit-exact model."""
     rng = np.random.default_rng(seed)
-    # K of 1, 2 or 4 and every N with K*N up to 16,384
-    log2k = int(rng.integers(0, 3))
-    log2n = int(rng.integers(10, min(13, 14 - log2k) + 1))
-    n, k = 1 << log2n, 1 << log2k
-    nth = int(rng.integers(1, 5))
-    folds = int(rng.integers(5 if nth == 4 else 3, 17))
-    degrees = [d for d in CODES if (1 << (d - 1)) > 2 * folds * n]
-    degree = int(rng.choice(degrees))
-    taps = sum(1 << (t - 1) for t in CODES[degree])
-    length = int(rng.integers(1 << (degree - 1), 1 << degree))
-    code = CodeConfig(taps, degree, int(rng.integers(1, 1 << degree)), length)
-    # Fold factor from its own generator, so the draws above stay those of P = 1: any legal P with K*P up
-    # to 4 and N*K*P up to 16,384, Nth of 3 and 4 becoming 1 and 2 and F raised above 2P where P is above 1
-    fold_rng = np.random.default_rng(seed + 1000000)
-    log2p = int(fold_rng.choice([p for p in range(3) if log2k + p <= 2 and log2n + log2k + p <= 14]))
-    p = 1 << log2p
-    if log2p:
-        nth = nth - 2 if nth > 2 else nth
-        folds = max(folds, 2 * p + 1 + int(fold_rng.integers(0, 4)))
-        if (1 << (degree - 1)) <= 2 * folds * n:
-            degree = int(fold_rng.choice([d for d in CODES if (1 << (d - 1)) > 2 * folds * n]))
-            taps = sum(1 << (t - 1) for t in CODES[degree])
-            length = int(fold_rng.integers(1 << (degree - 1), 1 << degree))
-            code = CodeConfig(taps, degree, int(fold_rng.integers(1, 1 << degree)), length)
-    step = xm.coverage(folds, nth, log2n, log2p)
-    # The Doppler step of the coherent length P*N*K
-    job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "step": step, "log2p": log2p,
-           "span": min(length, step * int(rng.integers(1, 3))), "win_start": int(rng.integers(0, length)),
-           "ref_time": 0, "center_fcw": 0, "step_fcw": (1 << 32) // (2 * n * k * p), "bins": int(rng.integers(1, 4)),
-           "excl": n // 64, "peak_thr": 2000 if nth == 1 else 0, "conf_thr": 0}
-    bins = xm.bin_order(job["bins"])
-    signal_bin = int(rng.choice(bins))
-    fcw = signal_bin * job["step_fcw"] / 2.0 ** 32
-    offset = int(rng.integers(0, job["span"]))
-    true_phase = (job["win_start"] + offset) % length + float(rng.uniform(0, 1))
-    sig = SignalConfig(code, k, -5.0, true_phase, fcw, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed)
-    x, i8, q8 = generate(sig, 2 * (p + 1) * n * k)
+    job, code, redraws = draw_sweep_job(rng)
+    n, k, p = 1 << job["log2n"], 1 << job["log2k"], 1 << job["log2p"]
+    length = code.length
+
+    # Signal in one of the bins, within a quarter step of its centre
+    signal_bin = int(rng.choice(xm.bin_order(job["bins"])))
+    residual = float(rng.uniform(-0.25, 0.25))
+    word = job["center_fcw"] + (signal_bin + residual) * job["step_fcw"]
+    fcw = (word % 2.0 ** 32) / 2.0 ** 32
+    true_phase = (job["win_start"] + int(rng.integers(0, job["span"]))) % length + float(rng.uniform(0, 1))
+    sig = SignalConfig(code, k, SWEEP_SNR_DB, true_phase, fcw, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed)
+    _, i8, q8 = generate(sig, 2 * (p + 1) * n * k)
     qi, _ = requantize(i8, REQUANT)
     qq, _ = requantize(q8, REQUANT)
-    di, dq = xm.wipe_stream(qi, qq, 0, n, k)
-    # The metric sums 2(P+1) sub-block magnitudes, four at P = 1
-    job["conf_thr"] = int(5 * noise_metric(di, dq, n, k) * (p + 1) / 2)
+
+    # Confirmation threshold at five times the noise metric, or at half the signal's metric 2(P+1)NKr
+    if threshold == "signal":
+        amplitude = np.sqrt(2.0 * SCALE ** 2 * 10.0 ** (SWEEP_SNR_DB / 10.0) / (1.0 + 10.0 ** (SWEEP_SNR_DB / 10.0)))
+        job["conf_thr"] = int(0.5 * 2 * (p + 1) * n * k * amplitude * 2.0 ** (11 - REQUANT))
+    else:
+        di, dq = xm.wipe_stream(qi, qq, 0, n, k)
+        job["conf_thr"] = int(5 * noise_metric(di, dq, n, k) * (p + 1) / 2)
     result = xm.Acquisition(job, code, qi, qq).run()
+
+    # Score phase and bin
+    period = code_repeat(code)
+    effective = min(length, period) if period else length
     measured = None
-    ok = False
+    found_bin = None
+    outcome = "not found"
+    repeat = False
     if result["state"] == 3:
         measured = result["chips"] + result["frac"] / 256.0
-        error = ((measured - true_phase + length / 2) % length) - length / 2
-        ok = abs(error) <= 1.0 and ((result["bin"] ^ 0x80) - 0x80) == signal_bin
-    summary = "seed %d N %d K %d P %d F %d Nth %d L %d bins %d signal bin %d phase %.2f -> state %s phase %s bin %s" % (
-        seed, n, k, p, folds, nth, length, job["bins"], signal_bin, true_phase, result["state"],
-        "%.2f" % measured if measured is not None else "-",
-        ((result["bin"] ^ 0x80) - 0x80) if "bin" in result else "-")
-    return ok, summary, k, n, p
+        found_bin = (result["bin"] ^ 0x80) - 0x80
+        right, repeat = same_phase(code, true_phase, measured, 2 * (p + 1) * n + 1)
+        if not right:
+            outcome = "wrong phase"
+        elif found_bin != signal_bin:
+            outcome = "wrong bin"
+        else:
+            outcome = "correct"
+    case = {"seed": seed, "n": n, "k": k, "p": p, "folds": job["folds"], "nth": job["nth"],
+            "degree": code.degree, "length": length, "effective": effective,
+            "served": period is None and length >= served_length(n, job["folds"]), "outcome": outcome, "repeat": repeat,
+            "bins": job["bins"], "signal_bin": signal_bin, "step_share": job["step_fcw"] * 2.0 * n * k * p / 2.0 ** 32,
+            "redraws": redraws}
+    case["summary"] = (
+        "seed %d N %d K %d P %d F %d Nth %d code D %d taps 0x%x init 0x%x L %d%s step %d span %d from %d, "
+        "bins %d step 0x%x centre 0x%08x, signal bin %d%+.2f phase %.2f -> state %d phase %s bin %s: %s" % (
+            seed, n, k, p, job["folds"], job["nth"], code.degree, code.taps, code.init, length,
+            " (register repeats after %d)" % period if period else "", job["step"], job["span"], job["win_start"],
+            job["bins"], job["step_fcw"], job["center_fcw"], signal_bin, residual, true_phase, result["state"],
+            "%.2f" % measured if measured is not None else "-", found_bin if found_bin is not None else "-",
+            outcome) + ("" if case["served"] else ", code not served (%d chips)" % served_length(n, job["folds"])))
+    return case
+
+
+def share(hits, total):
+    return "%d of %d (%.1f %%)" % (hits, total, 100.0 * hits / total) if total else "none drawn"
 
 
 def run_sweep(options):
     seeds = list(range(options.first_seed, options.first_seed + options.cases))
-    print("parameter sweep at -5 dB: %d cases, %d processes" % (len(seeds), options.processes), flush=True)
+    print("parameter sweep at %.0f dB: %d cases from seed %d, %d processes" % (
+        SWEEP_SNR_DB, len(seeds), options.first_seed, options.processes), flush=True)
     start = time.time()
-    good = 0
-    misses = []
-    by_k = {}
-    by_kn = {}
-    by_p = {}
+    cases = []
     with multiprocessing.Pool(options.processes) as pool:
-        for count, (ok, summary, k, n, p) in enumerate(pool.imap_unordered(sweep_case, seeds), 1):
-            good += ok
-            for table, key in ((by_k, k), (by_kn, (k, n)), (by_p, p)):
-                table.setdefault(key, [0, 0])
-                table[key][0] += ok
-                table[key][1] += 1
-            if not ok:
-                misses.append(summary)
-                print("MISS " + summary, flush=True)
+        run = functools.partial(sweep_case, threshold=options.threshold)
+        for count, case in enumerate(pool.imap_unordered(run, seeds), 1):
+            cases.append(case)
+            if case["outcome"] != "correct":
+                print("MISS " + case["summary"], flush=True)
             if count % max(1, len(seeds) // 10) == 0:
                 print("  %d of %d cases, %.0f s" % (count, len(seeds), time.time() - start), flush=True)
-    # Report each K, and each N within it
-    for k in sorted(by_k):
-        hits, total = by_k[k]
-        sizes = ", ".join("N %d: %d of %d" % (n, by_kn[(k, n)][0], by_kn[(k, n)][1])
-                          for kk, n in sorted(by_kn) if kk == k)
-        print("K %d: %d of %d correct (%.1f %%); %s" % (k, hits, total, 100.0 * hits / total, sizes))
-    for p in sorted(by_p):
-        hits, total = by_p[p]
-        print("P %d: %d of %d correct (%.1f %%)" % (p, hits, total, 100.0 * hits / total))
-    share = good / len(seeds)
-    print("correct phase and bin in %d of %d cases (%.1f %%), target 95 %%: %s" % (
-        good, len(seeds), 100 * share, "met" if share >= 0.95 else "MISSED"))
-    return 0 if share >= 0.95 else 1
+    cases.sort(key=lambda c: c["seed"])
+
+    # Count the redrawn jobs by rejection reason
+    reasons = {}
+    for case in cases:
+        for reason in case["redraws"]:
+            reasons[reason] = reasons.get(reason, 0) + 1
+    print("redrawn jobs that xt_seq would reject: %d (%s)" % (
+        sum(reasons.values()), ", ".join("reason %d: %d" % (r, reasons[r]) for r in sorted(reasons))))
+
+    # Report by parameter and range
+    def line(name, chosen):
+        hits = sum(c["outcome"] == "correct" for c in chosen)
+        kinds = {}
+        for c in chosen:
+            if c["outcome"] != "correct":
+                kinds[c["outcome"]] = kinds.get(c["outcome"], 0) + 1
+        detail = ", ".join("%d %s" % (kinds[kind], kind) for kind in sorted(kinds))
+        print("  %-46s %s%s" % (name, share(hits, len(chosen)), "; " + detail if detail else ""))
+
+    groups = [("N", "n", sorted({c["n"] for c in cases})), ("K", "k", (1, 2, 4)), ("P", "p", (1, 2, 4)),
+              ("Nth", "nth", (1, 2, 3, 4))]
+    for label, key, values in groups:
+        print("by %s:" % label)
+        for value in values:
+            line("%s %d" % (label, value), [c for c in cases if c[key] == value])
+    print("by F:")
+    for low, high in F_RANGES:
+        line("F %d to %d" % (low, high), [c for c in cases if low <= c["folds"] <= high])
+    print("by code length (the shorter of L and the register's repeat):")
+    for low, high in LENGTH_RANGES:
+        line("%d to %d chips" % (low, high - 1), [c for c in cases if low <= c["effective"] < high])
+    line("served: max(F + 2, 5) * N or more, no repeat", [c for c in cases if c["served"]])
+    for p in (1, 2, 4):
+        line("  of which P %d" % p, [c for c in cases if c["served"] and c["p"] == p])
+    line("  of which signal in bin 0, +1 or -1", [c for c in cases if c["served"] and abs(c["signal_bin"]) <= 1])
+    line("shorter, or repeating within L", [c for c in cases if not c["served"]])
+    print("by Doppler span and step (the step as a share of 1/(2*P*N*K)):")
+    line("bins 1 to 3", [c for c in cases if c["bins"] <= 3])
+    line("bins 4 to 255", [c for c in cases if c["bins"] > 3])
+    line("signal in bin 0, +1 or -1", [c for c in cases if abs(c["signal_bin"]) <= 1])
+    line("signal in another bin", [c for c in cases if abs(c["signal_bin"]) > 1])
+    line("step 0.50 to 0.75", [c for c in cases if c["step_share"] < 0.75])
+    line("step 0.75 to 1.00", [c for c in cases if c["step_share"] >= 0.75])
+    repeats = sum(c["repeat"] for c in cases)
+    print("right phases that only the code's repeat makes right: %d" % repeats)
+
+    good = sum(c["outcome"] == "correct" for c in cases)
+    met = good >= 0.95 * len(cases)
+    print("correct phase and bin in %s, target 95 %%: %s (%.0f s)" % (
+        share(good, len(cases)), "met" if met else "MISSED", time.time() - start))
+    return 0 if met else 1
+
+
+def primitive(taps, degree):
+    """Whether 1 + sum of g_t x^t is primitive over GF(2)."""
+    modulus = 1 | (taps << 1)
+    order = (1 << degree) - 1
+
+    def times(a, b):
+        out = 0
+        while b:
+            if b & 1:
+                out ^= a
+            b >>= 1
+            a <<= 1
+            if a >> degree & 1:
+                a ^= modulus
+        return out
+
+    def power(e):
+        out, base = 1, 2
+        while e:
+            if e & 1:
+                out = times(out, base)
+            base = times(base, base)
+            e >>= 1
+        return out
+
+    primes, rest, d = [], order, 2
+    while d * d <= rest:
+        if rest % d == 0:
+            primes.append(d)
+            while rest % d == 0:
+                rest //= d
+        d += 1
+    if rest > 1:
+        primes.append(rest)
+    return power(order) == 1 and all(power(order // q) != 1 for q in primes)
+
+
+def codes_trial(arguments):
+    """One job on a code of the given length with a primitive polynomial: not found, or the phase right or wrong."""
+    seed, log2n, log2k, log2p, folds, nth, length, snr_db = arguments
+    rng = np.random.default_rng(seed)
+    n, k, p = 1 << log2n, 1 << log2k, 1 << log2p
+    degree = max(5, length.bit_length())
+    while True:
+        taps = (1 << (degree - 1)) | int(rng.integers(0, 1 << (degree - 1)))
+        if primitive(taps, degree):
+            break
+    code = CodeConfig(taps, degree, int(rng.integers(1, 1 << degree)), length)
+    step = xm.coverage(folds, nth, log2n, log2p)
+    job = {"log2n": log2n, "folds": folds, "log2k": log2k, "nth": nth, "log2p": log2p, "step": step,
+           "span": min(length, step), "win_start": int(rng.integers(0, length)), "ref_time": 0, "center_fcw": 0,
+           "step_fcw": (1 << 31) >> (log2p + log2n + log2k), "bins": 1, "excl": n // 64,
+           "peak_thr": 2000 if nth == 1 else 0, "conf_thr": 0, "handoff": 0}
+    true_phase = (job["win_start"] + int(rng.integers(0, job["span"]))) % length + float(rng.uniform(0, 1))
+    sig = SignalConfig(code, k, snr_db, true_phase, 0.0, float(rng.uniform(0, 2 * np.pi)), (), SCALE, seed)
+    _, i8, q8 = generate(sig, 2 * (p + 1) * n * k)
+    qi, _ = requantize(i8, REQUANT)
+    qq, _ = requantize(q8, REQUANT)
+    di, dq = xm.wipe_stream(qi, qq, 0, n, k)
+    job["conf_thr"] = int(5 * noise_metric(di, dq, n, k) * (p + 1) / 2)
+    result = xm.Acquisition(job, code, qi, qq).run()
+    if result["state"] != 3:
+        return length, "not found"
+    right, _ = same_phase(code, true_phase, result["chips"] + result["frac"] / 256.0, 2 * (p + 1) * n + 1)
+    return length, "correct" if right else "wrong"
+
+
+def run_codes(options):
+    n = 1 << options.log2n
+    shape = {"log2n": options.log2n, "folds": options.folds, "log2k": options.log2k, "nth": options.nth,
+             "log2p": options.log2p, "step": max(1, xm.coverage(options.folds, options.nth, options.log2n,
+                                                                 options.log2p)),
+             "span": 1, "bins": 1, "excl": n // 64, "peak_thr": 1, "handoff": 0, "step_fcw": 0}
+    reason = xm.check_job(shape, CodeConfig())
+    if reason:
+        print("xt_seq rejects this job shape with reason %d" % reason)
+        return 1
+    lengths = [int(round(float(text[:-1]) * n)) if text.endswith("N") else int(text)
+               for text in options.lengths.split(",")]
+    print("code length study: N %d K %d P %d F %d Nth %d at %.1f dB, %d trials per length, primitive "
+          "polynomials, served from %d chips" % (n, 1 << options.log2k, 1 << options.log2p, options.folds,
+                                                 options.nth, options.snr, options.trials,
+                                                 served_length(n, options.folds)), flush=True)
+    jobs = [(options.first_seed + 1000 * i + t, options.log2n, options.log2k, options.log2p, options.folds,
+             options.nth, length, options.snr) for i, length in enumerate(lengths) for t in range(options.trials)]
+    counts = {length: {"correct": 0, "not found": 0, "wrong": 0} for length in lengths}
+    with multiprocessing.Pool(options.processes) as pool:
+        for length, outcome in pool.imap_unordered(codes_trial, jobs, chunksize=4):
+            counts[length][outcome] += 1
+    print("       L     L/N  right phase  not found  wrong phase")
+    for length in lengths:
+        c = counts[length]
+        print("%8d  %6.2f  %11d  %9d  %11d" % (length, length / n, c["correct"], c["not found"], c["wrong"]))
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("study", choices=["loss", "sweep", "excision"])
+    parser.add_argument("study", choices=["loss", "sweep", "excision", "codes"])
     parser.add_argument("--trials", type=int, default=1000)
     parser.add_argument("--low", type=float, default=-18.0)
     parser.add_argument("--high", type=float, default=-10.0)
@@ -367,9 +602,16 @@ def main():
     parser.add_argument("--thr", default="0x60", help="excision study: JOB_EXCISE threshold factor")
     parser.add_argument("--requant", type=int, default=REQUANT, help="excision study: REQUANT shift")
     parser.add_argument("--level", type=float, default=20.0, help="excision study: interferer dB above the noise")
+    parser.add_argument("--threshold", choices=("noise", "signal"), default="noise",
+                        help="sweep: JOB_CONF_THR at five times the noise metric or at half the signal's metric")
+    parser.add_argument("--nth", type=int, default=2, help="code length study: Nth")
+    parser.add_argument("--log2p", type=int, default=0, help="code length study: P = 2^log2p")
+    parser.add_argument("--snr", type=float, default=5.0, help="code length study: SNR per sample, dB")
+    parser.add_argument("--lengths", default="0.5N,0.9N,1.5N,2.1N,3.1N,4.1N,6N,10N,20N",
+                        help="code length study: lengths in chips, or multiples of N with a trailing N")
     parser.add_argument("--processes", type=int, default=multiprocessing.cpu_count())
     options = parser.parse_args()
-    studies = {"loss": run_loss, "sweep": run_sweep, "excision": run_excision}
+    studies = {"loss": run_loss, "sweep": run_sweep, "excision": run_excision, "codes": run_codes}
     return studies[options.study](options)
 
 
