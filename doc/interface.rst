@@ -544,6 +544,22 @@ counter whose event arrives becomes 1.
 A job copies the code configuration of its link when it is submitted, so a
 later write affects only later jobs.
 
+Acquisition serves codes of at least ``max(F + 2, 5) * N`` chips, for every
+K and P, whose register sequence from ``CODE_INIT`` does not repeat within
+L chips, directly or inverted. A primitive polynomial with a nonzero
+``CODE_INIT`` and L up to ``2^D - 1`` meets the second condition. A cell
+of the search (``doc/units/xt_seq.rst``, "Search grid") compares the F
+segments of its replica, which start at the replica base ``p``, with the
+capture. When the true phase lies in the cell's code step, the capture
+starts at most N chips before ``p`` and ends at most ``(F + 1) * N`` chips
+after it (``4 * N`` for F of 1 and 2), so over such a code no code phase
+appears twice in that cell. A job on another code is accepted and searched
+in the same way. On a shorter code the true phase can give peaks at
+positions that do not agree modulo N, and the job can end not found
+(state 4) at any SNR. On a code that repeats within L the job can also be
+detected at a repeat of the true phase, which the time-domain metric, a sum
+of magnitudes, cannot tell from the true phase.
+
 .. list-table:: Job submission, shadow registers
    :header-rows: 1
 
