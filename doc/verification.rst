@@ -70,7 +70,8 @@ Models
        right phase and bin with a fused peak ``P`` times that of one
        window.
    * - ``dv/model/loss_study.py``
-     - Implementation loss study and parameter sweep (see below).
+     - Implementation loss study, parameter sweep and code length study
+       (see below).
    * - ``dv/model/fold_study.py``
      - Input folding studies: loss and gain at each fold factor, Doppler
        step and rate, code Doppler, false alarms and data transitions
@@ -593,70 +594,166 @@ capture's and not the excision's, which misses the target (README known
 issues). On noise alone, excision at 0x60 costs 0.04 dB in the bit-exact
 model.
 
-The parameter sweep draws a fold factor P for each job from a generator
-of its own, among those that K and N allow, so the other draws of a job
-are those of P = 1. Above P = 1 it takes Nth of 3 and 4 as 1 and 2 and
-raises F above ``2P``. It prints every miss and the share correct by P.
-The figures below were measured before P was drawn. With P drawn, 196 of
-the 200 cases are correct (98.0 %): 136 of 139 at P = 1, 46 of 46 at
-P = 2 and 14 of 15 at P = 4. The miss at P = 4 (seed 200, N = 4,096,
-F = 12, Nth = 1) gives the right phase in the neighbouring bin, whose
-Doppler step at P = 4 is a quarter of that at P = 1.
-
-The parameter sweep of 200 random jobs at -5 dB draws every N that K
-allows and gives the correct phase and bin in 194 cases (97.0 %, target
-95 %): 51 of 56 at K = 1 (91.1 %), 70 of 71 at K = 2 (98.6 %) and 73 of 73
-at K = 4 (``make sweep``). A run of 1,000 cases, made before agreement
-at K of 2 and 4 was narrowed from K positions to one, gave 95.4, 98.7 and
-100 % by K and 98.1 % in all. Every miss of the 200 ends not found because fewer than Nth
-peaks agree in the true cell, all at N = 1,024:
+The parameter sweep runs jobs drawn across the ranges of the requirements
+through the bit-exact model. A drawn job that xt_seq would reject is drawn
+again, and the redraws are counted by reason code. Each setting is drawn
+uniformly from the range below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Seed
-     - K
-     - F
-     - Nth
-     - Delay fraction
-   * - 30
-     - 1
-     - 10
-     - 4
-     - 0.33
-   * - 94
-     - 1
-     - 14
-     - 4
-     - 0.56
-   * - 113
-     - 1
-     - 6
-     - 4
-     - 0.50
-   * - 116
-     - 1
-     - 15
-     - 3
-     - 0.30
-   * - 149
-     - 1
-     - 8
-     - 4
-     - 0.49
-   * - 188
-     - 2
-     - 13
-     - 4
-     - 0.68
+   * - Setting
+     - Drawn from
+   * - ``log2 N``, ``log2 K``, ``log2 P``, Nth, F
+     - 10 to 13, 0 to 2, 0 to 2, 1 to 4, 1 to 32
+   * - Code
+     - degree D from 5 to 25, ``g_D = 1`` and the other taps at random,
+       a nonzero ``CODE_INIT``, L from 1 to ``2^D - 1`` (in one job of
+       eight from ``2^D`` to ``2^25 - 1``)
+   * - Code step and window
+     - step from 1 chip to ``C(F, Nth, P)``, span of one to three steps
+       and at most L, start anywhere in the code
+   * - Doppler
+     - ``JOB_BINS`` from 1 to 255, ``JOB_STEP_FCW`` from half of
+       ``1/(2*P*N*K)`` cycles per sample up to it, ``JOB_CENTER_FCW``
+       anywhere
+   * - Signal
+     - -5 dB, within a quarter step of the centre of one of the job's
+       bins, at a code phase in the window with a fraction of a chip, no
+       code Doppler
+   * - Thresholds
+     - ``JOB_PEAK_THR`` 2,000 at Nth = 1 and 0 otherwise, ``JOB_EXCL``
+       ``N/64``, ``JOB_CONF_THR`` five times the time-domain metric of
+       noise
 
-They need three or four of the four peaks at a small ``N`` and a large
-``F``, where folding raises the noise of each peak. A delay near half a chip
-at K = 1 still costs up to 6 dB per peak, because the peak is split over
-two positions and the block exclusion lets a channel report only one of
-them. Since split halves agree with each other, three misses of that kind
-remain, all at Nth = 4, against eight of ten misses (190 of 200 correct)
-when only equal positions agreed.
+Random taps seldom give a primitive polynomial, so most codes repeat
+within L. A job is correct when it is detected in the signal's bin at a
+phase within one chip of the true phase or of a repeat of it, that is a
+phase whose chips over the capture equal those of the true phase or their
+inverse. A code is served when it meets the rule of the interface
+specification (code configuration in "Register map"): L of at least
+``max(F + 2, 5) * N`` chips and a register sequence that does not repeat
+within L. Its length below is the shorter of L and the distance after
+which the register repeats. The sweep prints every miss with its job, the
+redraws by reason code and the share correct by each range. ``make sweep``
+runs 200 jobs from seed 1 in 99 s on three processes. The run of 2,000
+jobs from seed 1 (``make sweep SWEEP_CASES=2000``) took 933 s on three
+processes.
+
+.. list-table:: Correct phase and bin at -5 dB, target 95 %
+   :header-rows: 1
+
+   * - Jobs
+     - ``make sweep``, 200 jobs
+     - 2,000 jobs
+   * - All
+     - 37 (18.5 %)
+     - 430 (21.5 %)
+   * - N = 1,024, 2,048, 4,096, 8,192
+     - 10 of 41, 14 of 58, 10 of 69, 3 of 32
+     - 162 of 491, 146 of 566, 86 of 601, 36 of 342
+   * - K = 1, 2, 4
+     - 21 of 87, 9 of 74, 7 of 39
+     - 198 of 935, 155 of 681, 77 of 384
+   * - P = 1, 2, 4
+     - 26 of 140, 8 of 40, 3 of 20
+     - 324 of 1,457, 74 of 376, 32 of 167
+   * - Nth = 1, 2, 3, 4
+     - 10 of 74, 13 of 60, 5 of 33, 9 of 33
+     - 123 of 667, 173 of 650, 74 of 361, 60 of 322
+   * - F of 1 to 2, 3 to 4, 5 to 8, 9 to 16, 17 to 32
+     - 0 of 1, 2 of 6, 4 of 28, 11 of 56, 20 of 109
+     - 6 of 31, 13 of 64, 56 of 286, 113 of 547, 242 of 1,072
+   * - Code length from 1, ``2^12``, ``2^15``, ``2^18`` and ``2^21``
+       chips to the next
+     - 9 of 111, 4 of 29, 11 of 31, 10 of 20, 3 of 9
+     - 84 of 1,110, 72 of 290, 116 of 291, 106 of 204, 52 of 105
+   * - Codes served
+     - 5 of 19 (26.3 %)
+     - 89 of 179 (49.7 %)
+   * - Codes served, signal in bin 0, +1 or -1
+     - none drawn
+     - 11 of 12
+   * - Codes not served
+     - 32 of 181 (17.7 %)
+     - 341 of 1,821 (18.7 %)
+   * - ``JOB_BINS`` of 1 to 3, 4 to 255
+     - 2 of 4, 35 of 196
+     - 16 of 30, 414 of 1,970
+   * - Doppler step 0.50 to 0.75, 0.75 to 1.00 of ``1/(2*P*N*K)``
+     - 10 of 110, 27 of 90
+     - 134 of 988, 296 of 1,012
+
+The target is missed over these ranges, in two parts of them. Of the
+1,821 jobs on a code that is not served, 766 end not found, 593 of them
+among the 1,047 jobs with L below ``max(F + 2, 5) * N``, as the code
+length study below shows for a strong signal. 156 end at a wrong phase,
+135 of them a whole number of repeat distances from the true phase, where
+the capture at one of the two phases spans the code end. 170 jobs of the
+2,000 are correct only at a repeat.
+
+On a served code 76 of the 90 misses are in the wrong bin. The search
+stops at the first cell, in the bin order 0, +1, -1, +2 and so on, whose
+candidate clears ``JOB_CONF_THR``, and refinement moves the result by at
+most one bin. At -5 dB a bin two or more steps from the signal's,
+searched before it, still gives a metric above five times that of noise,
+the more so at a large ``N*K`` (16 of the 20 served jobs at ``N*K`` =
+16,384 are in the wrong bin), and the job reports the right phase in that
+bin or one next to it. Only a signal in bin 0, +1 or -1 has no such bin
+ahead of it. The other 14 misses end not found, all at P = 1 with
+``N*K`` of 8,192 or less and F of 13 or more, nine of them at Nth = 4,
+where the folded peaks are too weak at -5 dB for Nth of them to agree.
+
+With ``JOB_CONF_THR`` at half the metric ``2*(P+1)*N*K*r`` that the
+xt_verify page gives for the signal (``--threshold signal``, 2,000 jobs,
+1,589 s on two processes), 808 jobs are correct (40.4 %), and 141 of the
+179 on served codes (78.8 %). At P = 1 a bin two steps from the signal's
+then clears the threshold only with a Doppler step below 0.65 of
+``1/(2*N*K)`` (6 served jobs in the wrong bin, none above). At P of 2 and
+4 it still does (13 jobs), because the time-domain metric sums
+sub-blocks of ``N*K`` samples and so tells bins apart only about ``2P``
+steps away. 19 served jobs end not found, five more than at the noise
+threshold, because at a delay near half a chip the true candidate's
+metric is about half of ``2*(P+1)*N*K*r``.
+
+Code length
+~~~~~~~~~~~
+
+``loss_study.py codes`` runs one-bin jobs of one shape at a strong signal
+on codes of given lengths, each with a random primitive polynomial of the
+smallest degree that holds the length, so that no code repeats within L.
+At +10 dB and 40 jobs per length (``--snr 10 --trials 40``) the share with
+the right phase is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Served from
+     - Right phase by L
+   * - N = 1,024, F = 4, Nth = 2
+     - 6,144
+     - 4 of 40 at 31 and 689 chips, 17 at 922, 20 at 1,126, 40 at 2,150,
+       4,198, 6,042, 6,144 and 28,058
+   * - N = 2,048, F = 32, Nth = 2
+     - 69,632
+     - 14 of 40 at 2.1 N, 25 at 6.3 N, 37 at 10.3 N, 40 at 12.3 N,
+       20.3 N and 34 N
+   * - N = 1,024, F = 16, Nth = 4
+     - 18,432
+     - none at 2.1 N and 6.3 N, 19 at 10.3 N, 32 at 14.3 N, 40 at 18 N
+   * - N = 2,048, K = 2, P = 2, F = 20, Nth = 2
+     - 45,056
+     - 5 at 1.3 N, 24 at 6.3 N, 37 at 14.3 N, 40 at 18.3 N and 22 N
+   * - N = 1,024, P = 4, F = 24, Nth = 1
+     - 26,624
+     - 40 at 1.3 N, 10.3 N and 26 N
+
+No job gave a wrong phase, and every miss ended not found. Below the
+served length the true phase gives peaks at several positions, and
+whether Nth of them agree depends on how L falls against N. Some shorter
+codes are found, and at Nth = 1 all of those tried, but only the served
+length is stated in the specification.
 
 Cover points
 ------------
@@ -1253,10 +1350,16 @@ Studies
   Pd = 0.9 for both and the loss, against the 0.5 dB target. Add
   ``--fractional`` for a random fractional code delay with
   integrate-and-dump sampling.
-* ``python3 dv/model/loss_study.py sweep --cases 200`` runs random jobs
-  across N, F, Nth, K and codes at -5 dB with the bit-exact model, prints
-  every miss with its parameters and seed, and reports the share of
-  correct phase and bin against the 95 % target.
+* ``python3 dv/model/loss_study.py sweep --cases 200`` (``make sweep``)
+  draws jobs across the ranges at -5 dB for the bit-exact model, prints
+  every miss with its job and seed and the redraws by reason code, and
+  reports the share of correct phase and bin, overall and by range,
+  against the 95 % target. ``--threshold signal`` sets ``JOB_CONF_THR`` at
+  half the signal's metric instead of five times that of noise.
+* ``python3 dv/model/loss_study.py codes --log2n 10 --folds 4 --nth 2
+  --snr 10 --trials 40`` runs one-bin jobs of one shape on codes of the
+  lengths in ``--lengths`` and prints, per length, the jobs with the right
+  phase, not found and with a wrong phase.
 * ``python3 dv/model/fold_study.py loss --trials 1000`` (the last part of
   ``make loss``) gives the SNR at Pd 0.9 of both models at ``P`` = 1, 2
   and 4 with the signal at the centre and at the edge of a bin of
