@@ -2,7 +2,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 read_slang -D FORMAL xt_seq_banks.v xt_seq_banks_formal_sva.sv seq_banks_formal.sv --top seq_banks_formal
