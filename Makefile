@@ -7,13 +7,20 @@ JOBS ?= $(shell nproc)
 SIMS ?= verilator,alt
 MUTANT_UNITS ?= fft,wipe,xmul,peak,verify,csr,ingress,mem,seq,codegen,fold,trk,excise
 
-.PHONY: all ci lint test elab mutants formal coverage loss sweep ranging synth synth-units pnr equiv gates clean
+# ci leaves out the regress-only tests and proofs, full runs everything
+SUITE ?= ci
+
+.PHONY: all ci regress lint test elab mutants formal coverage loss sweep ranging synth synth-units pnr equiv gates clean
 
 all: ci
 
-# The stages run side by side and share JOBS processor slots, the tests first
+# The stages run side by side and share JOBS processor slots, the longest work first
 ci:
-	$(PYTHON) dv/ci.py --jobs $(JOBS)
+	$(PYTHON) dv/ci.py --jobs $(JOBS) --suite ci
+
+# Every test in both simulators, every proof and every mutant row, before a release
+regress:
+	$(PYTHON) dv/ci.py --jobs $(JOBS) --suite full
 
 lint:
 	@echo "lint: Verilator -Wall on xt_top"
@@ -27,17 +34,18 @@ elab:
 
 # The Verilator pass carries coverage, so the coverage target only reads its data
 test:
-	$(PYTHON) dv/run_tests.py --sim $(SIMS) --coverage --jobs $(JOBS) --timeout 1800 --filter '$(FILTER)'
+	$(PYTHON) dv/run_tests.py --sim $(SIMS) --suite $(SUITE) --coverage --jobs $(JOBS) --timeout 1800 \
+	  --filter '$(FILTER)'
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)'
 
 formal:
-	$(PYTHON) dv/formal/run.py --jobs $(JOBS)
+	$(PYTHON) dv/formal/run.py --suite $(SUITE) --jobs $(JOBS)
 
-# Needs the data of make test with the same FILTER and fails without it
+# Needs the data of make test with the same FILTER and SUITE and fails without it
 coverage:
-	$(PYTHON) dv/coverage/report.py --strict --filter '$(FILTER)'
+	$(PYTHON) dv/coverage/report.py --strict --suite $(SUITE) --filter '$(FILTER)'
 
 # Whole-design synthesis, setup at the slow corner and hold at the fast one, outside CI
 synth:

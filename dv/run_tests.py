@@ -22,13 +22,16 @@ import cores
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve()
 KNOWN = ROOT / "dv" / "tests" / "known_failing.txt"
-ONE_SIMULATOR = ROOT / "dv" / "tests" / "one_simulator.txt"
+REGRESS_ONLY = ROOT / "dv" / "tests" / "regress_only.txt"
+BOTH_IN_CI = ROOT / "dv" / "tests" / "both_simulators_ci.txt"
+SUITES = ("full", "ci")
 TIMES = BUILD / "runs" / "times.json"
 TABLE = ROOT / "dv" / "tests" / "run_times.tsv"
 BUILD_THREADS = 4
 
-# Slots a build holds: its compile runs BUILD_THREADS jobs, but Verilator's own pass runs mostly on one
-BUILD_SLOTS = 2
+# Slots a build holds. Its compile runs BUILD_THREADS jobs on a few large files, but a build keeps only
+# about 1.2 to 1.6 cores busy over its run, so a second slot would mostly stand idle.
+BUILD_SLOTS = 1
 
 # Run-time guess of a test never run before: its cycle limit at about 20,000 cycles per second
 GUESS_CYCLES = 200000
@@ -99,29 +102,76 @@ def known_failing():
     return {line.split()[0] for line in read_lines(KNOWN)}
 
 
-def one_simulator():
-    """Return the name pattern and reason of every test that runs in Verilator only."""
+def read_rules(path, names):
+    """Return the pattern and reason of every line of a test list, each pattern matching at least one test.
+
+    A pattern matches the whole test name or the whole path of the test, such as dv/unit/trk/trk_stop.
+    """
     rules = []
-    if not ONE_SIMULATOR.exists():
-        return rules
-    for line in read_lines(ONE_SIMULATOR):
+    for line in read_lines(path):
         words = line.split(None, 1)
         if len(words) < 2:
-            sys.exit("%s: a pattern without a reason: %s" % (ONE_SIMULATOR.name, line))
-        rules.append((re.compile(words[0]), words[1]))
+            sys.exit("%s: a pattern without a reason: %s" % (path.name, line))
+        pattern = re.compile(words[0])
+        if not any(pattern.fullmatch(name) for name in names):
+            sys.exit("%s: the pattern %s matches no test" % (path.name, words[0]))
+        rules.append((pattern, words[1]))
     return rules
 
 
-def build_verilator(folder, top, coverage):
+def test_path(test):
+    return test["dir"].relative_to(ROOT).as_posix() + "/" + test["name"]
+
+
+def matching(rules, test):
+    """Return the reason of the first rule that names the test, or None."""
+    for pattern, reason in rules:
+        if pattern.fullmatch(test["name"]) or pattern.fullmatch(test_path(test)):
+            return reason
+    return None
+
+
+def suite_lists():
+    """Return the rules of the tests that only make regress runs and of those that CI runs in both simulators."""
+    everything = discover("")
+    names = [test["name"] for test in everything] + [test_path(test) for test in everything]
+    return read_rules(REGRESS_ONLY, names), read_rules(BOTH_IN_CI, names)
+
+
+def select(tests, suite):
+    """Split the tests of a suite into those Verilator runs and those the second simulator runs.
+
+    The full suite runs every test in both. CI leaves out the tests of regress_only.txt and runs in the
+    second simulator only the tests of both_simulators_ci.txt. The third value maps each left-out test
+    to its reason.
+    """
+    if suite == "full":
+        return list(tests), list(tests), {}
+    regress_rules, both_rules = suite_lists()
+    left_out = {}
+    kept = []
+    for test in tests:
+        reason = matching(regress_rules, test)
+        if reason is None:
+            kept.append(test)
+        else:
+            left_out[test["name"]] = reason
+    both = [test for test in kept if matching(both_rules, test) is not None]
+    return kept, both, left_out
+
+
+def build_verilator(folder, top, kind):
+    """Build a testbench of one kind: cov (with coverage), verilator (plain) or quick (plain, C++ at -O0)."""
     tag = folder.relative_to(ROOT / "dv").as_posix().replace("/", "_") + "_" + top
-    obj = BUILD / ("cov" if coverage else "verilator") / tag
+    obj = BUILD / kind / tag
     # Optimize only the run-time code. The cold set-up code stays at -O0, because the coverage set-up
     # function of a top-level testbench, one call per point, takes the compiler many minutes at -O1.
+    level = "-O0" if kind == "quick" else "-O1"
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "-O2", "--x-assign", "unique", "--x-initial", "unique", "-j", str(BUILD_THREADS),
-           "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
+           "-MAKEFLAGS", "OPT_FAST=" + level, "-MAKEFLAGS", "OPT_GLOBAL=" + level,
            "--top-module", top, "-Mdir", str(obj), "-f", str(folder / "files.f")]
-    if coverage:
+    if kind == "cov":
         cmd += ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
     log = obj.parent / (tag + ".build.log")
     obj.parent.mkdir(parents=True, exist_ok=True)
@@ -132,9 +182,15 @@ def build_verilator(folder, top, coverage):
     return obj / ("V" + top), log, cpu
 
 
-def build_key(folder, top, coverage):
+def build_key(folder, top, kind):
     tag = folder.relative_to(ROOT / "dv").as_posix().replace("/", "_") + "_" + top
-    return "build/%s/%s" % ("cov" if coverage else "verilator", tag)
+    return "build/%s/%s" % (kind, tag)
+
+
+def build_kind(args, top):
+    if args.coverage:
+        return "cov"
+    return "quick" if args.quick_build and re.fullmatch(args.quick_build, top) else "verilator"
 
 
 def write_cases(test):
@@ -266,16 +322,10 @@ def run_all(args, sims):
     lock = threading.Lock()
     progress = threading.Condition(lock)
 
-    # Leave the tests of the one-simulator list out of the second simulator while Verilator runs them
-    runs = {sim: list(tests) for sim in sims}
-    single = {}
-    if "alt" in sims and "verilator" in sims and not args.all_simulators:
-        rules = one_simulator()
-        for test in tests:
-            reasons = [reason for pattern, reason in rules if pattern.fullmatch(test["name"])]
-            if reasons:
-                single[test["name"]] = reasons[0]
-        runs["alt"] = [test for test in tests if test["name"] not in single]
+    # CI leaves out the regress-only tests and runs a named subset in the second simulator
+    kept, both, left_out = select(tests, args.suite)
+    runs = {sim: list(both if sim == "alt" else kept) for sim in sims}
+    tests = kept
 
     tally = {sim: {"passed": 0, "failed": 0, "known": 0, "stopped": 0, "left": len(runs[sim]), "end": 0.0,
                    "cpu": 0.0} for sim in sims}
@@ -336,9 +386,9 @@ def run_all(args, sims):
 
     def build_estimate(folder, top):
         # A coverage build takes longer than a plain one, so it stands in when the plain one is unknown
-        seconds = known_seconds(build_key(folder, top, args.coverage))
+        seconds = known_seconds(build_key(folder, top, build_kind(args, top)))
         if seconds is None:
-            seconds = known_seconds(build_key(folder, top, True))
+            seconds = known_seconds(build_key(folder, top, "cov"))
         return (GUESS_BUILD if seconds is None else seconds) / BUILD_THREADS
 
     def report(sim, test, ok, info, seconds, cpu):
@@ -404,22 +454,22 @@ def run_all(args, sims):
         try:
             if stop.is_set():
                 return None, None, 0.0, 0.0
-            binary, log, cpu = build_verilator(folder, top, args.coverage)
+            binary, log, cpu = build_verilator(folder, top, build_kind(args, top))
         finally:
             slots.give(taken)
         if binary:
             with lock:
                 if cpu >= UP_TO_DATE:
-                    times[build_key(folder, top, args.coverage)] = {"wall": round(time.time() - began, 1),
-                                                                    "cpu": round(cpu, 1)}
+                    times[build_key(folder, top, build_kind(args, top))] = {
+                        "wall": round(time.time() - began, 1), "cpu": round(cpu, 1)}
                 tally["verilator"]["cpu"] += cpu
         return binary, log, time.time() - began, cpu
 
     for sim in sims:
         covered = " with coverage" if sim == "verilator" and args.coverage else ""
         print("running %d tests on %s%s" % (len(runs[sim]), sim, covered), flush=True)
-    for name, reason in single.items():
-        print("VERILATOR ONLY %s (%s: %s)" % (name, ONE_SIMULATOR.relative_to(ROOT), reason), flush=True)
+    for name, reason in left_out.items():
+        print("REGRESS ONLY %s (%s: %s)" % (name, REGRESS_ONLY.relative_to(ROOT), reason), flush=True)
     if args.first_failure:
         print("stopping at the first failure that is not a time-out", flush=True)
     threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, args.jobs))]
@@ -497,8 +547,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--all-simulators", action="store_true",
-                        help="run the tests of dv/tests/one_simulator.txt in the second simulator too")
+    parser.add_argument("--suite", choices=SUITES, default="full",
+                        help="full runs every test in every simulator named; ci leaves out the tests of "
+                        "dv/tests/regress_only.txt and runs in the second simulator only those of "
+                        "dv/tests/both_simulators_ci.txt")
+    parser.add_argument("--quick-build", default="", metavar="REGEX",
+                        help="build the testbenches whose top module matches REGEX without coverage and with the "
+                        "C++ at -O0, which compiles faster and runs slower (the mutant rows use it)")
     parser.add_argument("--first-failure", action="store_true",
                         help="stop at the first failure that is not a time-out: start no further test or build "
                         "and kill the runs under way (the mutant rows use it)")

@@ -24,7 +24,7 @@ COUNTED = collections.OrderedDict([
 COVER_LINE = re.compile(r"^COVER (\w+)\s*$", re.M)
 
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import BUILD, discover  # noqa: E402
+from run_tests import BUILD, SUITES, discover, select  # noqa: E402
 
 OUT = BUILD / "coverage"
 RUNS = BUILD / "runs" / "verilator"
@@ -218,6 +218,8 @@ def row(label, counts):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filter", default="", help="regex on test names, as for the runner")
+    parser.add_argument("--suite", choices=SUITES, default="full",
+                        help="the tests of the runner's suite: full, or ci without the regress-only tests")
     parser.add_argument("--uncovered", type=int, default=40,
                         help="uncovered points listed per unit below target on the console")
     parser.add_argument("--strict", action="store_true",
@@ -226,7 +228,7 @@ def main():
     args = parser.parse_args()
 
     # Collect the per-test data of the listed tests; a test without data fails the report
-    tests = discover(args.filter)
+    tests = select(discover(args.filter), args.suite)[0]
     files, absent = [], []
     for test in tests:
         data = RUNS / test["name"] / "coverage.dat"
@@ -234,7 +236,7 @@ def main():
             files.append(data)
         else:
             absent.append(test["name"])
-    print("coverage data of %d listed tests in %s" % (len(tests), shown(RUNS)), flush=True)
+    print("coverage data of %d listed tests of the %s suite in %s" % (len(tests), args.suite, shown(RUNS)), flush=True)
     for name in absent[:20]:
         print("no coverage data for %s" % name, flush=True)
     if len(absent) > 20:

@@ -20,6 +20,31 @@ import cores  # noqa: E402
 FORMAL = ROOT / "dv" / "formal"
 BUILD = pathlib.Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve() / "formal"
 TIMES = BUILD / "times.json"
+REGRESS_ONLY = FORMAL / "regress_only.txt"
+
+# Processor seconds of a task of each proof, or of one named task, from make formal on two cores of a loaded
+# machine, which order a clone that has no times.json of its own
+TASK_SECONDS = {"jump": 307, "seq_excise_cover": 142, "mem_read/error": 118, "ingress_small": 93, "ingress": 43,
+                "seq_states": 37, "rec_fifo": 36, "trk_fifo": 30, "seq_banks": 25, "mem_read": 24, "trk_gen": 17,
+                "mem_access": 16, "seq_visits": 14, "seq_excise": 5}
+
+
+def regress_only(names):
+    """Return the reason of each proof of regress_only.txt, whose lines give a regular expression and a reason."""
+    reasons = {}
+    for raw in REGRESS_ONLY.read_text().splitlines():
+        text = raw.split("#", 1)[0].strip()
+        if not text:
+            continue
+        words = text.split(None, 1)
+        if len(words) < 2:
+            sys.exit(f"{REGRESS_ONLY.name}: a pattern without a reason: {text}")
+        matched = [name for name in names if re.fullmatch(words[0], name)]
+        if not matched:
+            sys.exit(f"{REGRESS_ONLY.name}: the pattern {words[0]} matches no proof")
+        for name in matched:
+            reasons.setdefault(name, words[1])
+    return reasons
 
 
 def read_sby(path):
@@ -48,11 +73,6 @@ def proof_kind(mode, depth, engine):
     if engine.startswith("abc") and engine.split()[-1] == "pdr":
         return "unbounded (pdr)"
     return f"unbounded (k-induction, depth {depth})"
-
-
-def slots_of(mode, engine):
-    """Cores that one task takes: k-induction runs the base case and the step at once."""
-    return 2 if mode == "prove" and engine.startswith("smtbmc") else 1
 
 
 class Slots:
@@ -131,6 +151,8 @@ def run_task(unit, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--filter", default="", help="regular expression on proof names")
+    parser.add_argument("--suite", choices=("full", "ci"), default="full",
+                        help="full runs every proof, ci leaves out the proofs of dv/formal/regress_only.txt")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per task")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="cores that the proofs may take at once")
@@ -138,6 +160,12 @@ def main():
 
     BUILD.mkdir(parents=True, exist_ok=True)
     proofs = sorted(path for path in FORMAL.glob("*/*.sby") if re.search(args.filter, path.stem))
+    if args.suite == "ci":
+        left_out = regress_only([path.stem for path in FORMAL.glob("*/*.sby")])
+        for path in proofs:
+            if path.stem in left_out:
+                print(f"proof {path.stem}: regress only ({left_out[path.stem]})", flush=True)
+        proofs = [path for path in proofs if path.stem not in left_out]
     if not proofs:
         print("no proof matched")
         return 1
@@ -153,10 +181,11 @@ def main():
         print(f"proof {sby.stem}: {engine}, {kinds[sby.stem][1]}{count}", flush=True)
         for task in tasks or [None]:
             name = f"{sby.stem}/{task}" if task else sby.stem
-            # Without a timing from an earlier run, put the single proofs first: they are the longest
-            guess = 60.0 if task else 300.0
-            units.append({"sby": sby, "task": task, "name": name, "slots": slots_of(mode, engine),
-                          "expect": history.get(name, guess)})
+            # Without a timing from an earlier run, take the committed one. A k-induction task runs its
+            # base case and its step at once, but the two keep only about 1.2 to 1.7 cores busy, so every
+            # task takes one slot.
+            guess = TASK_SECONDS.get(name, TASK_SECONDS.get(sby.stem, 300.0))
+            units.append({"sby": sby, "task": task, "name": name, "slots": 1, "expect": history.get(name, guess)})
 
     # Start the longest tasks first so that the short ones fill in around them
     units.sort(key=lambda unit: -unit["expect"])
