@@ -8,6 +8,7 @@ build folder of its own inside its copy.
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -29,6 +30,12 @@ PROOFS = ROOT / "dv" / "mutants" / "equiv" / "run.sh"
 PROOF_SECONDS = {"M16": 382, "M25": 7, "M28": 27, "M29": 31}
 PROOF_GUESS = 600.0
 
+# Testbenches that a row builds with the C++ at -O0. Their build takes 40 to 80 processor seconds less than
+# at -O1 (the register block's a third), while the rows' tests that end them run for seconds. Every other
+# testbench builds at -O1, because the -O0 build saves it 20 seconds at most and its tests run 4 to 16 times
+# slower, which costs more where a row runs many tests or a test runs to its watchdog.
+QUICK_BUILD = "tb_xt_(csr|top|ingress)"
+
 
 def apply(copy, row):
     path = copy / row["file"]
@@ -46,7 +53,8 @@ def row_estimate(row, table, row_jobs):
     build = 0.0
     for folder, top in benches:
         # A coverage build takes longer than a plain one, so it stands in when the plain one is missing
-        build += table.get(build_key(folder, top, False), table.get(build_key(folder, top, True), 120.0))
+        kind = "quick" if re.fullmatch(QUICK_BUILD, top) else "verilator"
+        build += table.get(build_key(folder, top, kind), table.get(build_key(folder, top, "cov"), 120.0))
     runs = sum(table.get("verilator/" + test["name"], 10.0) for test in tests)
     return build + runs / row_jobs
 
@@ -55,7 +63,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated RTL folders whose rows run; empty runs all")
     parser.add_argument("--rows", default="", help="comma-separated row ids to run; empty runs the units' rows")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2), help="rows at once")
+    # Inside a CI run the run's broker hands out the cores, so rows waiting for them cost nothing
+    rows_at_once = 4 if cores.ADDRESS else max(1, (os.cpu_count() or 2) // 2)
+    parser.add_argument("--jobs", type=int, default=rows_at_once, help="rows at once")
     parser.add_argument("--row-jobs", type=int, default=2, help="test runs at once within a row")
     args = parser.parse_args()
     units = set(filter(None, args.units.split(",")))
@@ -105,7 +115,8 @@ def main():
 
     # Start the rows whose build and tests take longest first
     table = load_table()
-    order = sorted(rows, key=lambda row: -row_estimate(row, table, args.row_jobs))
+    estimates = {row["id"]: row_estimate(row, table, args.row_jobs) for row in rows}
+    order = sorted(rows, key=lambda row: -estimates[row["id"]])
     print("running %d rows, %d at once with %d test runs each, longest first: %s" % (
         len(rows), args.jobs, args.row_jobs, " ".join(row["id"] for row in order)), flush=True)
 
@@ -119,12 +130,13 @@ def main():
             if not apply(copy, row):
                 return False, "SURVIVED %s: the old text of line %s of %s is gone" % (row["id"], row["line"], row["file"])
 
-            # Point the copy's runner at a build folder inside the copy, whatever XT_BUILD says
-            env = dict(os.environ, XT_BUILD=str(copy / "build"))
+            # Point the copy's runner at a build folder inside the copy, whatever XT_BUILD says, and let each
+            # of its requests for slots count the whole row, so that a CI run starts the long rows early
+            env = dict(os.environ, XT_BUILD=str(copy / "build"), XT_CORES_TAIL="%.0f" % estimates[row["id"]])
             # One failing test kills the row, so the row stops there and runs its quickest tests first
-            status, output, _, cpu = measured_run([sys.executable, "dv/run_tests.py", "--sim", "verilator", "--jobs",
-                                                str(args.row_jobs), "--first-failure", "--quickest-first",
-                                                "--filter", row["test"]], cwd=copy, env=env)
+            command = [sys.executable, "dv/run_tests.py", "--sim", "verilator", "--jobs", str(args.row_jobs),
+                       "--quick-build", QUICK_BUILD, "--first-failure", "--quickest-first", "--filter", row["test"]]
+            status, output, _, cpu = measured_run(command, cwd=copy, env=env)
         finally:
             shutil.rmtree(copy)
         tally = [line for line in output.splitlines() if line.startswith("verilator: ")]
