@@ -18,16 +18,18 @@ Run the suite, then the report:
    make test
    make coverage
 
-``make coverage`` needs the data of ``make test`` with the same ``FILTER``,
-so run ``make test FILTER=REGEX`` before ``make coverage FILTER=REGEX``.
-Without the data it fails and tells you to run ``make test`` first.
-``make ci`` runs the two in that order, so nothing is simulated twice. The
-same steps without ``make`` are:
+``make coverage`` needs the data of ``make test`` with the same ``FILTER``
+and ``SUITE``, so run ``make test FILTER=REGEX`` before ``make coverage
+FILTER=REGEX``. Without the data it fails and tells you to run ``make
+test`` first. ``make ci`` runs the two in that order over the CI suite,
+which leaves out the tests of ``dv/tests/regress_only.txt``, and ``make
+regress`` over every test (``SUITE=full``), so nothing is simulated twice.
+The same steps without ``make`` are:
 
 .. code-block:: sh
 
-   python3 dv/run_tests.py --sim verilator --coverage
-   python3 dv/coverage/report.py --strict
+   python3 dv/run_tests.py --sim verilator --suite ci --coverage
+   python3 dv/coverage/report.py --strict --suite ci
 
 The runner builds every testbench into ``build/cov/`` with
 ``--coverage-line --coverage-user`` and the build configuration
@@ -233,10 +235,12 @@ catches a line number left behind by an edit of the file.
 Results
 -------
 
-The figures below are from the coverage stage of one ``.ci/run`` of this
-version from a clean clone, over the Verilator data of its 478 test runs,
-one of them the listed known failure ``trk_ranging_k1``, whose data is
-merged too.
+The figures below are from the coverage stage of one ``make ci`` of this
+version on two cores from an empty build folder, over the Verilator data of
+the 447 test runs of the CI suite. ``make coverage SUITE=full`` over all
+478 runs, one of them the listed known failure ``trk_ranging_k1``, whose
+data is merged too, gives the same figures, and both hit every cover point
+of the test plan.
 
 .. list-table::
    :header-rows: 1

@@ -18,17 +18,22 @@ Run every proof from the repository root with::
 
     make formal
 
-which calls ``python3 dv/formal/run.py --jobs $(JOBS)``. Add ``--filter
-REGEX`` to run some proofs, ``--jobs N`` to give the runner ``N`` cores (all
-cores by default) and ``--timeout S`` to change the limit of one task (900
-s by default). The runner starts every task of every proof in parallel, as
-many at once as fit on the cores, counting two cores for a k-induction task
-because it runs its base case and its step at once. Inside ``make ci``
-it takes these cores from the slots that the stages share
+which calls ``python3 dv/formal/run.py --suite $(SUITE) --jobs $(JOBS)``.
+With ``SUITE=ci``, the default and the scope of ``make ci``, the runner
+leaves out the proofs of ``dv/formal/regress_only.txt``, each line of which
+gives a regular expression on the proof name and its reason. Only
+``mem_read`` is listed, so ``make ci`` runs every other proof and ``make
+regress`` (``SUITE=full``) runs them all. Add ``--filter REGEX`` to run
+some proofs, ``--jobs N`` to give the runner ``N`` cores (all cores by
+default) and ``--timeout S`` to change the limit of one task (900 s by
+default). The runner starts every task of every proof in parallel, one task
+per core. That includes a k-induction task, whose base case and step run at
+once but keep only about 1.2 to 1.7 cores busy. Inside ``make ci`` and
+``make regress`` it takes these cores from the slots that the stages share
 (``doc/verification.rst``, "Running the tests"). It starts the longest
 tasks first, by the times of the last run kept in ``times.json`` beside the
-work folders, and without them the single proofs before the tasks of the
-split ones. Each task works in a folder of its own,
+work folders, and without them by the processor seconds in ``run.py``
+(the table below). Each task works in a folder of its own,
 ``$XT_BUILD/formal/<folder>/<proof>_<task>`` (``build/formal/...`` when
 ``XT_BUILD`` is not set), because tasks that share one status database
 remove it under each other.
@@ -89,10 +94,10 @@ sequencer's unit tests and every top-level test list both files.
 Proofs
 ------
 
-The run times are the wall times of each proof within one ``make formal``
-on 8 cores, with the tasks of all proofs sharing them; the whole run took
-380 s. Other jobs were running on the machine (load near 9), and a proof's
-time varies by a factor of a few from run to run.
+The processor seconds are those of one run of every proof on two cores of
+the shared machine, with the tasks of all proofs sharing them. A proof's
+time varies by a factor of a few from run to run. ``mem_read`` runs in
+``make regress`` only.
 
 .. list-table::
    :header-rows: 1
@@ -101,78 +106,78 @@ time varies by a factor of a few from run to run.
      - Unit and size
      - Engine
      - Kind
-     - Run time
+     - Processor seconds
    * - ``mem_access``
      - ``xt_mem``, 16 channels, 28 banks, free bank read data, 4 data bits
        and 2 row bits per request, one task per bank (28 tasks)
      - smtbmc yices
      - unbounded, k-induction at depth 5
-     - 178 s (500 s of task time)
-   * - ``mem_read``
+     - 439 (28 tasks of 11 to 21)
+   * - ``mem_read`` (``make regress`` only)
      - As ``mem_access``, one task per channel and one for ``err_pulse``
        (17 tasks)
      - smtbmc yices
      - unbounded, k-induction at depth 5
-     - 194 s (488 s of task time)
+     - 496 (16 tasks of 16 to 26, ``err_pulse`` 118)
    * - ``rec_fifo``
      - ``xt_csr_rec_fifo``, 8 records of 4 beats, 2-bit beats
      - abc pdr
      - unbounded
-     - 37 s
+     - 36
    * - ``jump``
      - ``xt_codegen_jump``, full size
      - abc pdr
      - unbounded
-     - 164 s
+     - 307
    * - ``ingress``
      - ``xt_ingress``, full size, ``log2 N`` 10 to 13
      - abc scorr, pdr
      - unbounded
-     - 8 s
+     - 43
    * - ``ingress_small``
      - ``xt_ingress`` with ``N`` = 4 (``log2 N`` = 2), ``K`` of 1, 2 or 4
      - smtbmc yices
      - bounded, depth 40
-     - 41 s
+     - 93
    * - ``trk_fifo``
      - ``xt_trk_fifo`` with 4 entries (``DEPTH`` 4; 58 in the design)
      - abc pdr
      - unbounded
-     - 39 s
+     - 30
    * - ``seq_banks``
      - ``xt_seq_banks``, full size, every job size
-     - abc pdr
+     - abc scorr, pdr
      - unbounded
-     - 44 s
+     - 24 (alone, with a second run beside it)
    * - ``seq_excise``
      - ``xt_seq_excise``, full size, every job size and fold factor, and
        ``N`` = 4
      - smtbmc yices
      - unbounded, k-induction at depth 6
-     - 11 s (2 cores, with ``seq_excise_cover`` beside it)
+     - 5
    * - ``seq_excise_cover``
      - As ``seq_excise``, every pass, the end and a stop reached, the end
        of a job at ``P = 2``, an inverse frame at ``P = 4`` and a frame of
        channel 1 other than frame 0 before channel 2 is captured
      - smtbmc yices
      - cover, depth 64
-     - 373 s (alone, on a machine with a load average near 40)
+     - 142
    * - ``seq_states``
      - ``xt_seq`` with free walker, arithmetic and budget flag, jobs of
        one to three steps and bins on two links
      - abc pdr
      - unbounded
-     - 13 s
+     - 37
    * - ``seq_visits``
      - As ``seq_states``, without the answer times
      - smtbmc yices
      - unbounded, k-induction at depth 3
-     - 22 s (alone, 2 cores)
+     - 14
    * - ``trk_gen``
      - ``xt_trk_ctx``, full size, one task per link (8 tasks)
      - abc pdr
      - unbounded
-     - 55 s (210 s of task time)
+     - 138 (8 tasks of 16 to 18)
 
 A task of a proof checks the assertions of one bank or one channel (the
 macros ``XT_MEM_FORMAL_GROUP``, ``XT_MEM_FORMAL_BANK`` and
@@ -181,9 +186,10 @@ every assertion), and
 the runner counts the proof as passed only when every task passed. The
 memory proofs are split this way because one solver call over all 101
 assertions did not finish in 10 minutes, while one bank takes under a
-minute. The ingress proof runs a sequential simplification of the model
-(``scorr``) before pdr. Without it the run took from 3 s to over 900 s,
-depending on the load of the machine, because pdr gives each assertion a
+minute. The ingress and bank map proofs run a sequential simplification of
+the model (``scorr``) before pdr. Without it the ingress run took from 3 s
+to over 900 s and the bank map run from 54 s to over 900 s, depending on
+the load of the machine, because pdr gives each assertion a
 time slice in turn. The proofs at a reduced width
 rely on the RTL treating every data and row bit alike (each is the same
 AND-OR of the grant), so a wider word adds no behaviour. The bounded proof

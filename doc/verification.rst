@@ -137,7 +137,7 @@ once per call, and both simulators read the same files.
 Running the tests
 -----------------
 
-``make test`` calls ``dv/run_tests.py``, which runs every test of the
+``make test`` calls ``dv/run_tests.py``, which runs the tests of the
 ``tests.txt`` files in Verilator and in the team simulator on ``JOBS``
 cores. Verilator builds each testbench once, with coverage, and every test
 of that testbench runs the same binary. The runs start longest first, by
@@ -153,49 +153,72 @@ test is longest at their head. Each result line gives the wall and the
 processor seconds of the run, and the processor seconds are what an idle
 core would take.
 
-The tests of ``dv/tests/one_simulator.txt`` run in Verilator only whenever
-Verilator runs in the same call. Each line of that file gives a regular
-expression on the whole test name and its reason. They are tracking tests
-of several minutes each, and a shorter test of the same mode and
-testbench still runs in both simulators, so the second simulator still
-sees every tracking mode. Verilator keeps them because it measures
-coverage. A new long tracking test is listed there by a pattern (its
-``tests.txt`` line stays as it is), and ``--all-simulators`` runs the
-listed tests in both simulators.
+The ``SUITE`` variable sets the scope of ``make test``, ``make coverage``
+and ``make formal``. ``make ci`` runs them with ``SUITE=ci``, the default,
+and ``make regress`` with ``SUITE=full``. The CI suite leaves out the tests
+of ``dv/tests/regress_only.txt`` and runs in the team simulator only the
+tests of ``dv/tests/both_simulators_ci.txt``, which are every unit test and
+a few short top-level tests of registers, resets, interrupts, a rejected
+job, a handoff and the worked case. Every other test of the CI suite runs in Verilator alone. The full
+suite runs every test in both simulators. Each line of the two lists gives
+a regular expression, which matches the whole test name or the whole path
+of the test (``dv/unit/trk/trk_stop``), and its reason, and the runner
+stops on a pattern that matches no test. A new test runs in CI, in
+Verilator, unless a line names it. ``dv/run_tests.py`` takes ``--suite ci``
+or ``--suite full`` (the default when you call it yourself).
+
+The tests of ``regress_only.txt`` are tracking runs of one to seven
+minutes, and a shorter test of the same mode and testbench stays in CI.
+The CI suite reaches the same line and branch coverage and hits every
+cover point of the test plan (``doc/coverage.rst``), and its tests still
+measure the search-rate and ranging targets of the requirements. The
+figures of the tracking tests below are measured by ``make regress`` only:
 
 .. list-table::
    :header-rows: 1
 
-   * - Verilator only
-     - Shorter test of the same mode in both simulators
-   * - ``trk_eight_links_hold100_m10db``
-     - ``trk_eight_links_m10db`` (20 slots held instead of 100)
-   * - ``trk_eight_links_96lsb``
-     - ``trk_two_links_96lsb``
-   * - ``trk_eight_links_pullin_*``
-     - ``trk_pullin_period_256`` to ``trk_pullin_period_4096`` (two
-       links), ``trk_uneven_slots_m10db``
-   * - ``trk_pullin_steps_n4096``, ``trk_pullin_steps_n8192``
-     - ``trk_pullin_steps_n1024``
-   * - ``trk_false_lock_two_spacings`` (noise-free), ``trk_freq_step_*``
-     - ``trk_false_lock_one_spacing``,
-       ``trk_false_lock_one_spacing_m10db``,
-       ``trk_false_lock_two_spacings_m10db``
+   * - Regress only
+     - Test of the same mode in CI
+   * - ``trk_eight_links_m10db``, ``trk_eight_links_hold100_m10db``,
+       ``trk_two_links_m10db``, ``trk_uneven_slots_m10db``,
+       ``trk_eight_links_pullin_*``, ``trk_pullin_period_256``,
+       ``_512``, ``_2048``, ``_4096``
+     - ``trk_pullin_period_1024`` (two links, reset settings)
+   * - ``trk_eight_links_96lsb``, ``trk_two_links_96lsb``,
+       ``trk_false_lock_one_spacing``, ``trk_false_lock_*_m10db``,
+       ``trk_freq_step_three_spacings``, ``trk_handoff_alias_n1024_m10db``
+     - ``trk_false_lock_two_spacings``
+   * - ``trk_eight_links_no_tlast_m10db``
+     - ``trk_untagged_link_change_m10db``, ``trk_untagged_block_close``
+   * - ``trk_pullin_steps_n4096``, ``trk_pullin_steps_n8192``,
+       ``trk_pullin_limit``
+     - ``trk_pullin_steps_n1024``, and ``trk_long_slot`` (unit)
+   * - ``trk_slots_without_pair_m10db``
+     - ``trk_slots_without_pair`` (unit)
+   * - ``trk_slotted_loss_fallback``
+     - ``trk_lock_loss_fallback``, ``trk_vanish_pullin_512``
+   * - ``trk_ranging_k1``, ``trk_ranging_k1_80lsb``, ``trk_ranging_k2``,
+       ``trk_ranging_k4`` (below the specified 96 LSB)
+     - ``trk_ranging_worst_k1``, ``trk_ranging_worst_k2``,
+       ``trk_ranging_worst_k4``
 
-``make ci`` runs its stages side by side through ``dv/ci.py``. Lint, elab,
-the tests, the proofs and the mutants start at once, and coverage starts
-when the tests end. The stages share ``JOBS`` processor slots, and no
-stage runs more jobs than there are slots. Every request for slots gives
-the processor seconds of the work it starts: a test, a testbench build
-together with its longest test, a proof task or an equivalence proof. The
-builds and tests of a mutant row ask in the same way. The driver serves
-the longest first, whatever its stage, so a long proof never starts at
-the end behind the short tests. The tests' requests count 300 s more, so
-that the coverage report, which can only start after the last test, is
-not left waiting behind the other stages. Lint, elab and coverage hold
-their slot from their start. Every output line starts with its stage
-name, each stage's log is kept in ``build/ci/<stage>.log``, and the run
-ends with a table of every stage's result and times. A stage that fails
+``make ci`` and ``make regress`` run their stages side by side through
+``dv/ci.py``. Lint, elab, the tests, the proofs and the mutants start at
+once, and coverage starts when the tests end. The stages share ``JOBS``
+processor slots, and no stage runs more jobs than there are slots. Every
+request for slots gives the processor seconds of the work it starts: a
+test, a testbench build together with its longest test, a proof task, an
+equivalence proof, or a build or test of a mutant row together with the
+whole row. The driver serves the longest first, whatever its stage, so on
+two cores as on eight a long build, proof or mutant row never starts at
+the end behind the short tests. A build and a proof task take one slot
+each, because neither keeps two cores busy. The tests' requests count 60 s
+more, so that the coverage report, which can only start after the last
+test, is not left waiting behind the other stages. Lint, elab and coverage
+hold their slot from their start. Every output line starts with its stage
+name, each stage's log is kept in ``build/ci/<stage>.log``
+(``build/regress/`` for ``make regress``), and the run ends with a table
+of every stage's result, times and processor seconds. A stage that fails
 fails the run.
 
 Tests

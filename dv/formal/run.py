@@ -25,7 +25,7 @@ REGRESS_ONLY = FORMAL / "regress_only.txt"
 # Processor seconds of a task of each proof, or of one named task, from make formal on two cores of a loaded
 # machine, which order a clone that has no times.json of its own
 TASK_SECONDS = {"jump": 307, "seq_excise_cover": 142, "mem_read/error": 118, "ingress_small": 93, "ingress": 43,
-                "seq_states": 37, "rec_fifo": 36, "trk_fifo": 30, "seq_banks": 25, "mem_read": 24, "trk_gen": 17,
+                "seq_states": 37, "rec_fifo": 36, "trk_fifo": 30, "seq_banks": 24, "mem_read": 24, "trk_gen": 17,
                 "mem_access": 16, "seq_visits": 14, "seq_excise": 5}
 
 
