@@ -235,12 +235,10 @@ catches a line number left behind by an edit of the file.
 Results
 -------
 
-The figures below are from the coverage stage of one ``make ci`` of this
-version on two cores from an empty build folder, over the Verilator data of
-the 447 test runs of the CI suite. ``make coverage SUITE=full`` over all
-478 runs, one of them the listed known failure ``trk_ranging_k1``, whose
-data is merged too, gives the same figures, and both hit every cover point
-of the test plan.
+The figures below are from the coverage stage of one ``.ci/run`` of this
+version on eight cores from a clean clone, over the Verilator data of the
+464 test runs of the CI suite, which hit every cover point of the test
+plan. ``make coverage SUITE=full`` was not run on this version.
 
 .. list-table::
    :header-rows: 1
@@ -270,7 +268,7 @@ of the test plan.
      - 4/4 (100.0 %)
      - 0/0
    * - ingress
-     - 37/37 (100.0 %)
+     - 40/40 (100.0 %)
      - 68/68 (100.0 %)
    * - mem
      - 27/27 (100.0 %)
@@ -280,7 +278,7 @@ of the test plan.
      - 90/90 (100.0 %)
    * - seq
      - 184/187 (98.4 %)
-     - 348/351 (99.1 %)
+     - 350/353 (99.2 %)
    * - trk
      - 408/409 (99.8 %)
      - 629/630 (99.8 %)
@@ -294,8 +292,8 @@ of the test plan.
      - 50/50 (100.0 %)
      - 86/86 (100.0 %)
    * - total
-     - 1,750/1,755 (99.7 %)
-     - 2,061/2,067 (99.7 %)
+     - 1,753/1,758 (99.7 %)
+     - 2,063/2,069 (99.7 %)
 
 No file is below 90 % on its own.
 
@@ -310,12 +308,12 @@ left uncovered (``build/coverage/uncovered.txt``).
 
    * - Point
      - Meaning and the test that would reach it
-   * - ``xt_seq_control.v:376``, ``:382``, ``:390``
+   * - ``xt_seq_control.v:383``, ``:389``, ``:397``
      - Abort or memory error while the sequencer is in ``S_PREP`` or
        ``S_PREP_WAIT``, and ``S_PREP`` entered before the cursor is set.
        The aborts of ``queue_abort_stages`` fall in other states, so a
        test needs an abort a few cycles after the capture ends.
-   * - ``xt_seq_control.v:361``
+   * - ``xt_seq_control.v:368``
      - Abort or memory error in ``S_EXCISE`` in the cycle in which the
        excision stage reports that it is done.
    * - ``xt_seq_excise.v:164``
