@@ -108,11 +108,7 @@ if [ "${SYNTH:-1}" != 0 ] || [ ! -f "$synth/$unit.v" ]; then
     echo "pnr_unit: synthesis of $unit failed" >&2
     exit 1
   fi
-  if grep -q 'SDC-002' "$synth/synth.log"; then
-    grep 'SDC-002' "$synth/synth.log" | head -10 >&2
-    echo "pnr_unit: a command of syn/unit.sdc did not run in the synthesis of $unit (SDC-002)" >&2
-    exit 1
-  fi
+  refuse_sdc_errors "$synth/synth.log" "pnr_unit: a command of syn/unit.sdc did not run in the synthesis of $unit"
   grep -E '^(cells|registers|area|worst slack) ' "$synth/synth.log" | sed 's/^/pnr_unit:   /' || true
 
   # Make the pins of the black boxes ports of the layout

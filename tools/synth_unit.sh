@@ -96,13 +96,7 @@ fi
 echo "synth_unit: done in $(($(date +%s) - start)) s"
 
 # Refuse a run in which a constraint did not run
-# gatesyn only warns (SDC-002) on an SDC command that fails, which would
-# leave the netlist built and timed under other constraints than the file's.
-if grep -q 'SDC-002' "$out/synth.log"; then
-  grep 'SDC-002' "$out/synth.log" | head -10 >&2
-  echo "synth_unit: $top FAILED: a command of $sdc did not run (SDC-002)" >&2
-  exit 1
-fi
+refuse_sdc_errors "$out/synth.log" "synth_unit: $top FAILED: a command of $sdc did not run"
 
 # Summarize
 echo "synth_unit: result by the layout estimate"

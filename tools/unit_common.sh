@@ -51,3 +51,15 @@ slow_libs() {
     "$dir/fakeram7_2048x39.lib" \
     "$dir/fakeram7_256x32.lib"
 }
+
+# Fail when a command of the SDC did not run in a synthesis log
+# gatesyn only warns (SDC-002) on an SDC command that fails, which would
+# leave the netlist built and timed under other constraints than the file's.
+refuse_sdc_errors() {
+  local log=$1 message=$2
+  if grep -q 'SDC-002' "$log"; then
+    grep 'SDC-002' "$log" | head -10 >&2
+    echo "$message (SDC-002)" >&2
+    exit 1
+  fi
+}
