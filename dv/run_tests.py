@@ -102,10 +102,11 @@ def known_failing():
     return {line.split()[0] for line in read_lines(KNOWN)}
 
 
-def read_rules(path, names):
-    """Return the pattern and reason of every line of a test list, each pattern matching at least one test.
+def read_rules(path, names, kind="test"):
+    """Return the pattern and reason of every line of a list, each pattern matching at least one name.
 
-    A pattern matches the whole test name or the whole path of the test, such as dv/unit/trk/trk_stop.
+    In a test list a pattern matches the whole test name or the whole path of the test, such as
+    dv/unit/trk/trk_stop. The proof runner reads its own list with kind "proof".
     """
     rules = []
     for line in read_lines(path):
@@ -114,7 +115,7 @@ def read_rules(path, names):
             sys.exit("%s: a pattern without a reason: %s" % (path.name, line))
         pattern = re.compile(words[0])
         if not any(pattern.fullmatch(name) for name in names):
-            sys.exit("%s: the pattern %s matches no test" % (path.name, words[0]))
+            sys.exit("%s: the pattern %s matches no %s" % (path.name, words[0], kind))
         rules.append((pattern, words[1]))
     return rules
 

@@ -16,6 +16,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 import cores  # noqa: E402
+from run_tests import read_rules  # noqa: E402
 
 FORMAL = ROOT / "dv" / "formal"
 BUILD = pathlib.Path(os.environ.get("XT_BUILD", ROOT / "build")).resolve() / "formal"
@@ -32,18 +33,10 @@ TASK_SECONDS = {"jump": 307, "seq_excise_cover": 142, "mem_read/error": 118, "in
 def regress_only(names):
     """Return the reason of each proof of regress_only.txt, whose lines give a regular expression and a reason."""
     reasons = {}
-    for raw in REGRESS_ONLY.read_text().splitlines():
-        text = raw.split("#", 1)[0].strip()
-        if not text:
-            continue
-        words = text.split(None, 1)
-        if len(words) < 2:
-            sys.exit(f"{REGRESS_ONLY.name}: a pattern without a reason: {text}")
-        matched = [name for name in names if re.fullmatch(words[0], name)]
-        if not matched:
-            sys.exit(f"{REGRESS_ONLY.name}: the pattern {words[0]} matches no proof")
-        for name in matched:
-            reasons.setdefault(name, words[1])
+    for pattern, reason in read_rules(REGRESS_ONLY, names, "proof"):
+        for name in names:
+            if pattern.fullmatch(name):
+                reasons.setdefault(name, reason)
     return reasons
 
 
