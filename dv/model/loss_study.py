@@ -6,6 +6,7 @@ import multiprocessing
 import sys
 import time
 
+import galois
 import numpy as np
 
 import xt_float as xf
@@ -487,43 +488,6 @@ def run_sweep(options):
     return 0 if met else 1
 
 
-def primitive(taps, degree):
-    """Whether 1 + sum of g_t x^t is primitive over GF(2)."""
-    modulus = 1 | (taps << 1)
-    order = (1 << degree) - 1
-
-    def times(a, b):
-        out = 0
-        while b:
-            if b & 1:
-                out ^= a
-            b >>= 1
-            a <<= 1
-            if a >> degree & 1:
-                a ^= modulus
-        return out
-
-    def power(e):
-        out, base = 1, 2
-        while e:
-            if e & 1:
-                out = times(out, base)
-            base = times(base, base)
-            e >>= 1
-        return out
-
-    primes, rest, d = [], order, 2
-    while d * d <= rest:
-        if rest % d == 0:
-            primes.append(d)
-            while rest % d == 0:
-                rest //= d
-        d += 1
-    if rest > 1:
-        primes.append(rest)
-    return power(order) == 1 and all(power(order // q) != 1 for q in primes)
-
-
 def codes_trial(arguments):
     """One job on a code of the given length with a primitive polynomial: not found, or the phase right or wrong."""
     seed, log2n, log2k, log2p, folds, nth, length, snr_db = arguments
@@ -532,7 +496,7 @@ def codes_trial(arguments):
     degree = max(5, length.bit_length())
     while True:
         taps = (1 << (degree - 1)) | int(rng.integers(0, 1 << (degree - 1)))
-        if primitive(taps, degree):
+        if galois.Poly.Degrees([0] + CodeConfig(taps, degree, 1, 1).tap_list()).is_primitive():
             break
     code = CodeConfig(taps, degree, int(rng.integers(1, 1 << degree)), length)
     step = xm.coverage(folds, nth, log2n, log2p)
