@@ -812,11 +812,116 @@ def study_settings(args):
     return results
 
 
+# cn0 against the SNR per sample
+
+CN0_SNRS = (-16.0, -13.0, -10.0, -6.0, -3.0, 0.0)
+# Fractional code delays in chips of the cases without code Doppler
+CN0_FRACS = (0.0, 0.25, 0.5)
+CN0_ROUNDS = 60
+# The first live dump restarts dev from 0, and 40 updates at 1/8 bring it within 0.5 % of its level
+CN0_SKIP_DUMPS = 40
+
+
+def cn0_case(task):
+    """Eight links at one SNR per sample; returns the cn0 of every settled full dump in track, of every full dump
+    in pull-in and of every slot end in track, all after the first CN0_SKIP_DUMPS live full dumps of a link."""
+    seed, snr, log2k, frac, sigma, words, rounds = task
+    amplitude = sigma * math.sqrt(2.0 * 10.0 ** (snr / 10.0))
+    settings = make_settings(*words)
+    if frac is not None:
+        settings.aid = 0
+    links = make_links(8, amplitude, log2k=log2k, snr_db=snr, seed=seed, settings=settings)
+
+    # Fix the delay and stop the code Doppler of the fixed cases
+    if frac is not None:
+        for link in links:
+            link.sig.aid_ratio = 0.0
+            link.sig.code_phase = math.floor(link.sig.code_phase) + frac
+
+    tracker = Tracker()
+    start = 1_000_000
+    start_links_quiet(tracker, links, start, FRAME, 1e-4, seed)
+    readings = [[] for _ in links]
+    for r in range(rounds):
+        for index, link in enumerate(links):
+            versions = tracker.versions[link.number]
+            before = len(versions)
+            serve(tracker, link, SLOT, start + r * FRAME + index * (FRAME // len(links)), r)
+            written = [d for d in link.slots[-1]["dumps"] if d["written"]]
+            readings[index].append([(signed(v.ctx.cn0, 16), v.ctx.state)
+                                    for d, v in zip(written, versions[before:]) if d["full"]])
+
+    # Keep the track readings from SETTLE_SLOTS after the first slot in track with both locks
+    track, pull, ends = [], [], []
+    count = 0
+    for link, slots in zip(links, readings):
+        first = next((n for n, s in enumerate(link.slots) if locked(s)), None)
+        count += first is not None
+        dumps = 0
+        for number, (slot, record) in enumerate(zip(slots, link.slots)):
+            settled = first is not None and number >= first + SETTLE_SLOTS
+            for value, state in slot:
+                if dumps >= CN0_SKIP_DUMPS:
+                    if state == PULL:
+                        pull.append(value)
+                    elif state == TRACK and settled:
+                        track.append(value)
+                dumps += 1
+            if settled and dumps >= CN0_SKIP_DUMPS and record["state"] == TRACK:
+                ends.append(record["cn0"])
+    return task, count, track, pull, ends
+
+
+def cn0_figures(values, threshold):
+    """Mean, 1st and 99th percentile and the share below a threshold in percent, or NaN without readings."""
+    if not values:
+        return (float("nan"),) * 4
+    return (float(np.mean(values)), float(np.percentile(values, 1)), float(np.percentile(values, 99)),
+            100.0 * float(np.mean(np.array(values) < threshold)))
+
+
+def study_cn0(args):
+    """Mean cn0 of links in track against the SNR per sample, for the settings study's draw and for fixed
+    fractional code delays without code Doppler."""
+    words = (args.periods, args.noise_gains, args.cn0_thr, args.pll_thr, args.lock_count, args.freq_thr)
+    settings = make_settings(*words)
+    print("cn0 against the SNR per sample (signal power over complex noise power): eight links, slots of %d in "
+          "every %d samples, noise %g LSB rms per component, %d rounds, seed %d, %s" % (
+              SLOT, FRAME, args.sigma, CN0_ROUNDS, args.seed, settings), flush=True)
+    cases = [(None, log2k) for log2k in (0, 1)] + [(frac, log2k) for log2k in (0, 1) for frac in CN0_FRACS]
+    tasks = [(args.seed, snr, log2k, frac, args.sigma, words, CN0_ROUNDS)
+             for frac, log2k in cases for snr in CN0_SNRS]
+    rows = []
+    with Pool(max(1, args.jobs)) as pool:
+        for task, count, track, pull, ends in pool.imap(cn0_case, tasks):
+            _, snr, log2k, frac, _, _, _ = task
+            name = ("drawn" if frac is None else "frac %.2f" % frac) + ", K %d" % (1 << log2k)
+            figures = cn0_figures(track, settings.cn0_thr)
+            pull_figures = cn0_figures(pull, settings.cn0_pull)
+            end = float(np.mean(ends)) if ends else float("nan")
+            rows.append((name, snr, count, len(track)) + figures + (end,))
+            print("  %+3.0f dB, %s: %d links in track; track (%d samples) %d readings, mean %.1f (%.2f dB), "
+                  "1 %% %.0f, 99 %% %.0f, %.2f %% below %d, slot end %.1f; pull-in (%d samples) %d readings, mean "
+                  "%.1f, 1 %% %.0f, 99 %% %.0f, %.2f %% below %d" % (
+                      snr, name, count, 1 << settings.t, len(track), figures[0], 3.0103 * figures[0] / 16,
+                      figures[1], figures[2], figures[3], settings.cn0_thr, end, 1 << settings.t_pull, len(pull),
+                      pull_figures[0], pull_figures[1], pull_figures[2], pull_figures[3], settings.cn0_pull),
+                  flush=True)
+
+    # Table of the track readings, converted to dB beside the true SNR
+    print("cn0 in track: case, SNR per sample (dB), links in track, readings, mean, mean in dB, difference (dB), "
+          "1 %, 99 %, mean at slot end")
+    for name, snr, count, readings, mean, low, high, _, end in rows:
+        print("  %-12s %+5.0f %2d %6d %7.1f %7.2f %+6.2f %5.0f %5.0f %7.1f" % (
+            name, snr, count, readings, mean, 3.0103 * mean / 16, 3.0103 * mean / 16 - snr, low, high, end))
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("study", nargs="*", default=["all"],
                         help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, pullin-loss, "
-                        "false-lock, settings or all")
+                        "false-lock, settings, cn0 or all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--gains", type=lambda v: int(v, 0), default=RESET_GAINS)
     parser.add_argument("--noise-gains", type=lambda v: int(v, 0), default=NOISE_GAINS)
@@ -825,19 +930,22 @@ def main():
     parser.add_argument("--slot", type=int, default=SLOT, help="live slot of the pull-in study")
     parser.add_argument("--frame", type=int, default=FRAME, help="live slot period of the pull-in study")
     parser.add_argument("--gap", type=int, default=0, help="samples from the pass to the slot of the long study")
-    parser.add_argument("--periods", type=lambda v: int(v, 0), default=RESET_PERIODS, help="TRK_PERIODS of settings")
-    parser.add_argument("--pll-thr", type=lambda v: int(v, 0), default=RESET_PLL_THR, help="TRK_PLL_THR of settings")
+    parser.add_argument("--periods", type=lambda v: int(v, 0), default=RESET_PERIODS,
+                        help="TRK_PERIODS of settings and cn0")
+    parser.add_argument("--pll-thr", type=lambda v: int(v, 0), default=RESET_PLL_THR,
+                        help="TRK_PLL_THR of settings and cn0")
     parser.add_argument("--lock-count", type=lambda v: int(v, 0), default=RESET_LOCK_COUNT, help="TRK_LOCK_COUNT of settings")
     parser.add_argument("--freq-thr", type=lambda v: int(v, 0), default=RESET_FREQ_THR,
                         help="TRK_FREQ_THR of settings")
     parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=list(range(1, 17)),
                         help="noise seeds of settings, comma separated")
     parser.add_argument("--rounds", type=int, default=130, help="rounds of settings at -10 dB")
-    parser.add_argument("--jobs", type=int, default=4, help="processes of settings and false-lock")
+    parser.add_argument("--jobs", type=int, default=4, help="processes of settings, false-lock and cn0")
     parser.add_argument("--verbose", action="store_true", help="print every link of settings")
     parser.add_argument("--trials", type=int, default=256, help="trials of pullin-loss")
     parser.add_argument("--spacings", type=lambda v: [int(x) for x in v.split(",")], default=[1, 2, 3],
                         help="alias spacings of false-lock, comma separated")
+    parser.add_argument("--sigma", type=float, default=30.0, help="noise rms per component of cn0, LSB")
     parser.add_argument("--trace", action="store_true", help="print every slot of the moved link of false-lock")
     args = parser.parse_args()
     studies = args.study
@@ -870,6 +978,8 @@ def main():
         results["false lock, -10 dB"] = study_false_lock(args, snr=-10.0)
     if "settings" in studies:
         results.update(study_settings(args))
+    if "cn0" in studies:
+        study_cn0(args)
     for name, ok in results.items():
         print("%-26s %s" % (name, "pass" if ok else "MISS"))
 
