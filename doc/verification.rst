@@ -363,7 +363,7 @@ of ``gen.py``.
        counter includes the capture (``4*N*K`` cycles with no stream gap),
        which the limit adds. The one-bin job at Nth = 4 is not held to the
        limit, because the short capture leaves two of its six replicas to
-       the first bin.
+       the first bin. It runs with the generator's 5 % random stream gaps.
      - passes
 
 Input folding tests
@@ -457,7 +457,18 @@ Search rate at N = 4,096, F = 10, K = 1, L = 131,071, with the capture of
 16,384 cycles taken out of ``RES_CYCLES``. The replicas are kept and
 computed during the capture, but a capture this short covers only about four
 of them, so the first bin computes the rest. The steady bin is the
-difference between the four-bin and the one-bin job over three bins.
+difference between the four-bin and the one-bin job over three bins. The
+one-bin job at Nth = 4 has stream gaps (``rate_nth2``, ``rate_nth4``
+above), and its figure is ``RES_CYCLES`` less 16,384. Without gaps the same
+job takes 70,217 cycles after its capture end as well
+(``top_exc_search_rate_nth4_fast``, excision off), because its first bin
+waits on the replicas and not on the capture.
+
+At one sample per cycle the one-bin jobs of this section with excision off
+at P = 1 and P = 2 hold only when the slot's first beat comes 140 or more
+cycles after the job is picked, as in every test here. Each cycle less adds
+one, up to 139 (``doc/units/xt_seq.rst``, "Activation"). The jobs at
+40 MS/s, with excision on and at P = 4 do not depend on it.
 
 .. list-table::
    :header-rows: 1

@@ -555,7 +555,15 @@ At ``cap_start`` the window start is moved to the capture:
 ``|e| >> log2K`` is reduced modulo ``L`` one bit per cycle (restoring
 shift and subtract, 48 cycles), and every later sum is reduced by one
 conditional subtraction of ``L``. ``JOB_STEP``, ``JOB_WIN_START`` and the
-offset ``N`` are reduced modulo ``L`` at arming the same way.
+offset ``N`` are reduced modulo ``L`` at arming the same way. These three
+reductions end 144 cycles after the pick, and the reduction of ``e`` starts
+at the later of that cycle and ``cap_start``. The setup is ready 56 cycles
+after that start, and the first replica starts 5 cycles later. A
+capture that starts less than 144 cycles after the pick (a slot whose first
+beat reaches the port less than 140 cycles after it) therefore delays the
+job by the difference, at most 139 cycles. A capture at 40 MS/s hides the
+delay behind its own length, but at one sample per cycle it lengthens the
+first bin.
 
 Excision
 --------

@@ -673,10 +673,41 @@ at ``K = 1``, and code Doppler moves that delay by up to about half a chip
 over a slot gap. The first dump of a slot therefore only sets ``sig``, and
 ``dev`` measures the changes within a slot. ``lg(v)`` is 16 times the
 position of the leading one of ``v`` plus the four bits below it
-(``lg(0) = 0``, ``lg(1) = 0``, ``lg(3) = 24``). ``cn0`` is the
-signal-to-noise ratio per sample in units of 1/16 of a factor of two, so
-``3.0103 * cn0 / 16`` dB plus ``10 log10`` of the sample rate gives C/N0 in
-dB-Hz within about 1 dB.
+(``lg(0) = 0``, ``lg(1) = 0``, ``lg(3) = 24``).
+
+``cn0`` is in units of 1/16 of a factor of two (``3.0103 * cn0 / 16`` dB).
+``dev`` is a mean absolute deviation taken against a ``sig`` that starts
+again in every slot, so ``cn0`` reads above the SNR per sample as the README
+defines it ("Measured results"). At a delay of whole chips, on the
+reset period of 1,024 samples in slots of 4,500, it reads 2.2 to 2.6 dB
+above the SNR from -16 to 0 dB per sample, and about 1.3 dB more on
+256-sample periods. There, subtracting 2.4 dB and adding ``10 log10`` of the
+sample rate gives C/N0 in dB-Hz within 0.5 dB. At ``K = 1`` a delay of a
+fraction ``f`` of a chip splits each sample between two chips, which lowers
+the power that the correlation collects by the factor ``(1 - f)^2 + f^2``
+(3 dB at half a chip), and code Doppler moves ``f`` within a slot. Above
+-6 dB per sample both also add to ``dev``. At -10 dB per sample (-53.2
+units) the signal generator of the models gives these means in track at the
+reset settings (``python3 dv/model/trk_schedule_study.py cn0``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code delay
+     - ``K = 1``
+     - ``K = 2``
+   * - Whole chips, no code Doppler
+     - -41.2
+     - -41.2
+   * - Whole chips and a quarter, no code Doppler
+     - -51.2
+     - -46.3
+   * - Whole chips and a half, no code Doppler
+     - -58.1
+     - -40.6
+   * - Random, with code Doppler (the settings study's links)
+     - -53.9
+     - -45.3
 
 A detector keeps a lock bit and a count of disagreements in a row. Code
 lock is decided per full dump: a dump agrees when ``cn0`` is at least the
@@ -733,10 +764,13 @@ Thresholds and noise
 ~~~~~~~~~~~~~~~~~~~~
 
 On noise alone ``cn0`` reads about ``30 - 16 * t`` on average, and single
-readings reach about 35 above that. A signal reads the same on average at
-every period (about -54 at -10 dB per sample) but spreads further on short
-periods. The reset thresholds are ``cn0_pull`` of -88 for the pass and
-pull-in and ``cn0_track`` of -96 for track (``TRK_CN0_THR`` 0xFFA8FFA0).
+readings reach about 35 above that. A signal at -10 dB per sample on the
+settings study's links at ``K = 1`` reads -54 on average on 1,024-sample
+periods, -49 on 512 and -44 on 256, and 98 % of its readings lie within a
+span of 62 to 72 units (the ``cn0`` study, held in pull-in on the shorter
+periods with ``--periods 0x0002080A --pll-thr 0`` and ``0x0002090A``). The
+reset thresholds are ``cn0_pull`` of -88 for the pass and pull-in and
+``cn0_track`` of -96 for track (``TRK_CN0_THR`` 0xFFA8FFA0).
 Both lie above the mean of noise alone at every period that their states
 can run on:
 
@@ -785,8 +819,9 @@ samples reach -88 and 0.5 % at 1,024 samples reach -96. A single threshold
 could not serve both states. At 256 samples it has to sit well above the
 noise mean of -98 to drop a lost signal quickly, but at -10 dB per sample
 -64 in both states loses code lock in 71 of 128 links of the settings
-study at ``t_pull`` of 8. ``cn0_pull`` of -88 sits at the edge of what a
-signal at -10 dB per sample allows on 256-sample pull-in periods. At the
+study at ``t_pull`` of 8. ``cn0_pull`` of -88 sits near the edge of what a
+signal at -10 dB per sample allows on 256-sample pull-in periods, where
+0.2 % of its readings lie below it (1.6 % at -13 dB). At the
 reset period of 1,024 samples the settings study (next section) keeps 128
 of 128 links, but at ``TRK_PERIODS`` 0x0002080A (``python3
 dv/model/trk_schedule_study.py settings --periods 0x0002080A``) it puts 122
@@ -796,7 +831,8 @@ three links of one seed spend 2 or 3 slots in track more than ``1/(4G)``
 off the true frequency before carrier lock clears, and one reaches track
 at slot 30. ``cn0_track`` stays at
 -96, 34 above the noise mean at 1,024 samples, where a link at -10 dB per
-sample has 1 % of its readings below -86.
+sample has 1 % of its readings below -86 to -92 (seeds 1 and 2 of the
+``cn0`` study).
 
 At the reset settings a link in track whose signal disappears loses code
 lock within 8 full dumps (``TRK_LOCK_COUNT[7:0]``), about two slots of
