@@ -841,31 +841,29 @@ def cn0_case(task):
     tracker = Tracker()
     start = 1_000_000
     start_links_quiet(tracker, links, start, FRAME, 1e-4, seed)
-    readings = [[] for _ in links]
-    for r in range(rounds):
-        for index, link in enumerate(links):
-            versions = tracker.versions[link.number]
-            before = len(versions)
-            serve(tracker, link, SLOT, start + r * FRAME + index * (FRAME // len(links)), r)
-            written = [d for d in link.slots[-1]["dumps"] if d["written"]]
-            readings[index].append([(signed(v.ctx.cn0, 16), v.ctx.state)
-                                    for d, v in zip(written, versions[before:]) if d["full"]])
+    run_turns(tracker, links, rounds, start)
 
     # Keep the track readings from SETTLE_SLOTS after the first slot in track with both locks
     track, pull, ends = [], [], []
     count = 0
-    for link, slots in zip(links, readings):
+    for link in links:
         first = next((n for n, s in enumerate(link.slots) if locked(s)), None)
         count += first is not None
+        live = iter(v.ctx for v in tracker.versions[link.number] if v.source == "live")
         dumps = 0
-        for number, (slot, record) in enumerate(zip(slots, link.slots)):
+        for number, record in enumerate(link.slots):
             settled = first is not None and number >= first + SETTLE_SLOTS
-            for value, state in slot:
+            for dump in record["dumps"]:
+                if not dump["written"]:
+                    continue
+                ctx = next(live)
+                if not dump["full"]:
+                    continue
                 if dumps >= CN0_SKIP_DUMPS:
-                    if state == PULL:
-                        pull.append(value)
-                    elif state == TRACK and settled:
-                        track.append(value)
+                    if ctx.state == PULL:
+                        pull.append(signed(ctx.cn0, 16))
+                    elif ctx.state == TRACK and settled:
+                        track.append(signed(ctx.cn0, 16))
                 dumps += 1
             if settled and dumps >= CN0_SKIP_DUMPS and record["state"] == TRACK:
                 ends.append(record["cn0"])
