@@ -915,11 +915,149 @@ def study_cn0(args):
     return rows
 
 
+# Track loss: one link in track whose signal goes while its noise rises
+
+LOSS_FRAME = 6000
+LOSS_SLOT_START = 100
+LOSS_AMPLITUDE = 96.0
+LOSS_SIGMA = 4.0
+LOSS_RISES = (0.0, 3.0, 6.0, 10.0, 14.0, 20.0, 26.0)
+# Half the Doppler step of a search at N*K = 1,024
+LOSS_DOPPLER = 1.0 / 4096
+# Live slots a link may take to reach track, and slots of noise before a trial counts as held
+LOSS_PULL_SLOTS = 60
+LOSS_NOISE_SLOTS = 60
+
+
+def loss_samples(sig, t0, count, removal, sigma, rng):
+    """8-bit samples of a slot: the signal with its noise before sample time removal, noise of sigma after."""
+    _, i8, q8 = generate(sig, count, t0)
+    after = np.arange(t0, t0 + count) >= removal
+    if after.any():
+        n = int(after.sum())
+        noise = np.clip(np.round(rng.standard_normal((2, n)) * sigma), -128, 127).astype(np.int8)
+        i8[after], q8[after] = noise[0], noise[1]
+    return i8, q8
+
+
+def track_loss_trial(task):
+    """Full dumps of noise from the removal of the signal to code lock loss, for one seed and rise in dB."""
+    seed, rise, sigma_before, amplitude, doppler, fraction = task
+    rng = np.random.default_rng([seed, 4500])
+    code = CodeConfig()
+    snr = 10.0 * math.log10(amplitude ** 2 / (2.0 * sigma_before ** 2))
+    chips = float(rng.integers(1000, code.length - 1000))
+    chips += float(rng.uniform(0, 1)) if fraction is None else fraction
+    sig = TrackSignal(code, 1, code_phase=chips, fcw=float(rng.uniform(-doppler, doppler)),
+                      carrier_phase=float(rng.uniform(0, 2 * np.pi)), amplitude=amplitude, noise=True, snr_db=snr,
+                      seed=seed)
+    link = Link(0, sig, Settings())
+    tracker = Tracker()
+    base = 1_000_000
+    hand_off(tracker, link, base - LOSS_FRAME + LOSS_SLOT_START, fcw_error=int(rng.uniform(-1, 1) * 1e-4 * 2 ** 32))
+
+    # Serve slots with the signal until track with both locks
+    frame = 0
+    while frame < LOSS_PULL_SLOTS:
+        t0 = base + frame * LOSS_FRAME + LOSS_SLOT_START
+        serve(tracker, link, SLOT, t0, frame)
+        frame += 1
+        if locked(link.slots[-1]):
+            break
+    else:
+        return task, None
+
+    # Remove the signal 20,000 to 40,000 samples after the end of that slot
+    removal = base + (frame - 1) * LOSS_FRAME + LOSS_SLOT_START + SLOT + int(rng.integers(20000, 40000))
+    offset = (removal - base - LOSS_SLOT_START) % LOSS_FRAME
+    inside = offset if 0 < offset < SLOT else None
+    sigma = sigma_before * 10.0 ** (rise / 20.0)
+    noise_rng = np.random.default_rng([seed, 4501, int(round(rise * 10))])
+
+    # Count full dumps of noise up to the loss
+    count = 0
+    readings = []
+    states = set()
+    last = (removal - base - LOSS_SLOT_START) // LOSS_FRAME + LOSS_NOISE_SLOTS
+    for frame in range(frame, last + 1):
+        t0 = base + frame * LOSS_FRAME + LOSS_SLOT_START
+        i8, q8 = loss_samples(sig, t0, SLOT, removal, sigma, noise_rng)
+        written = len(tracker.versions[0])
+        dumps = tracker.live_slot(0, i8, q8, t0) or []
+        live = iter(v.ctx for v in tracker.versions[0][written:] if v.source == "live")
+        for dump in dumps:
+            ctx = next(live) if dump["written"] else None
+            if dump["full"] and dump["time"] - dump["count"] >= removal:
+                count += 1
+                readings.append(signed(ctx.cn0, 16) if ctx else None)
+                states.add(dump["state_after"])
+            if dump["state_after"] == LOST:
+                return task, (count, inside, readings, sorted(states))
+        if tracker.state[0] == LOST:
+            break
+    return task, (None, inside, readings, sorted(states))
+
+
+def study_track_loss(args):
+    """Signal removed from a link in track at the reset settings, anywhere in its slot schedule, with the noise
+    raised as it goes: full dumps of noise to code lock loss, in a gap and inside a slot."""
+    if args.sigma_before <= 0:
+        raise SystemExit("track-loss: --sigma-before must be above 0")
+    reset = Settings()
+    snr = 10.0 * math.log10(LOSS_AMPLITUDE ** 2 / (2.0 * args.sigma_before ** 2))
+    fraction = None if args.fraction < 0 else args.fraction
+    print("signal removed in track: one link, default code, amplitude %g LSB with %g LSB rms per component "
+          "(%.1f dB per sample), carrier within %.3g cycle per sample, no code Doppler, code delay %s, slots of %d "
+          "samples at %d of every %d, reset settings (code lock thresholds %d in pull-in, %d in track, count %d), "
+          "%d trials per rise from seed %d" % (
+              LOSS_AMPLITUDE, args.sigma_before, snr, args.doppler,
+              "drawn" if fraction is None else "%g chip past a whole chip" % fraction, SLOT, LOSS_SLOT_START,
+              LOSS_FRAME, reset.cn0_pull, reset.cn0_thr, reset.lock_count, args.trials, args.seed), flush=True)
+    worst = {}
+    with Pool(max(1, args.jobs)) as pool:
+        for rise in args.rises:
+            tasks = [(seed, rise, args.sigma_before, LOSS_AMPLITUDE, args.doppler, fraction)
+                     for seed in range(args.seed, args.seed + args.trials)]
+            gap, inside, held, untracked, fell = [], [], [], 0, 0
+            for task, result in pool.imap(track_loss_trial, tasks):
+                if result is None:
+                    untracked += 1
+                    continue
+                count, where, readings, states = result
+                fell += PULL in states
+                if count is None:
+                    held.append(task[0])
+                    continue
+                (gap if where is None else inside).append(count)
+                if args.verbose:
+                    print("    seed %d: %s, %d full dumps, states %s, cn0 %s" % (
+                        task[0], "gap" if where is None else "sample %d of the slot" % where, count, states,
+                        readings), flush=True)
+            for name, counts in (("in a gap", gap), ("inside a slot", inside)):
+                if counts:
+                    values = np.bincount(counts)
+                    spread = ", ".join("%d: %d" % (n, v) for n, v in enumerate(values) if v)
+                    print("  rise %4.1f dB (%5.1f LSB), %-13s: %3d trials, lost after %d full dumps median, %d at "
+                          "99 %%, worst %d (full dumps: trials %s)" % (
+                              rise, args.sigma_before * 10 ** (rise / 20), name, len(counts),
+                              np.percentile(counts, 50, method="higher"), np.percentile(counts, 99, method="higher"),
+                              max(counts), spread), flush=True)
+                    worst[(rise, name)] = max(counts)
+            print("  rise %4.1f dB: %d trials fell back to pull-in before the loss, %d held lock for %d slots of "
+                  "noise%s, %d never reached track" % (
+                      rise, fell, len(held), LOSS_NOISE_SLOTS, " (seeds %s)" % held if held else "", untracked),
+                  flush=True)
+    print("signal removed in track: worst %d full dumps in a gap and %d inside a slot for rises up to %g dB" % (
+        max((v for (_, name), v in worst.items() if name == "in a gap"), default=-1),
+        max((v for (_, name), v in worst.items() if name == "inside a slot"), default=-1), max(args.rises)))
+    return worst
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("study", nargs="*", default=["all"],
                         help="eight, eight-noise, two, uneven, loss, pull, long, noise, disappear, pullin-loss, "
-                        "false-lock, settings, cn0 or all")
+                        "false-lock, settings, cn0, track-loss or all")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--gains", type=lambda v: int(v, 0), default=RESET_GAINS)
     parser.add_argument("--noise-gains", type=lambda v: int(v, 0), default=NOISE_GAINS)
@@ -938,9 +1076,17 @@ def main():
     parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=list(range(1, 17)),
                         help="noise seeds of settings, comma separated")
     parser.add_argument("--rounds", type=int, default=130, help="rounds of settings at -10 dB")
-    parser.add_argument("--jobs", type=int, default=4, help="processes of settings, false-lock and cn0")
-    parser.add_argument("--verbose", action="store_true", help="print every link of settings")
-    parser.add_argument("--trials", type=int, default=256, help="trials of pullin-loss")
+    parser.add_argument("--jobs", type=int, default=4, help="processes of settings, false-lock, cn0, pullin-loss and track-loss")
+    parser.add_argument("--verbose", action="store_true", help="print every link of settings and every trial of track-loss")
+    parser.add_argument("--trials", type=int, default=256, help="trials of pullin-loss and track-loss")
+    parser.add_argument("--rises", type=lambda v: [float(x) for x in v.split(",")], default=list(LOSS_RISES),
+                        help="noise rises of track-loss in dB, comma separated")
+    parser.add_argument("--doppler", type=float, default=LOSS_DOPPLER,
+                        help="largest carrier offset of track-loss, cycles per sample")
+    parser.add_argument("--fraction", type=float, default=0.0,
+                        help="fractional code delay of track-loss in chips, or a negative value to draw it")
+    parser.add_argument("--sigma-before", type=float, default=LOSS_SIGMA,
+                        help="noise rms per component of track-loss while the signal is present, LSB")
     parser.add_argument("--spacings", type=lambda v: [int(x) for x in v.split(",")], default=[1, 2, 3],
                         help="alias spacings of false-lock, comma separated")
     parser.add_argument("--sigma", type=float, default=30.0, help="noise rms per component of cn0, LSB")
@@ -978,6 +1124,8 @@ def main():
         results.update(study_settings(args))
     if "cn0" in studies:
         study_cn0(args)
+    if "track-loss" in studies:
+        study_track_loss(args)
     for name, ok in results.items():
         print("%-26s %s" % (name, "pass" if ok else "MISS"))
 
