@@ -1169,8 +1169,10 @@ the gate closures and the state changes.
      - Stops during a handoff pass, in a live slot, and while a dump is in
        the loop processor, each followed by a new job for the link
    * - ``trk_lock_loss_noise_reset``
-     - Signal removed at the reset settings: code lock lost within the
-       stated number of dumps, then a new job for the link
+     - A noise-free signal at a 0.2-chip delay followed, after a slot gap,
+       by one slot of 30 LSB noise at the reset settings: code lock lost at
+       the model's dump and within 8 full dumps of noise, then a new job
+       for the link
    * - ``trk_vanish_pullin_512``
      - One link at -10 dB per sample pulling in on 512-sample periods at
        the reset thresholds, one slot of 4,500 samples in every 36,000.

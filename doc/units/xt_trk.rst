@@ -834,12 +834,94 @@ at slot 30. ``cn0_track`` stays at
 sample has 1 % of its readings below -86 to -92 (seeds 1 and 2 of the
 ``cn0`` study).
 
-At the reset settings a link in track whose signal disappears loses code
-lock within 8 full dumps (``TRK_LOCK_COUNT[7:0]``), about two slots of
-4,500 samples at the reset period. A link at -10 dB per sample whose
-signal vanishes while it pulls in on 256-sample periods loses code lock
-within 96 full dumps of its noise, under six slots of 4,500 samples. The
-first dumps without the signal read low while ``dev`` still holds the
+At the reset settings a link in track loses code lock after 8 full dumps
+in a row below ``cn0_track`` (``TRK_LOCK_COUNT[7:0]``), about two slots of
+4,500 samples at the reset period. How many full dumps of noise that takes
+once its signal disappears depends on where the signal goes and on the
+noise that follows it. A full dump of noise is a full period that begins
+after the signal has gone.
+
+* When the signal goes between slots and the noise keeps its level, code
+  lock falls at the eighth full dump of noise in nearly every case. The
+  first dump of the next slot sets ``sig`` from the noise while ``dev``
+  still holds the spread of the signal, so the dumps read low.
+* When the signal goes within a slot, code lock falls at the eighth or
+  ninth. ``sig`` keeps 7/8 of the signal's level on the first full dump of
+  noise, which can therefore still read above the threshold.
+* When the noise rises as the signal goes, as it does behind a receiver's
+  gain control, the first dump of a slot sets ``sig`` from the stronger
+  noise, and ``dev`` grows toward the spread of that noise by only 1/8 of
+  each deviation on the later dumps of the slot. Dumps then read above the
+  threshold for a slot or more, and each of them restarts the count. A link
+  whose carrier lock clears meanwhile falls back to pull-in and counts
+  against ``cn0_pull``.
+
+``python3 dv/model/trk_schedule_study.py track-loss --trials 4096 --jobs 6``
+runs the bit-exact model on one link at 24.6 dB per sample (96 LSB with
+4 LSB rms of noise per component) at the reset settings, with a carrier
+within half a Doppler step of ``N`` = 1,024 and a whole-chip code delay
+without code Doppler, where the spread of a strong signal is only that of
+its noise. Slots of 4,500 samples start every 6,000 samples, and the
+signal goes 20,000 to 40,000 samples after the link reaches track. Of the
+4,096 trials at each rise of the noise, 922 remove the signal between
+slots and 3,174 within a slot. No trial kept code lock for 60 slots of
+noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rise of the noise
+     - Full dumps of noise to the loss, signal gone between slots: median,
+       99 %, worst
+     - Signal gone within a slot: median, 99 %, worst
+     - Trials that fell back to pull-in first
+   * - 0 dB
+     - 8, 8, 13
+     - 9, 9, 13
+     - 0
+   * - 3 dB
+     - 8, 14, 17
+     - 9, 9, 19
+     - 13
+   * - 6 dB
+     - 8, 18, 26
+     - 9, 10, 22
+     - 54
+   * - 10 dB
+     - 9, 21, 27
+     - 9, 15, 27
+     - 171
+   * - 14 dB
+     - 12, 25, 35
+     - 9, 18, 26
+     - 355
+   * - 20 dB
+     - 14, 28, 30
+     - 9, 20, 30
+     - 530
+   * - 26 dB
+     - 15, 26, 33
+     - 9, 21, 30
+     - 628
+
+So at a steady noise level code lock falls at the eighth full dump of
+noise when the signal goes between slots and by the ninth when it goes
+within a slot, in all but 3 of 922 and 1 of 3,174 trials, whose worst is
+13. For a rise of up to 26 dB it falls within 35 full dumps, about nine
+slots of 4,500 samples at the reset period. A larger rise from 4 LSB
+starts to clip the 8-bit samples, and the study does not cover it.
+
+The counts follow the rise rather than the level of the signal. With
+``--sigma-before`` 2, 8 and 16 (30.6, 18.6 and 12.6 dB per sample,
+``--rises 14``, 1,024 trials each), a rise of 14 dB gives a median of 11
+or 12 full dumps and a 99th percentile of 24 or 25 between slots, and a
+worst of 22 to 30 within a slot. At a code delay drawn over the chip
+(``--fraction -1``, 1,024 trials) the signal's own spread is larger, and a
+rise of 26 dB gives a median of 8 and a worst of 30 between slots.
+
+A link at -10 dB per sample whose signal vanishes while it pulls in on
+256-sample periods loses code lock within 96 full dumps of its noise,
+under six slots of 4,500 samples. The first dumps without the signal read low while ``dev`` still holds the
 spread of the signal, so most links lose it at the eighth dump. A link that
 comes through those dumps must then see 8 dumps below ``cn0_pull`` in a
 row. ``python3 dv/model/trk_schedule_study.py pullin-loss --trials 512``
