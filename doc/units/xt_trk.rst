@@ -907,8 +907,9 @@ noise.
 So at a steady noise level code lock falls at the eighth full dump of
 noise when the signal goes between slots and by the ninth when it goes
 within a slot, in all but 3 of 922 and 1 of 3,174 trials, whose worst is
-13. For a rise of up to 26 dB it falls within 35 full dumps, about nine
-slots of 4,500 samples at the reset period. A larger rise from 4 LSB
+13. For a rise of up to 26 dB it fell within 35 full dumps in every trial,
+about nine slots of 4,500 samples at the reset period. These worst counts
+are the largest of the trials run, not bounds. A larger rise from 4 LSB
 starts to clip the 8-bit samples, and the study does not cover it.
 
 The counts follow the rise rather than the level of the signal. With
