@@ -942,14 +942,13 @@ def loss_samples(sig, t0, count, removal, sigma, rng):
 
 def track_loss_trial(task):
     """Full dumps of noise from the removal of the signal to code lock loss, for one seed and rise in dB."""
-    seed, rise, sigma_before, amplitude, doppler, fraction = task
+    seed, rise, sigma_before, snr, doppler, fraction = task
     rng = np.random.default_rng([seed, 4500])
     code = CodeConfig()
-    snr = 10.0 * math.log10(amplitude ** 2 / (2.0 * sigma_before ** 2))
     chips = float(rng.integers(1000, code.length - 1000))
     chips += float(rng.uniform(0, 1)) if fraction is None else fraction
     sig = TrackSignal(code, 1, code_phase=chips, fcw=float(rng.uniform(-doppler, doppler)),
-                      carrier_phase=float(rng.uniform(0, 2 * np.pi)), amplitude=amplitude, noise=True, snr_db=snr,
+                      carrier_phase=float(rng.uniform(0, 2 * np.pi)), amplitude=LOSS_AMPLITUDE, noise=True, snr_db=snr,
                       seed=seed)
     link = Link(0, sig, Settings())
     tracker = Tracker()
@@ -993,8 +992,6 @@ def track_loss_trial(task):
                 states.add(dump["state_after"])
             if dump["state_after"] == LOST:
                 return task, (count, inside, readings, sorted(states))
-        if tracker.state[0] == LOST:
-            break
     return task, (None, inside, readings, sorted(states))
 
 
@@ -1013,10 +1010,10 @@ def study_track_loss(args):
               LOSS_AMPLITUDE, args.sigma_before, snr, args.doppler,
               "drawn" if fraction is None else "%g chip past a whole chip" % fraction, SLOT, LOSS_SLOT_START,
               LOSS_FRAME, reset.cn0_pull, reset.cn0_thr, reset.lock_count, args.trials, args.seed), flush=True)
-    worst = {}
+    worst = {"in a gap": -1, "inside a slot": -1}
     with Pool(max(1, args.jobs)) as pool:
         for rise in args.rises:
-            tasks = [(seed, rise, args.sigma_before, LOSS_AMPLITUDE, args.doppler, fraction)
+            tasks = [(seed, rise, args.sigma_before, snr, args.doppler, fraction)
                      for seed in range(args.seed, args.seed + args.trials)]
             gap, inside, held, untracked, fell = [], [], [], 0, 0
             for task, result in pool.imap(track_loss_trial, tasks):
@@ -1042,14 +1039,13 @@ def study_track_loss(args):
                               rise, args.sigma_before * 10 ** (rise / 20), name, len(counts),
                               np.percentile(counts, 50, method="higher"), np.percentile(counts, 99, method="higher"),
                               max(counts), spread), flush=True)
-                    worst[(rise, name)] = max(counts)
+                    worst[name] = max(worst[name], max(counts))
             print("  rise %4.1f dB: %d trials fell back to pull-in before the loss, %d held lock for %d slots of "
                   "noise%s, %d never reached track" % (
                       rise, fell, len(held), LOSS_NOISE_SLOTS, " (seeds %s)" % held if held else "", untracked),
                   flush=True)
     print("signal removed in track: worst %d full dumps in a gap and %d inside a slot for rises up to %g dB" % (
-        max((v for (_, name), v in worst.items() if name == "in a gap"), default=-1),
-        max((v for (_, name), v in worst.items() if name == "inside a slot"), default=-1), max(args.rises)))
+        worst["in a gap"], worst["inside a slot"], max(args.rises)))
     return worst
 
 
@@ -1076,8 +1072,10 @@ def main():
     parser.add_argument("--seeds", type=lambda v: [int(x) for x in v.split(",")], default=list(range(1, 17)),
                         help="noise seeds of settings, comma separated")
     parser.add_argument("--rounds", type=int, default=130, help="rounds of settings at -10 dB")
-    parser.add_argument("--jobs", type=int, default=4, help="processes of settings, false-lock, cn0, pullin-loss and track-loss")
-    parser.add_argument("--verbose", action="store_true", help="print every link of settings and every trial of track-loss")
+    parser.add_argument("--jobs", type=int, default=4,
+                        help="processes of settings, false-lock, cn0, pullin-loss and track-loss")
+    parser.add_argument("--verbose", action="store_true",
+                        help="print every link of settings and every trial of track-loss")
     parser.add_argument("--trials", type=int, default=256, help="trials of pullin-loss and track-loss")
     parser.add_argument("--rises", type=lambda v: [float(x) for x in v.split(",")], default=list(LOSS_RISES),
                         help="noise rises of track-loss in dB, comma separated")
